@@ -1,0 +1,2 @@
+oc_opcoll.sv
+oc_writeback.sv

@@ -1,0 +1,3 @@
+oc_alu.sv
+oc_sfu.sv
+oc_variant.sv

@@ -1,0 +1,2 @@
+oc_icache.sv
+oc_fetch.sv

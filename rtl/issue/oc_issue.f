@@ -1,0 +1,1 @@
+oc_issue.sv

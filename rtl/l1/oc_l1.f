@@ -1,0 +1,1 @@
+oc_l1.sv

@@ -1,0 +1,1 @@
+-F macros/oc_macros.f

@@ -1,0 +1,1 @@
+-F chk/oc_chk.f

@@ -1,0 +1,1 @@
+-F oc_sm_rtl.f

@@ -1,0 +1,2 @@
++define+OC_BUILD_INFERENCE
+-F oc_sm_rtl.f

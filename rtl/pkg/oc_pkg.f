@@ -1,0 +1,1 @@
+oc_pkg.sv

@@ -1,0 +1,2 @@
+oc_subcore.sv
+oc_sm.sv
