@@ -1,0 +1,61 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, models and synthesis of Ocotea-SM
+# ============================================================================
+
+BUILD    ?= build
+JOBS     ?= 4
+PYTHON   ?= python3
+VERILATOR ?= verilator
+
+RTL_COMPUTE   := rtl/oc_sm_compute.f
+RTL_INFERENCE := rtl/oc_sm_inference.f
+SIM_MODELS    := rtl/oc_sim_models.f
+CHECKERS      := rtl/oc_sm_chk.f
+LINT_WAIVERS  := rtl/oc_lint.vlt
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+FORMAL     :=
+
+.PHONY: all lint elab test formal model synth pnr clean
+all: lint elab test
+
+# ---- lint ----
+lint: lint-compute lint-inference
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module oc_sm $(LINT_WAIVERS) \
+	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS)
+	slang --quiet --top oc_sm -Wextra -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS)
+
+# ---- elaboration ----
+elab: elab-compute elab-inference
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top oc_sm -F rtl/oc_sm_$*.f -F syn/oc_macros_bb.f; \
+	  tee -o $(BUILD)/elab/$*.check.log check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+# ---- tests ----
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/model/model.mk)
+include $(wildcard dv/tb/tb.mk)
+include $(wildcard dv/formal/*.mk)
+include $(wildcard dv/protocol/model.mk)
+
+test:
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
+
+formal:
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)
+
+# ---- synthesis and layout ----
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,317 @@
+=====================================
+Ocotea-SM Interface Specification
+=====================================
+
+1 Ports
+=======
+
+The block has one clock (``clk``) and one active-low asynchronous reset
+(``rst_n``). Every port is synchronous to ``clk``. The ports are listed in the
+following table.
+
+======================= ====== ======= =========================================
+Port                    Dir    Width   Use
+======================= ====== ======= =========================================
+clk                     in     1       clock, 400 MHz target
+rst_n                   in     1       reset, asserted low, asynchronous
+s_axis_cta_tvalid       in     1       descriptor beat valid
+s_axis_cta_tready       out    1       descriptor beat accepted
+s_axis_cta_tdata        in     64      descriptor beat
+s_axis_cta_tlast        in     1       last beat of a descriptor
+m_axis_done_tvalid      out    1       completion valid
+m_axis_done_tready      in     1       completion accepted
+m_axis_done_tdata       out    64      completion record
+m_axi_aw*               out    AXI4    write address: id 8, addr 48, len, size,
+                                       burst, lock, cache, prot
+m_axi_w*                out    AXI4    write data: data 256, strb 32, last
+m_axi_b*                in     AXI4    write response: id 8, resp
+m_axi_ar*               out    AXI4    read address, as for writes
+m_axi_r*                in     AXI4    read data: id 8, data 256, resp, last
+s_apb_*                 in/out APB4    psel, penable, pwrite, paddr 12, pwdata
+                                       32, pstrb, pprot, pready, prdata,
+                                       pslverr
+irq                     out    1       level interrupt
+======================= ====== ======= =========================================
+
+2 Reset
+=======
+
+Reset clears every control state: no CTA is resident, the completion and
+error-record queues are empty, every register of section 6 takes its reset
+value, and both caches are invalid. Register-file and array contents are not
+cleared by reset, because every CTA's registers and shared memory are zeroed at
+admission. The reset is synchronized inside the block, and its deassertion
+takes effect two clock edges after ``rst_n`` rises.
+
+While the internal reset is asserted, ``s_axis_cta_tready``,
+``m_axis_done_tvalid``, every AXI valid output, ``m_axi_rready``,
+``m_axi_bready`` and ``s_apb_pready`` are low, so no port transfers. From the
+first cycle after the internal reset ends, a descriptor beat and an APB
+access are accepted. A reset in the middle of traffic abandons every
+outstanding AXI transaction, so the memory side must be reset together with
+the block.
+
+3 CTA descriptor
+================
+
+3.1 Beats
+---------
+
+A descriptor is exactly 14 beats of 64 bits, and TLAST marks beat 13. The
+beats are listed in the following table. Every bit that the table does not
+name must be zero.
+
+===== ========= ================================================================
+Beat  Bits      Field
+===== ========= ================================================================
+0     [31:0]    tag, returned in the completion and the error record
+0     [42:32]   thread count, 1 to 1024
+0     [49:43]   registers per thread, 1 to 64
+0     [51:50]   array split: shared-memory quarters, 1 to 3
+1     [15:0]    ctaid.x
+1     [31:16]   ctaid.y
+1     [47:32]   ctaid.z
+1     [63:48]   entry PC, instruction index
+2     [16:0]    shared-memory bytes
+2     [47:32]   stack bytes per warp, a multiple of 32
+3     [47:0]    code window base, 128-byte aligned
+4     [19:0]    code window bytes, a multiple of 8, 8 to 524,288
+5     [47:0]    window G0 base, 128-byte aligned
+5     [48]      window G0 read permission
+5     [49]      window G0 write permission
+6     [31:0]    window G0 size in bytes
+7, 8  as 5, 6   window G1
+9, 10 as 5, 6   window G2
+11,12 as 5, 6   window G3
+13    [47:0]    stack region base, 128-byte aligned
+===== ========= ================================================================
+
+3.2 Admission
+-------------
+
+The checks made on a descriptor are listed in the following table, in the
+order in which they are applied. The first failing check decides the cause.
+
+============= ==================================================================
+Cause         Condition
+============= ==================================================================
+REJ_LENGTH    TLAST on a beat other than beat 13, or no TLAST on beat 13. The
+              block consumes beats up to and including the next TLAST.
+REJ_FIELD     a reserved bit set; thread count 0 or above 1024; registers 0 or
+              above 64; split 0; entry PC not below code bytes / 8; code bytes
+              0, not a multiple of 8, or above 524,288; a window or code base
+              not 128-byte aligned; a window base plus size above 2^48; stack
+              bytes not a multiple of 32
+REJ_CAPACITY  warps above sub-cores x warp slots; register granules per warp
+              times the warps placed in one sub-core above 64; shared bytes
+              above split x array / 4
+============= ==================================================================
+
+A rejected descriptor is consumed. Its error record (warp 0, PC 0, lanes 0)
+is queued and a completion with status REJECTED and the cause is sent.
+
+A descriptor that passes every check but does not fit in the free resources
+waits with ``s_axis_cta_tready`` low after its last beat until enough CTAs
+finish. A descriptor whose split differs from the current split also waits
+until no CTA is resident and the L1 has no miss or write outstanding. The L1
+is then invalidated and the split changes.
+
+3.3 Allocation and start
+------------------------
+
+An admitted CTA takes one of 16 CTA slots. Its warps, ceil(threads / 32) of
+them, are placed round-robin over the sub-cores: warp i goes to sub-core
+i mod sub-cores. The last warp's live lanes are the threads that exist. Each
+warp takes ceil(registers / 8) granules of 8 registers in its sub-core. Shared
+memory takes a contiguous range of 1 KB granules, first fit. The CTA's
+registers and shared memory are written with zeros and its predicates are
+cleared before any of its warps fetches.
+
+4 Completion record
+===================
+
+One completion is sent per descriptor on ``m_axis_done``. Its fields are
+listed in the following table. Unnamed bits are zero.
+
+======== ======== ===========================================================
+Bits     Field    Value
+======== ======== ===========================================================
+[31:0]   tag      the descriptor's tag
+[33:32]  status   0 OK, 1 FAULT, 2 REJECTED
+[44:40]  cause    the recorded cause for FAULT and REJECTED, else 0
+======== ======== ===========================================================
+
+A CTA completes with status OK when every warp has executed EXIT for all of
+its lanes and every write response of the CTA has returned. Completions leave
+in the order in which CTAs finish. The block holds completions in a queue
+while ``m_axis_done_tready`` is low. A CTA slot is not freed until the
+CTA's completion has entered that queue, but its warps, registers and shared
+memory are freed as soon as the CTA finishes.
+
+5 Faults and error records
+==========================
+
+5.1 Causes
+----------
+
+The fault causes are listed in the following table.
+
+===== ============= ===========================================================
+Code  Name          Raised by
+===== ============= ===========================================================
+1     ILLEGAL       an illegal encoding, section 2.4 of the instruction set
+2     REG_RANGE     a register index at or above the CTA's registers
+3     PC_RANGE      a fetch at or beyond the end of the code window
+4     ADDR_RANGE    an access outside its window or shared size
+5     MISALIGNED    an access whose offset is not a multiple of 4
+6     PERMISSION    an access without the window's permission
+7     SLVERR        an AXI SLVERR on a data read, a write, or a refill
+8     DECERR        an AXI DECERR on a data read, a write, or a refill
+9     BAR_MISMATCH  a barrier count exceeded, or counts differing in a phase
+10    BAR_TIMEOUT   no barrier progress for the watchdog limit
+11    STACK_OVF     a SIMT stack push beyond its capacity
+12    KILLED        a KILL_TAG write naming the CTA
+13    ATOMIC        a global atomic without an exclusive monitor, or past the
+                    retry limit
+16    REJ_LENGTH    descriptor of the wrong length
+17    REJ_FIELD     descriptor with a bad field
+18    REJ_CAPACITY  descriptor that the empty SM can never hold
+===== ============= ===========================================================
+
+5.2 Containment
+---------------
+
+The first fault detected in a CTA kills it and fixes the recorded warp. When
+several warps fault in one cycle, the warp on the lowest sub-core, then the
+lowest warp slot, is recorded. A kill stops fetch and issue for every warp of
+the CTA at once. Instructions that had already issued run to completion,
+including their address checks and AXI accesses, so no response is lost and
+no other CTA's request is disturbed. The remaining passes of a killed CTA's
+shared atomic are abandoned.
+
+Every issued instruction carries a per-warp sequence number. Until the drain
+ends, a fault of the recorded warp that is older in program order replaces the
+record. The record therefore names, for the recorded warp, its first fault in
+program order among the instructions that issued. A checker must accept, for
+a faulting CTA, the first fault in program order of any of its warps.
+
+The drain ends when none of the CTA's warps has an instruction in flight or a
+memory response outstanding. Then the CTA's warps, registers and shared
+memory are freed, its record is queued, and its completion with status FAULT
+is sent. Faulting CTAs never change the memory image of other CTAs, because
+every access is checked against the faulting CTA's own windows, and a write
+that the memory rejects invalidates its line in the L1.
+
+5.3 Error record
+----------------
+
+Error records wait in a 16-entry queue and are read through APB. The record
+fields are listed in the following table. A record is never dropped, because
+a CTA slot is held until its record is queued.
+
+=========== ======== ======================================================
+Register    Bits     Field
+=========== ======== ======================================================
+ERR_TAG     [31:0]   CTA tag
+ERR_INFO    [4:0]    warp index inside the CTA
+ERR_INFO    [12:8]   cause
+ERR_PC      [31:0]   PC as a byte offset in the code window
+ERR_LANES   [31:0]   lanes that fault with the recorded cause
+=========== ======== ======================================================
+
+6 APB registers
+===============
+
+The registers are 32 bits wide at the byte offsets in the following table.
+Reads of unmapped offsets return zero with ``pslverr`` set, and writes to
+them are ignored with ``pslverr`` set. ``pready`` is always high, so every
+access completes in its access phase. RO registers ignore writes.
+
+============= ====== ====== ============ ============================================
+Offset        Name   Access Reset        Fields
+============= ====== ====== ============ ============================================
+0x000         ID     RO     0x4F43534D   block identifier
+0x004         CONFIG RO     see fields   [3:0] sub-cores, [8:4] warp slots,
+                                         [16:9] array KB, [17] build (1 = inference)
+0x008         CTRL   RW     0x0          [0] INVALIDATE: write 1 to invalidate both
+                                         caches; reads 1 until done
+0x00C         STATUS RO     0x0          [4:0] resident CTAs, [8] a descriptor waits,
+                                         [9] invalidate busy, [10] records pending
+0x010         IRQ_STATUS W1C 0x0         [0] error record queued, [1] descriptor
+                                         rejected
+0x014         IRQ_ENABLE RW  0x0         enables for IRQ_STATUS bits
+0x018         STARVE_BOUND RW 0x40       [15:0] scheduler starvation bound, cycles
+0x01C         BAR_WATCHDOG RW 0xF4240    [31:0] barrier watchdog limit, cycles
+0x020         ATOM_RETRY RW  0x10        [7:0] global atomic retry limit
+0x024         KILL_TAG WO    -           write kills every resident CTA with the tag
+0x040         ERR_COUNT RO   0x0         [4:0] records queued
+0x044         ERR_TAG  RO    0x0         head record, section 5.3
+0x048         ERR_INFO RO    0x0         head record
+0x04C         ERR_PC   RO    0x0         head record
+0x050         ERR_LANES RO   0x0         head record
+0x054         ERR_POP  WO    -           any write removes the head record
+0x080 + 8n    CNT_LO   RO    0x0         counter n, bits [31:0]
+0x084 + 8n    CNT_HI   RO    0x0         counter n, bits [63:32]
+============= ====== ====== ============ ============================================
+
+The counters are listed in the following table. A write to any counter
+offset clears all counters.
+
+=== ================================================================
+n   Counter
+=== ================================================================
+0   clock cycles
+1   warp instructions issued
+2   FP32/INT32 lane half-warp cycles (two per instruction)
+3   L1 load hits (lines)
+4   L1 load misses (lines)
+5   shared-memory passes
+=== ================================================================
+
+``irq`` is high while any IRQ_STATUS bit is set together with its enable.
+
+7 AXI4 master
+=============
+
+Every transaction is an INCR burst of beats of 32 bytes (``awsize`` and
+``arsize`` 5) inside one 128-byte line. A line fill reads 4 beats. Read IDs
+name the MSHR (0 to 63) for data, and the instruction-cache miss entry with
+bit 7 set for instruction refills. Ordinary writes use ID 0, so their
+responses return in order. ``lock``, ``cache`` and ``prot`` are 0 except for
+global atomics, which use exclusive accesses (``arlock``/``awlock`` 1).
+Read responses may return in any order across IDs and interleave. The block
+accepts every response, and ``rready`` drops only while the L1 serve queue is
+full.
+
+8 Requests that meet
+====================
+
+The outcome where two requests meet on one address or resource is listed in
+the following table.
+
+================================== =============================================
+Case                               Outcome
+================================== =============================================
+lanes of one load on one word      every lane reads the same value
+lanes of one store on one word     the highest lane's value is written
+lanes of one atomic on one word    applied in lane order, each lane returns the
+                                   value before its own update
+store then load, same warp         the load returns the stored value (program
+                                   order per warp)
+two warps, no barrier or fence     order is free
+shared accesses on one bank        one row per bank per pass; lanes on one word
+                                   share a pass; other rows take further passes
+load miss on a line with an MSHR   merges as another target of the MSHR
+load miss on a line being written  waits for the write response, then misses
+store to a line with a fill        waits until the fill is done, then updates
+pending                            the line if it was installed
+fill answered SLVERR or DECERR     installs nothing; every target faults its CTA
+write answered SLVERR or DECERR    faults the storing CTA and invalidates the
+                                   line in the L1
+kill with responses in flight      responses are accepted and used; the killed
+                                   CTA's results are discarded with its slots
+descriptor with another split      waits until no CTA is resident and the L1 is
+                                   idle, then the L1 is invalidated
+INVALIDATE with fills in flight    the fills serve their loads but install no
+                                   line; admission waits until done
+================================== =============================================

@@ -1,0 +1,1 @@
+oc_macros_bb.sv
