@@ -1,0 +1,282 @@
+// ============================================================================
+// oc_tb_axi_mem.sv : AXI4 slave memory model with random timing
+// ============================================================================
+
+module oc_tb_axi_mem #(
+    parameter int unsigned ID_W   = 8,
+    parameter int unsigned ADDR_W = 48,
+    parameter int unsigned DATA_W = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic              awvalid,
+    output logic              awready,
+    input  logic [  ID_W-1:0] awid,
+    input  logic [ADDR_W-1:0] awaddr,
+    input  logic [       7:0] awlen,
+    input  logic [       2:0] awsize,
+    input  logic [       1:0] awburst,
+    input  logic              awlock,
+
+    input  logic                wvalid,
+    output logic                wready,
+    input  logic [  DATA_W-1:0] wdata,
+    input  logic [DATA_W/8-1:0] wstrb,
+    input  logic                wlast,
+
+    output logic            bvalid,
+    input  logic            bready,
+    output logic [ID_W-1:0] bid,
+    output logic [     1:0] bresp,
+
+    input  logic              arvalid,
+    output logic              arready,
+    input  logic [  ID_W-1:0] arid,
+    input  logic [ADDR_W-1:0] araddr,
+    input  logic [       7:0] arlen,
+    input  logic [       2:0] arsize,
+    input  logic [       1:0] arburst,
+    input  logic              arlock,
+
+    output logic              rvalid,
+    input  logic              rready,
+    output logic [  ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast
+);
+
+  localparam int unsigned BYTES = DATA_W / 8;
+
+  // ---- configuration, set by the testbench ----
+  int unsigned lat_min = 4;
+  int unsigned lat_max = 40;
+  int unsigned ready_pct = 80;  // chance a ready is high in a cycle
+  int unsigned resp_pct = 80;  // chance a pending response is offered
+  bit          excl_monitor = 1'b1;
+  int unsigned max_reads = 1000;
+
+  // Error ranges: reads and writes answered SLVERR (2) or DECERR (3)
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              on_read;
+    bit              on_write;
+    logic [1:0]      resp;
+  } err_range_t;
+  err_range_t err_ranges[$];
+
+  // ---- storage, one byte per entry ----
+  logic [7:0] mem[longint unsigned];
+
+  function automatic logic [7:0] read_byte(longint unsigned addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'h00;
+  endfunction
+
+  function automatic logic [31:0] read_word(longint unsigned addr);
+    return {read_byte(addr + 3), read_byte(addr + 2), read_byte(addr + 1), read_byte(addr)};
+  endfunction
+
+  function automatic void write_word(longint unsigned addr, logic [31:0] value);
+    for (int i = 0; i < 4; i++) mem[addr+i] = value[8*i+:8];
+  endfunction
+
+  function automatic logic [1:0] error_for(longint unsigned addr, bit is_write);
+    foreach (err_ranges[i]) begin
+      if (addr >= err_ranges[i].lo && addr < err_ranges[i].hi &&
+          (is_write ? err_ranges[i].on_write : err_ranges[i].on_read))
+        return err_ranges[i].resp;
+    end
+    return 2'b00;
+  endfunction
+
+  // ---- statistics ----
+  int unsigned     reads_outstanding;
+  int unsigned     reads_outstanding_max;
+  longint unsigned reads_total;
+  longint unsigned writes_total;
+  longint unsigned r_beats;
+  longint unsigned r_stall_cycles;  // rvalid high and rready low
+  int unsigned     protocol_errors;
+
+  // ---- read transactions ----
+  typedef struct {
+    logic [ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned     beats_left;
+    longint unsigned ready_at;
+    bit              excl;
+  } read_t;
+  read_t reads[$];
+
+  // exclusive monitor, one reservation per ID
+  longint unsigned excl_addr[logic [ID_W-1:0]];
+
+  longint unsigned cycle;
+
+  int cur_read;  // index of the read whose beat is on the R channel, -1 none
+
+  // ---- write transactions ----
+  typedef struct {
+    logic [ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned     beats_left;
+    bit              excl;
+    logic [1:0]      resp;
+    bit              excl_ok;
+  } write_t;
+  write_t aw_queue[$];
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [1:0]      resp;
+    longint unsigned ready_at;
+  } bresp_t;
+  bresp_t b_queue[$];
+
+  function automatic bit coin(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic longint unsigned latency();
+    return longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  // ---- channel process ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      reads.delete();
+      aw_queue.delete();
+      b_queue.delete();
+      excl_addr.delete();
+      reads_outstanding = 0;
+      cur_read          = -1;
+      cycle             = 0;
+    end else begin
+      cycle = cycle + 1;
+
+      // AR
+      if (arvalid && arready) begin
+        read_t rd;
+        rd.id         = arid;
+        rd.addr       = longint'(araddr);
+        rd.beats_left = int'(arlen) + 1;
+        rd.ready_at   = cycle + latency();
+        rd.excl       = arlock;
+        if (arsize != 3'd5 || arburst != 2'b01) protocol_errors++;
+        if ((araddr % 128) + (64'(arlen) + 1) * BYTES > 128) protocol_errors++;
+        if (arlock && excl_monitor) excl_addr[arid] = longint'(araddr);
+        reads.push_back(rd);
+        reads_outstanding = reads_outstanding + 1;
+        reads_total++;
+        if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
+      end
+      arready <= coin(ready_pct) && (reads.size() < max_reads);
+
+      // R: finish the beat on the channel, then maybe offer another
+      if (rvalid && !rready) r_stall_cycles++;
+      if (rvalid && rready) begin
+        r_beats++;
+        reads[cur_read].beats_left--;
+        reads[cur_read].addr += BYTES;
+        if (reads[cur_read].beats_left == 0) begin
+          reads.delete(cur_read);
+          reads_outstanding = reads_outstanding - 1;
+        end
+        cur_read = -1;
+        rvalid <= 1'b0;
+      end
+      if (!(rvalid && !rready) && cur_read < 0 && coin(resp_pct)) begin
+        int ready_idx[$];
+        foreach (reads[i]) if (reads[i].ready_at <= cycle) ready_idx.push_back(i);
+        if (ready_idx.size() > 0) begin
+          int pick = ready_idx[$urandom_range(ready_idx.size()-1)];
+          logic [DATA_W-1:0] data;
+          logic [1:0] resp;
+          for (int b = 0; b < BYTES; b++) data[8*b+:8] = read_byte(reads[pick].addr + b);
+          resp = error_for(reads[pick].addr, 1'b0);
+          if (resp == 2'b00 && reads[pick].excl && excl_monitor) resp = 2'b01;
+          cur_read = pick;
+          rvalid <= 1'b1;
+          rid    <= reads[pick].id;
+          rdata  <= (resp[1]) ? {DATA_W{1'bx}} : data;
+          rresp  <= resp;
+          rlast  <= (reads[pick].beats_left == 1);
+        end
+      end
+
+      // AW
+      if (awvalid && awready) begin
+        write_t wr;
+        wr.id = awid;
+        wr.addr = longint'(awaddr);
+        wr.beats_left = int'(awlen) + 1;
+        wr.excl = awlock;
+        wr.resp = error_for(longint'(awaddr), 1'b1);
+        wr.excl_ok = awlock && excl_monitor && excl_addr.exists(awid) &&
+            (excl_addr[awid] == longint'(awaddr));
+        if (awsize != 3'd5 || awburst != 2'b01) protocol_errors++;
+        if ((awaddr % 128) + (64'(awlen) + 1) * BYTES > 128) protocol_errors++;
+        aw_queue.push_back(wr);
+        writes_total++;
+      end
+      awready <= coin(ready_pct) && (aw_queue.size() < 16);
+
+      // W, in AW order
+      if (wvalid && wready) begin
+        if (aw_queue.size() == 0) begin
+          protocol_errors++;
+        end else begin
+          bit do_write;
+          do_write = (aw_queue[0].resp == 2'b00) && (!aw_queue[0].excl || aw_queue[0].excl_ok);
+          if (do_write)
+            for (int b = 0; b < BYTES; b++) if (wstrb[b]) mem[aw_queue[0].addr+b] = wdata[8*b+:8];
+          aw_queue[0].addr += BYTES;
+          aw_queue[0].beats_left--;
+          if (wlast != (aw_queue[0].beats_left == 0)) protocol_errors++;
+          if (aw_queue[0].beats_left == 0) begin
+            bresp_t br;
+            br.id   = aw_queue[0].id;
+            br.resp = aw_queue[0].resp;
+            if (br.resp == 2'b00 && aw_queue[0].excl && aw_queue[0].excl_ok) begin
+              br.resp = 2'b01;
+              excl_addr.delete(aw_queue[0].id);
+            end
+            br.ready_at = cycle + latency();
+            b_queue.push_back(br);
+            void'(aw_queue.pop_front());
+          end
+        end
+      end
+      wready <= coin(ready_pct) && (aw_queue.size() > 0);
+
+      // B, in order
+      if (bvalid && bready) begin
+        void'(b_queue.pop_front());
+        bvalid <= 1'b0;
+      end else if (!bvalid && b_queue.size() > 0 && b_queue[0].ready_at <= cycle && coin(
+              resp_pct
+          )) begin
+        bvalid <= 1'b1;
+        bid    <= b_queue[0].id;
+        bresp  <= b_queue[0].resp;
+      end
+    end
+  end
+
+  // An exclusive write by another ID to a reserved address clears the reservation
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && !awlock) begin
+      foreach (excl_addr[id])
+      if (excl_addr[id] / 128 == longint'(awaddr) / 128) excl_addr.delete(id);
+    end
+  end
+
+endmodule

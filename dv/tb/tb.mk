@@ -1,0 +1,24 @@
+# ============================================================================
+# tb.mk : top-level testbench build and tests
+# ============================================================================
+
+TB_DIR    := dv/tb
+TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
+TB_VFLAGS := --binary --timing --assert -j 4 -O2 -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -CFLAGS -O1
+
+# build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
+$(BUILD)/tb/full-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null)
+	@mkdir -p $(BUILD)/tb/full-$*
+	$(VERILATOR) $(TB_VFLAGS) --top-module oc_tb_top -Mdir $(BUILD)/tb/full-$* \
+	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS) $(TB_SRCS) >$(BUILD)/tb/full-$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb/full-$*/build.log; exit 1)
+
+$(BUILD)/tb/pnr-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null)
+	@mkdir -p $(BUILD)/tb/pnr-$*
+	$(VERILATOR) $(TB_VFLAGS) --top-module oc_tb_top -Mdir $(BUILD)/tb/pnr-$* \
+	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
+	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS) $(TB_SRCS) >$(BUILD)/tb/pnr-$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb/pnr-$*/build.log; exit 1)
+
+tb-build: $(BUILD)/tb/full-compute/Voc_tb_top
