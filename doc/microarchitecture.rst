@@ -1,0 +1,333 @@
+==========================================
+Ocotea-SM Microarchitecture
+==========================================
+
+1 Design
+========
+
+Ocotea-SM is one streaming multiprocessor for a multi-tenant compute GPU.
+Thread blocks (CTAs) arrive as descriptors, run as warps of 32 threads on four
+sub-cores, reach memory through one AXI4 master and leave one completion
+record each. A CTA that faults is stopped alone with an error record, and the
+CTAs beside it finish with their results unchanged.
+
+The block runs on one clock with one active-low asynchronous reset, which is
+synchronized inside the block (``oc_reset_sync``). There is no clock-domain
+crossing.
+
+The shipped configurations are listed in the following table. The pnr
+configuration is the reduced one that the layout flow runs.
+
+================= ============= ============= ==================================
+Parameter         full          pnr           Meaning
+================= ============= ============= ==================================
+NUM_SUBCORES      4             1             sub-cores
+WARP_SLOTS        16            8             warp slots per sub-core
+ARRAY_KB          128           64            shared memory and L1 array
+VARIANT           compute or    compute       variant unit build
+                  inference
+CTA slots         16            16            resident CTAs
+================= ============= ============= ==================================
+
+The compute and inference builds come from one source. The file lists
+``rtl/oc_sm_compute.f`` and ``rtl/oc_sm_inference.f`` differ only in the
+define that selects the variant unit and its opcodes.
+
+2 Units
+=======
+
+The units and their modules are listed in the following table.
+
+======================= ============= =================================================
+Unit                    Top module    Instances and job
+======================= ============= =================================================
+launch and containment  oc_launch     1: descriptor intake, admission, allocation,
+                                      zeroing, warp setup, named barriers, watchdog,
+                                      kill and drain, error records, completions, APB
+instruction cache       oc_icache     1: 32 KB, 4-way, 128-byte lines, four fetch ports
+fetch                   oc_fetch      per sub-core: warp selection, fetch PC, replay
+decode to issue         oc_issue      per sub-core: two decoders, I-buffer, scoreboard,
+                                      SIMT stack, predicates, warp scheduler
+operand collector       oc_opcoll     per sub-core: eight collector units, four-bank
+                                      register file
+FP32/INT32 lanes        oc_alu        per sub-core: 16 lanes, FMA in four stages
+SFU                     oc_sfu        per sub-core: 4 lanes, table and quadratic
+variant unit            oc_variant    per sub-core: 4 FP64 FMA lanes or 16 INT8
+                                      dot-product lanes
+write-back              oc_writeback  per sub-core: bank write ports, predicates,
+                                      scoreboard release
+load-store              oc_lsu        1: four ports, checks, coalescing, shared passes
+shared memory and L1    oc_l1         1: 32-bank array, L1 tags, 64 MSHRs, AXI master
+======================= ============= =================================================
+
+Shared types (descriptor, decoded instruction, identifiers and every request
+and response between units) are defined in ``oc_pkg``. Every array above
+4,096 bits sits behind a RAM wrapper (``oc_ram_1rw`` over ``fakeram7`` macros,
+``oc_ram_1r1w`` over ``fakeregfile`` macros).
+
+3 Sub-core pipeline
+===================
+
+3.1 Stages
+----------
+
+A sub-core issues at most one warp instruction per cycle. The stages are
+listed in the following table.
+
+============= ======== ===============================================================
+Stage         Cycles   Work
+============= ======== ===============================================================
+fetch         2        warp selection, tag lookup, one 32-byte sector read
+decode        1        two decoders, encoding and register-range checks, I-buffer write
+issue         1        warp selection, guard predicates, control instructions
+collect       2 or     collector unit allocation, bank arbitration, register read
+              more
+dispatch      2        lanes 0 to 15, then 16 to 31 (8 chunks of 4 for SFU and FP64)
+execute       4        FMA; the SFU and FP64 lanes take more stages
+write-back    1 to 2   masked bank write, scoreboard release
+============= ======== ===============================================================
+
+3.2 Fetch
+---------
+
+A warp has at most one fetch in flight from selection to decode. A fetch reads
+one 32-byte sector and returns up to two sequential instructions, and it never
+returns an instruction past a control instruction (BRA, EXIT, BAR, FENCE) or
+past one whose next PC equals the reconvergence PC of the warp's top stack
+entry. After such an instruction the warp waits for the issue stage to give
+its next PC. No fetched instruction is ever discarded, so there is no flush
+path. A fetch is made only for a warp with a free I-buffer entry.
+
+The instruction cache has four fetch ports, one per sub-core. Each port has
+its own copy of the tags, written together on a refill, so four lookups
+proceed every cycle. The data sits in four sector banks of ``fakeram7_256x256``
+(bank s holds sector s of every line), and ports that read the same row of a
+bank in one cycle share the read. A miss allocates a miss entry, a second miss
+to the same line merges into it, and hits to other lines go on. A refill
+reads the line through the L1's AXI master with bit 7 of the read ID set. A
+refill error fills nothing, and the warps waiting on the line receive a
+fetch with cause SLVERR or DECERR. A PC at or beyond the end of the code
+window is not fetched, and the warp receives a fetch with cause PC_RANGE.
+
+3.3 Decode and issue
+--------------------
+
+Decode checks every encoding rule of the instruction set and the register
+range against the CTA's registers per thread. Decode never faults by itself.
+It writes the cause into the I-buffer entry, and the fault is raised when that
+entry reaches issue, so the record carries the exact PC and active mask. Each
+warp has two I-buffer entries with valid and ready bits.
+
+The ready bit holds the scoreboard term only. It is recomputed every cycle from
+the registered scoreboard, and in the cycle an entry issues, the warp's other
+entry is also checked against the destination that issue reserves. Barrier
+wait, fence wait and collector availability are separate per-warp and
+per-class terms that the issue stage ANDs in. An instruction is issued when
+its sources and destination hit no pending write of its warp, the warp has a
+free scoreboard entry if it writes, no older instruction of the warp still has
+operand reads outstanding, the warp waits at no barrier or fence, and a
+collector unit of its class is free.
+
+The issue stage reads the guard predicates and forms the execution mask.
+An instruction whose guard is false on every active lane advances the PC
+without a collector unit. Control instructions are resolved at issue and
+never reach a collector. S2R becomes an ALU operation whose immediate holds
+the value, with the lane index added for TID and LANEID. The issue stage also
+computes the physical bank and row of every register operand from the warp's
+granule map.
+
+3.4 Scoreboard
+--------------
+
+Each warp has six pending-write entries, each naming a register, a register
+pair or a predicate. An entry is allocated at issue and released by
+write-back after the instruction's last write. Each warp also has three memory
+counters: instructions that have not yet entered the memory pipeline, loads
+(and atomics) whose data has not fully returned, and stores whose write
+responses have not all returned.
+
+3.5 SIMT stack
+--------------
+
+Each warp has a stack of eight entries holding target PC, reconvergence PC
+and active mask. A diverging branch turns the top entry into the
+reconvergence entry and pushes the not-taken and then the taken entry. The
+two masks are disjoint and their union is the parent mask. When a warp's next
+PC equals the top entry's reconvergence PC, the entry is popped. EXIT removes
+its lanes from the live mask, which is applied to each entry as it reaches the
+top, and the warp retires when its live mask is empty. EXIT issues only when
+the warp's load and store counters are zero, so a warp never retires with a
+memory access in flight. A ninth entry is a stack overflow fault until spilling
+to local memory is built.
+
+3.6 Warp scheduler
+------------------
+
+Each sub-core schedules in two levels. An active set holds at most eight
+warps. Warps leave it when they wait for memory data, a barrier, a stack fill
+or an instruction refill, and ready pending warps refill it oldest first.
+Inside the set the policy is greedy-then-oldest: the last issued warp keeps
+priority while it is ready, otherwise the oldest ready warp issues. A warp that
+has been ready but not issued for the starvation bound (STARVE_BOUND, 64
+cycles after reset) takes priority. The bound also applies to ready warps
+outside the active set, which then replace a member of the set, so warps
+that never wait cannot lock other warps out.
+
+4 Register file and operand collector
+=====================================
+
+Each sub-core has 64 KB of registers in four banks. A bank row holds one warp
+register (32 lanes of 32 bits) and each bank has 128 rows, built from sixteen
+``fakeregfile_128x64`` macros with one read and one masked write per cycle.
+Register r of warp slot w is in bank (r + w) mod 4. Registers are allocated
+in granules of 8 per thread, two rows in every bank, and each warp slot has a
+map of 8 granule indices. The row of register r is twice the granule index of
+r / 8, plus bit 2 of r.
+
+Eight collector units serve each sub-core: four for the FP32/INT32 lanes, two
+for load-store, one for the SFU and one for the variant unit. A unit holds one
+instruction and its operands. Each bank has a round-robin arbiter over the
+units' pending reads, so every operand is read exactly once within a bound.
+The two load-store units dispatch in issue order, so a warp's memory
+instructions reach the load-store unit in program order.
+
+5 Execution and write-back
+==========================
+
+The FP32/INT32 lanes take a half warp per cycle, two cycles per warp
+instruction, with a fixed latency of four cycles. Each lane has a fused
+multiply-add in four stages (multiplier tree, alignment and compression,
+addition and normalization, rounding), which also performs FP16x2 as two
+binary16 operations and the INT32 operations.
+
+The SFU has four lanes and takes eight cycles per warp instruction. The
+variant unit has four FP64 FMA lanes (eight cycles per warp instruction) in
+the compute build, or sixteen INT8 dot-product lanes (two cycles) in the
+inference build.
+
+Write-back takes results from the FP32/INT32 lanes, the SFU, the variant unit,
+the load-store unit and the launch unit's zeroing. Each bank takes one write
+per cycle. The FP32/INT32 result has priority and every other source waits in
+a small queue with backpressure. An FP64 result writes two banks in one
+cycle. Results whose warp slot was freed or whose epoch is stale are
+dropped.
+
+The dependent-FMA chain at eight warps per sub-core keeps the lanes 90% busy
+when the latency from an issue to the issue of its dependant is at most 16
+cycles. No bypass network is needed.
+
+6 Memory
+========
+
+6.1 Load-store unit
+-------------------
+
+The load-store unit takes one warp instruction per cycle from a round-robin
+arbiter over the four sub-core ports. It computes each lane's offset (register
+plus signed immediate) and checks alignment, the window or shared size and
+the permission. A failing instruction performs no access and reports a fault
+with the failing lanes. The instruction still produces its completion events,
+so the scoreboard and the counters drain.
+
+Global accesses are coalesced into one request per 128-byte line, one line per
+cycle, with the window base added once per line. A load table holds every load
+in flight with its lanes' word offsets, and each line's data returns to the
+sub-core's write-back with a lane mask. A store becomes one AXI write per line
+with byte strobes, and a write tracker holds the warp, PC and lanes of every
+line until its response returns.
+
+Shared memory maps word offset a to bank a[6:2] and to row a[N:7] plus the
+CTA's base row. Each pass serves at most one row per bank, and lanes reading
+one word share a pass, so a conflict-free instruction takes one pass and a
+stride-2 instruction exactly two.
+
+Instructions enter the L1 and shared-memory pipeline in the order the unit
+accepted them. A warp's barrier arrival or fence counts only after all its
+earlier memory instructions have entered this pipeline.
+
+6.2 Shared memory and L1
+------------------------
+
+The 32-bank array holds shared memory in its lowest rows and L1 lines in the
+rest. A launch chooses 1, 2 or 3 quarters of the array for shared memory. A
+quarter holds S four-way sets, where S is the rows per bank divided by 16 (64
+in the full configuration, 32 in the pnr configuration), and the L1 has one
+slice of S sets per free quarter. The set index is the low log2(S) bits of
+the line address and a slice select. The slice select is empty for one slice,
+the next line-address bit for two slices, and the line address above the low
+log2(S) bits modulo 3 for three slices. Tags hold every line-address bit above
+the low log2(S) bits.
+
+The L1 is 4-way and write-through with no write allocate, 128-byte lines and
+pseudo-LRU replacement. A load miss allocates one of 64 MSHRs (one per line)
+and reserves the victim way, which is neither hit nor evicted until its
+targets are served. A later miss to the same line merges as another target.
+Fill beats are written as they arrive, the MSHR is freed at the last beat,
+and its targets pass to a serve queue that reads the line once into a
+one-row buffer and serves every target from it. Fills have priority at the
+banks, and ``rready`` drops only while the serve queue is full.
+
+A load that misses while a write to its line is outstanding waits for the
+write response. A store to a line with an MSHR or a pending serve waits until
+the fill is done, and then updates the line if the fill installed it. A fill
+answered with SLVERR or DECERR installs nothing and returns the error to
+every target. A write answered with an error faults the storing CTA and
+invalidates the line.
+
+7 Launch and containment
+========================
+
+7.1 Admission and start
+-----------------------
+
+The launch unit parses each descriptor, applies the admission checks of the
+interface specification, and allocates a CTA slot, warp slots, register
+granules and a shared-memory range. It writes zeros into every register row
+and shared-memory row of the new CTA, broadcasts the CTA's configuration to
+the units that keep per-CTA state, and then starts each warp with its PC, live
+mask, granule map and epoch.
+
+7.2 Barriers
+------------
+
+Each CTA has eight named barriers. An arrival adds its thread count, and the
+barrier releases its waiting warps when the count is reached. A barrier-count
+mismatch faults the CTA. A CTA with a warp waiting at a barrier and no
+barrier progress for the watchdog limit faults with BAR_TIMEOUT, naming the
+lowest waiting warp.
+
+7.3 Kill and drain
+------------------
+
+The first fault of a CTA kills it. Fetch and issue stop for its warps at once,
+and their I-buffer entries are dropped. Every instruction that already issued
+runs to completion, with its checks and AXI accesses, and only the remaining
+passes of a shared atomic are abandoned. No MSHR is cancelled and no
+response is dropped, so a live CTA that shares an MSHR with a killed one is
+served as usual. A fault of the recorded warp that is older in program order,
+by the per-warp sequence number, replaces the record until the drain ends.
+
+The drain ends when none of the CTA's warps has a pending write, an
+outstanding operand read or a memory counter above zero. The warps, registers
+and shared memory are then freed. The CTA slot waits until its record has
+been queued and its completion accepted into the completion queue, so a slow
+reader holds slots and never execution resources. Every warp slot carries an
+epoch that increments when the slot is freed, and write-back drops results
+with a stale epoch.
+
+7.4 Cache maintenance
+---------------------
+
+Software can invalidate both caches through CTRL.INVALIDATE. Admission stops
+until both caches report that every line is invalid and that no fill started
+before the request can install a line. Fills in flight still serve the loads
+waiting for them.
+
+8 Reset
+=======
+
+Reset clears every valid bit, counter, queue pointer and state machine. RAM
+contents are not cleared, because registers and shared memory are zeroed at
+admission and cache lines are invalid after reset. No port transfers while
+the block is in reset, and every port accepts a transfer from the first cycle
+after the internal reset ends.
