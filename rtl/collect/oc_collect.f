@@ -1,2 +1,7 @@
+oc_collect_pkg.sv
+oc_rf_bank.sv
+oc_bank_arb.sv
+oc_collector_unit.sv
+oc_dispatch.sv
 oc_opcoll.sv
 oc_writeback.sv
