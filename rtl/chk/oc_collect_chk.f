@@ -1,0 +1,4 @@
+oc_opcoll_arb_chk.sv
+oc_opcoll_chk.sv
+oc_writeback_chk.sv
+oc_collect_bind.sv

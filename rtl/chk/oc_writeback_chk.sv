@@ -1,0 +1,77 @@
+// ============================================================================
+// oc_writeback_chk.sv : write-back priority and release assertions
+// ============================================================================
+
+module oc_writeback_chk
+  import oc_pkg::*;
+(
+    // The checker watches whole packets and checks only some fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  alu_wb_rsp_valid_e4,
+    input oc_alu_rsp_t                                           alu_wb_rsp_e4,
+    input logic                                                  alu_alive_w,
+    input logic                                                  sfu_wb_rsp_valid_e8,
+    input oc_sfu_rsp_t                                           sfu_wb_rsp_e8,
+    input logic                                                  wb_sfu_rsp_ready_w,
+    input logic                                                  var_wb_rsp_valid_e8,
+    input oc_var_rsp_t                                           var_wb_rsp_e8,
+    input logic                                                  wb_var_rsp_ready_w,
+    input logic                                                  lsu_sc_ld_rsp_valid_m7,
+    input oc_ld_rsp_t                                            lsu_sc_ld_rsp_m7,
+    input logic                                                  sc_lsu_ld_rsp_ready_w,
+    input logic                                                  lc_sc_rf_zero_valid_l,
+    input oc_rf_zero_t                                           lc_sc_rf_zero_l,
+    input logic                                                  sc_lc_rf_zero_ready_w,
+    input logic          [     OC_RF_BANKS-1:0]                  wb_rf_wr_valid_w,
+    input logic          [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] wb_rf_wr_row_w,
+    input oc_lane_mask_t [     OC_RF_BANKS-1:0]                  wb_rf_wr_mask_w,
+    input logic          [OC_RELEASE_PORTS-1:0]                  wb_is_release_valid_w,
+    input logic                                                  wb_is_pred_wr_valid_w
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ---- the ALU result is never held back ----
+  a_alu_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_alive_w && alu_wb_rsp_e4.tag.rd_wr |->
+      wb_rf_wr_valid_w[alu_wb_rsp_e4.tag.rd_loc.bank] &&
+      (wb_rf_wr_row_w[alu_wb_rsp_e4.tag.rd_loc.bank] == alu_wb_rsp_e4.tag.rd_loc.row) &&
+      (wb_rf_wr_mask_w[alu_wb_rsp_e4.tag.rd_loc.bank] ==
+       (alu_wb_rsp_e4.half ? {alu_wb_rsp_e4.mask, 16'h0} : {16'h0, alu_wb_rsp_e4.mask})));
+  a_alu_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_is_release_valid_w[0] |-> alu_wb_rsp_valid_e4 && alu_wb_rsp_e4.last);
+  a_alu_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_is_pred_wr_valid_w |-> alu_wb_rsp_valid_e4 && alu_wb_rsp_e4.tag.pd_wr);
+  a_alu_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_wb_rsp_valid_e4 && !alu_alive_w |-> !wb_is_release_valid_w[0] && !wb_is_pred_wr_valid_w);
+
+  // ---- queued sources hold until accepted ----
+  a_sfu_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfu_wb_rsp_valid_e8 && !wb_sfu_rsp_ready_w |=> sfu_wb_rsp_valid_e8 && $stable(
+      sfu_wb_rsp_e8
+  ));
+  a_var_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      var_wb_rsp_valid_e8 && !wb_var_rsp_ready_w |=> var_wb_rsp_valid_e8 && $stable(
+      var_wb_rsp_e8
+  ));
+  a_ld_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_sc_ld_rsp_valid_m7 && !sc_lsu_ld_rsp_ready_w |=>
+      lsu_sc_ld_rsp_valid_m7 && $stable(
+      lsu_sc_ld_rsp_m7
+  ));
+  a_zero_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_sc_rf_zero_valid_l && !sc_lc_rf_zero_ready_w |=>
+      lc_sc_rf_zero_valid_l && $stable(
+      lc_sc_rf_zero_l
+  ));
+
+endmodule
