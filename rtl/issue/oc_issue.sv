@@ -1,75 +1,554 @@
 // ============================================================================
-// oc_issue.sv : interface stub, body not written yet
+// oc_issue.sv : decode, I-buffer, scoreboard, SIMT stack and issue
 // ============================================================================
 
 module oc_issue
   import oc_pkg::*;
+  import oc_issue_pkg::*;
 #(
-    parameter int unsigned SC_ID = 0,
+    parameter int unsigned SC_ID      = 0,
     parameter int unsigned WARP_SLOTS = 16,
-    parameter oc_variant_e VARIANT = OC_BUILD_VARIANT
+    parameter oc_variant_e VARIANT    = OC_BUILD_VARIANT
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic lc_all_cta_cfg_valid_l,
-    input oc_cta_t lc_all_cta_cfg_slot_l,
-    input oc_cta_cfg_t lc_all_cta_cfg_l,
-    input logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
-    input logic [15:0] lc_all_starve_bound_l,
-    input logic lc_sc_warp_init_valid_l,
-    input oc_warp_init_t lc_sc_warp_init_l,
-    input logic lc_sc_warp_free_valid_l,
-    input oc_wslot_t lc_sc_warp_free_wslot_l,
-    input logic fe_de_bundle_valid_f1,
-    input oc_fetch_bundle_t fe_de_bundle_f1,
-    output logic [WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
-    output logic is_fe_redirect_valid_i,
-    output oc_redirect_t is_fe_redirect_i,
-    output logic [WARP_SLOTS-1:0] ss_fe_rpc_valid_i,
-    output oc_pc_t [WARP_SLOTS-1:0] ss_fe_rpc_i,
-    output logic is_co_issue_valid_i,
-    output oc_issue_t is_co_issue_i,
-    input logic [OC_CU_CLASSES-1:0] co_is_free_c,
-    input logic co_is_reads_done_valid_c,
-    input oc_reads_done_t co_is_reads_done_c,
-    input logic [OC_RELEASE_PORTS-1:0] wb_is_release_valid_w,
-    input oc_sb_release_t [OC_RELEASE_PORTS-1:0] wb_is_release_w,
-    input logic wb_is_pred_wr_valid_w,
-    input oc_pred_wr_t wb_is_pred_wr_w,
-    input logic lsu_sc_event_valid_m,
-    input oc_mem_event_t lsu_sc_event_m,
-    output logic is_lsu_stack_req_valid_i,
-    output oc_lsu_req_t is_lsu_stack_req_i,
-    input logic lsu_is_stack_req_ready_i,
-    input logic wb_is_fill_valid_w,
-    input oc_ld_rsp_t wb_is_fill_w,
-    output logic sc_lc_bar_valid_i,
-    output oc_bar_arrive_t sc_lc_bar_i,
-    input logic [WARP_SLOTS-1:0] lc_sc_bar_release_l,
-    output logic sc_lc_fault_valid_i,
-    output oc_fault_t sc_lc_fault_i,
-    output logic sc_lc_retire_valid_i,
-    output oc_wslot_t sc_lc_retire_wslot_i,
-    output logic [WARP_SLOTS-1:0] sc_lc_warp_busy_i,
-    output logic sc_lc_issued_i
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         lc_all_cta_cfg_valid_l,
+    input  oc_cta_t                                      lc_all_cta_cfg_slot_l,
+    // Only the special-register values of the configuration are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  oc_cta_cfg_t                                  lc_all_cta_cfg_l,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [    OC_CTA_SLOTS-1:0]      lc_all_kill_l,
+    input  logic             [                15:0]      lc_all_starve_bound_l,
+    input  logic                                         lc_sc_warp_init_valid_l,
+    // The start PC goes to fetch, not here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  oc_warp_init_t                                lc_sc_warp_init_l,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         lc_sc_warp_free_valid_l,
+    input  oc_wslot_t                                    lc_sc_warp_free_wslot_l,
+    input  logic                                         fe_de_bundle_valid_f1,
+    input  oc_fetch_bundle_t                             fe_de_bundle_f1,
+    output logic             [      WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
+    output logic                                         is_fe_redirect_valid_i,
+    output oc_redirect_t                                 is_fe_redirect_i,
+    output logic             [      WARP_SLOTS-1:0]      ss_fe_rpc_valid_i,
+    output oc_pc_t           [      WARP_SLOTS-1:0]      ss_fe_rpc_i,
+    output logic                                         is_co_issue_valid_i,
+    output oc_issue_t                                    is_co_issue_i,
+    input  logic             [   OC_CU_CLASSES-1:0]      co_is_free_c,
+    input  logic                                         co_is_reads_done_valid_c,
+    input  oc_reads_done_t                               co_is_reads_done_c,
+    input  logic             [OC_RELEASE_PORTS-1:0]      wb_is_release_valid_w,
+    input  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]      wb_is_release_w,
+    input  logic                                         wb_is_pred_wr_valid_w,
+    input  oc_pred_wr_t                                  wb_is_pred_wr_w,
+    input  logic                                         lsu_sc_event_valid_m,
+    input  oc_mem_event_t                                lsu_sc_event_m,
+    output logic                                         is_lsu_stack_req_valid_i,
+    output oc_lsu_req_t                                  is_lsu_stack_req_i,
+    // Stack spill and fill are not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                         lsu_is_stack_req_ready_i,
+    input  logic                                         wb_is_fill_valid_w,
+    input  oc_ld_rsp_t                                   wb_is_fill_w,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         sc_lc_bar_valid_i,
+    output oc_bar_arrive_t                               sc_lc_bar_i,
+    input  logic             [      WARP_SLOTS-1:0]      lc_sc_bar_release_l,
+    output logic                                         sc_lc_fault_valid_i,
+    output oc_fault_t                                    sc_lc_fault_i,
+    output logic                                         sc_lc_retire_valid_i,
+    output oc_wslot_t                                    sc_lc_retire_wslot_i,
+    output logic             [      WARP_SLOTS-1:0]      sc_lc_warp_busy_i,
+    output logic                                         sc_lc_issued_i
 );
 
-  assign de_fe_ibuf_free_d = '0;
-  assign is_fe_redirect_valid_i = '0;
-  assign is_fe_redirect_i = '0;
-  assign ss_fe_rpc_valid_i = '0;
-  assign ss_fe_rpc_i = '0;
-  assign is_co_issue_valid_i = '0;
-  assign is_co_issue_i = '0;
-  assign is_lsu_stack_req_valid_i = '0;
-  assign is_lsu_stack_req_i = '0;
-  assign sc_lc_bar_valid_i = '0;
-  assign sc_lc_bar_i = '0;
-  assign sc_lc_fault_valid_i = '0;
-  assign sc_lc_fault_i = '0;
-  assign sc_lc_retire_valid_i = '0;
-  assign sc_lc_retire_wslot_i = '0;
-  assign sc_lc_warp_busy_i = '0;
-  assign sc_lc_issued_i = '0;
+  localparam int unsigned IB_SLOTS = 2;
+  localparam int unsigned SLOT_W = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1;
+  localparam int unsigned IDLE_W = 4;
+  localparam logic [IDLE_W-1:0] IDLE_LIMIT = '1;
+
+  // ==========================================================================
+  // Per-CTA and per-warp context
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [15:0]             ctaid_x;
+    logic [15:0]             ctaid_y;
+    logic [15:0]             ctaid_z;
+    logic [OC_THREADS_W-1:0] threads;
+  } cta_ctx_t;
+
+  cta_ctx_t        [OC_CTA_SLOTS-1:0]                 cta_ctx_q;
+  logic            [  WARP_SLOTS-1:0]                 alive_q;
+  logic            [  WARP_SLOTS-1:0]                 stopped_q;
+  oc_cta_t         [  WARP_SLOTS-1:0]                 cta_q;
+  oc_epoch_t       [  WARP_SLOTS-1:0]                 epoch_q;
+  oc_cta_warp_t    [  WARP_SLOTS-1:0]                 cta_warp_q;
+  oc_granule_map_t [  WARP_SLOTS-1:0]                 gmap_q;
+  logic            [  WARP_SLOTS-1:0][OC_NREGS_W-1:0] nregs_q;
+  oc_seq_t         [  WARP_SLOTS-1:0]                 seq_q;
+  logic            [  WARP_SLOTS-1:0][    IDLE_W-1:0] idle_q;
+
+  logic            [  WARP_SLOTS-1:0]                 init_here;
+  logic            [  WARP_SLOTS-1:0]                 free_here;
+  logic            [  WARP_SLOTS-1:0]                 killed;
+  logic            [  WARP_SLOTS-1:0]                 flush;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      init_here[w] = lc_sc_warp_init_valid_l && (lc_sc_warp_init_l.wslot == oc_wslot_t'(w));
+      free_here[w] = lc_sc_warp_free_valid_l && (lc_sc_warp_free_wslot_l == oc_wslot_t'(w));
+      killed[w]    = alive_q[w] && lc_all_kill_l[cta_q[w]];
+      flush[w]     = init_here[w] || free_here[w] || killed[w];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cta_ctx_q <= '0;
+    else if (lc_all_cta_cfg_valid_l) begin
+      cta_ctx_q[lc_all_cta_cfg_slot_l] <= '{
+          ctaid_x: lc_all_cta_cfg_l.desc.ctaid_x,
+          ctaid_y: lc_all_cta_cfg_l.desc.ctaid_y,
+          ctaid_z: lc_all_cta_cfg_l.desc.ctaid_z,
+          threads: lc_all_cta_cfg_l.desc.threads
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cta_q      <= '0;
+      epoch_q    <= '0;
+      cta_warp_q <= '0;
+      gmap_q     <= '0;
+      nregs_q    <= '0;
+    end else if (lc_sc_warp_init_valid_l) begin
+      cta_q[init_slot]      <= lc_sc_warp_init_l.cta;
+      epoch_q[init_slot]    <= lc_sc_warp_init_l.epoch;
+      cta_warp_q[init_slot] <= lc_sc_warp_init_l.cta_warp;
+      gmap_q[init_slot]     <= lc_sc_warp_init_l.granules;
+      nregs_q[init_slot]    <= lc_sc_warp_init_l.nregs;
+    end
+  end
+
+  // ==========================================================================
+  // Decode and I-buffer
+  // ==========================================================================
+
+  oc_instr_t [IB_SLOTS-1:0] de_instr_d;
+  logic      [         1:0] de_count_d;
+
+  for (genvar d = 0; d < IB_SLOTS; d++) begin : g_decode
+    oc_decode #(
+        .VARIANT(VARIANT)
+    ) u_decode (
+        .fe_de_instr_d(fe_de_bundle_f1.instr[d]),
+        .fe_de_pc_d   (fe_de_bundle_f1.pc + oc_pc_t'(d)),
+        .fe_de_cause_d(fe_de_bundle_f1.cause),
+        .de_nregs_d   (nregs_q[SLOT_W'(fe_de_bundle_f1.wslot)]),
+        .de_ib_instr_d(de_instr_d[d])
+    );
+  end
+
+  // A bundle with a fetch fault carries one entry that faults at issue.
+  assign de_count_d = (fe_de_bundle_f1.cause != OC_CAUSE_NONE) ? 2'd1 : fe_de_bundle_f1.count;
+
+  oc_instr_t [WARP_SLOTS-1:0][IB_SLOTS-1:0] ib_next_d;
+  logic      [WARP_SLOTS-1:0][IB_SLOTS-1:0] sb_ready_d;
+  logic      [WARP_SLOTS-1:0][IB_SLOTS-1:0] sb_load_wait_d;
+  logic      [WARP_SLOTS-1:0]               head_valid;
+  oc_instr_t [WARP_SLOTS-1:0]               head;
+  logic      [WARP_SLOTS-1:0]               head_ready;
+  logic      [WARP_SLOTS-1:0]               head_load_wait;
+  logic                                     pick_valid;
+  oc_wslot_t                                pick;
+  logic      [    SLOT_W-1:0]               pick_slot;
+  logic      [    SLOT_W-1:0]               init_slot;
+
+  assign pick_slot = SLOT_W'(pick);
+  assign init_slot = SLOT_W'(lc_sc_warp_init_l.wslot);
+
+  oc_ibuffer #(
+      .WARP_SLOTS(WARP_SLOTS)
+  ) u_ibuffer (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .de_ib_wr_valid_d      (fe_de_bundle_valid_f1),
+      .de_ib_wr_wslot_d      (fe_de_bundle_f1.wslot),
+      .de_ib_wr_count_d      (de_count_d),
+      .de_ib_wr_instr_d      (de_instr_d),
+      .ib_sb_next_d          (ib_next_d),
+      .sb_ib_ready_d         (sb_ready_d),
+      .sb_ib_load_wait_d     (sb_load_wait_d),
+      .is_ib_pop_valid_i     (pick_valid),
+      .is_ib_pop_wslot_i     (pick),
+      .is_ib_flush_i         (flush),
+      .ib_is_head_valid_i    (head_valid),
+      .ib_is_head_i          (head),
+      .ib_is_head_ready_i    (head_ready),
+      .ib_is_head_load_wait_i(head_load_wait),
+      .de_fe_ibuf_free_d     (de_fe_ibuf_free_d)
+  );
+
+  // ==========================================================================
+  // Scoreboard, predicates and SIMT stack
+  // ==========================================================================
+
+  logic      [ WARP_SLOTS-1:0] sb_clear;
+  logic      [ WARP_SLOTS-1:0] sb_has_free;
+  logic      [ WARP_SLOTS-1:0] sb_reads_idle;
+  logic      [ WARP_SLOTS-1:0] sb_entered;
+  logic      [ WARP_SLOTS-1:0] sb_quiet;
+  logic      [ WARP_SLOTS-1:0] sb_mem_full;
+  logic      [ WARP_SLOTS-1:0] sb_busy;
+  logic      [OC_SB_IDX_W-1:0] sb_idx;
+  logic                        alloc_valid;
+  logic                        coll_valid;
+  logic                        coll_load;
+  logic                        coll_store;
+  oc_instr_t                   pick_instr;
+
+  oc_scoreboard #(
+      .WARP_SLOTS(WARP_SLOTS)
+  ) u_scoreboard (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .lc_sb_init_valid_l      (lc_sc_warp_init_valid_l),
+      .lc_sb_init_wslot_l      (lc_sc_warp_init_l.wslot),
+      .lc_sb_init_epoch_l      (lc_sc_warp_init_l.epoch),
+      .lc_sb_free_valid_l      (lc_sc_warp_free_valid_l),
+      .lc_sb_free_wslot_l      (lc_sc_warp_free_wslot_l),
+      .ib_sb_next_d            (ib_next_d),
+      .sb_ib_ready_d           (sb_ready_d),
+      .sb_ib_load_wait_d       (sb_load_wait_d),
+      .ib_sb_head_i            (head),
+      .ib_sb_head_ready_i      (head_ready),
+      .sb_is_clear_i           (sb_clear),
+      .is_sb_alloc_valid_i     (alloc_valid),
+      .is_sb_alloc_wslot_i     (pick),
+      .is_sb_alloc_instr_i     (pick_instr),
+      .sb_is_alloc_idx_i       (sb_idx),
+      .sb_is_has_free_i        (sb_has_free),
+      .is_sb_coll_valid_i      (coll_valid),
+      .is_sb_coll_wslot_i      (pick),
+      .is_sb_coll_load_i       (coll_load),
+      .is_sb_coll_store_i      (coll_store),
+      .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
+      .co_is_reads_done_c      (co_is_reads_done_c),
+      .wb_is_release_valid_w   (wb_is_release_valid_w),
+      .wb_is_release_w         (wb_is_release_w),
+      .lsu_sc_event_valid_m    (lsu_sc_event_valid_m),
+      .lsu_sc_event_m          (lsu_sc_event_m),
+      .sb_is_reads_idle_i      (sb_reads_idle),
+      .sb_is_entered_i         (sb_entered),
+      .sb_is_quiet_i           (sb_quiet),
+      .sb_is_mem_full_i        (sb_mem_full),
+      .sb_is_busy_i            (sb_busy)
+  );
+
+  oc_lane_mask_t [WARP_SLOTS-1:0][OC_NUM_PREDS-1:0] pred;
+
+  oc_pred_file #(
+      .WARP_SLOTS(WARP_SLOTS)
+  ) u_pred_file (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lc_pf_init_valid_l   (lc_sc_warp_init_valid_l),
+      .lc_pf_init_wslot_l   (lc_sc_warp_init_l.wslot),
+      .lc_pf_init_epoch_l   (lc_sc_warp_init_l.epoch),
+      .wb_is_pred_wr_valid_w(wb_is_pred_wr_valid_w),
+      .wb_is_pred_wr_w      (wb_is_pred_wr_w),
+      .pf_is_pred_i         (pred)
+  );
+
+  oc_lane_mask_t [WARP_SLOTS-1:0] active;
+  logic          [WARP_SLOTS-1:0] ss_busy;
+  logic          [WARP_SLOTS-1:0] ss_bar_wait;
+  logic          [WARP_SLOTS-1:0] ss_full;
+  logic                           ss_op_valid;
+  oc_ss_op_e                      ss_op;
+  oc_lane_mask_t                  pick_exec;
+  logic                           retire_valid;
+  oc_wslot_t                      retire_wslot;
+
+  oc_simt_stack #(
+      .WARP_SLOTS(WARP_SLOTS)
+  ) u_simt_stack (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lc_ss_init_valid_l    (lc_sc_warp_init_valid_l),
+      .lc_ss_init_wslot_l    (lc_sc_warp_init_l.wslot),
+      .lc_ss_init_live_l     (lc_sc_warp_init_l.live),
+      .is_ss_flush_i         (flush),
+      .is_ss_op_valid_i      (ss_op_valid),
+      .is_ss_op_wslot_i      (pick),
+      .is_ss_op_i            (ss_op),
+      .is_ss_op_pc_i         (pick_instr.pc),
+      .is_ss_op_mask_i       (pick_exec),
+      .is_ss_op_target_i     (pick_instr.imm[15:0]),
+      .is_ss_op_rpc_i        (pick_instr.imm[31:16]),
+      .lc_sc_bar_release_l   (lc_sc_bar_release_l),
+      .ss_is_active_i        (active),
+      .ss_is_busy_i          (ss_busy),
+      .ss_is_bar_wait_i      (ss_bar_wait),
+      .ss_is_full_i          (ss_full),
+      .ss_is_retire_valid_i  (retire_valid),
+      .ss_is_retire_wslot_i  (retire_wslot),
+      .is_fe_redirect_valid_i(is_fe_redirect_valid_i),
+      .is_fe_redirect_i      (is_fe_redirect_i),
+      .ss_fe_rpc_valid_i     (ss_fe_rpc_valid_i),
+      .ss_fe_rpc_i           (ss_fe_rpc_i)
+  );
+
+  // ==========================================================================
+  // Issue conditions per warp
+  // ==========================================================================
+
+  oc_lane_mask_t [WARP_SLOTS-1:0] exec;
+  logic          [WARP_SLOTS-1:0] faulting;
+  logic          [WARP_SLOTS-1:0] to_coll;
+  logic          [WARP_SLOTS-1:0] stack_ovf;
+  logic          [WARP_SLOTS-1:0] live;
+  logic          [WARP_SLOTS-1:0] ready;
+  logic          [WARP_SLOTS-1:0] candidate;
+  logic          [WARP_SLOTS-1:0] waiting;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      oc_lane_mask_t guard;
+      logic          ctrl;
+      logic          mem;
+      logic          op_ok;
+      logic          mem_wait;
+
+      guard = head[w].guard_en ? (pred[w][head[w].guard_pred] ^ {OC_LANES{head[w].guard_neg}}) : '1;
+      exec[w] = active[w] & guard;
+      ctrl = (head[w].unit_class == OC_CLASS_CTRL);
+      mem = (head[w].unit_class == OC_CLASS_LSU);
+      faulting[w] = (head[w].cause != OC_CAUSE_NONE);
+      to_coll[w] = !ctrl && (exec[w] != '0) && !faulting[w];
+      stack_ovf[w] = (head[w].opcode == OC_OP_BRA) && ss_full[w] && (exec[w] != '0) &&
+                     (exec[w] != active[w]);
+
+      // EXIT waits for the warp's memory and writes; BAR and FENCE wait until
+      // every earlier memory instruction has entered the memory pipeline.
+      mem_wait = 1'b0;
+      case (head[w].opcode)
+        OC_OP_EXIT:  mem_wait = (exec[w] != '0) && !sb_quiet[w];
+        OC_OP_BAR:   mem_wait = (exec[w] != '0) && !sb_entered[w];
+        OC_OP_FENCE: mem_wait = !sb_entered[w];
+        default:     mem_wait = 1'b0;
+      endcase
+
+      op_ok = sb_clear[w] && sb_reads_idle[w] && !mem_wait &&
+              !(to_coll[w] && (head[w].rd_wr || head[w].pd_wr) && !sb_has_free[w]) &&
+              !(to_coll[w] && mem && sb_mem_full[w]);
+
+      live[w] = alive_q[w] && !stopped_q[w] && !killed[w];
+      ready[w] = live[w] && head_valid[w] && !ss_busy[w] && (faulting[w] || stack_ovf[w] || op_ok);
+      candidate[w] = ready[w] && (!to_coll[w] || co_is_free_c[head[w].unit_class[1:0]] ||
+                                  faulting[w] || stack_ovf[w]);
+      waiting[w]   = live[w] && (ss_bar_wait[w] || (idle_q[w] == IDLE_LIMIT) ||
+                                 (head_valid[w] && !faulting[w] && (head_load_wait[w] || mem_wait)));
+    end
+  end
+
+  // ==========================================================================
+  // Warp scheduler
+  // ==========================================================================
+
+  logic [WARP_SLOTS-1:0] grant;
+
+  oc_warp_sched #(
+      .WARP_SLOTS(WARP_SLOTS)
+  ) u_warp_sched (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lc_ws_init_valid_l   (lc_sc_warp_init_valid_l),
+      .lc_ws_init_wslot_l   (lc_sc_warp_init_l.wslot),
+      .lc_all_starve_bound_l(lc_all_starve_bound_l),
+      .is_ws_live_i         (live),
+      .is_ws_ready_i        (ready),
+      .is_ws_candidate_i    (candidate),
+      .is_ws_wait_i         (waiting),
+      .ws_is_grant_valid_i  (pick_valid),
+      .ws_is_grant_i        (grant)
+  );
+
+  always_comb begin
+    pick = '0;
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      if (grant[w]) pick = oc_wslot_t'(w);
+    end
+  end
+
+  // ==========================================================================
+  // Issue of the picked warp
+  // ==========================================================================
+
+  logic pick_fault;
+  logic pick_ovf;
+  logic pick_coll;
+  logic pick_bar;
+
+  assign pick_instr = head[pick_slot];
+  assign pick_exec = exec[pick_slot];
+  assign pick_fault = pick_valid && faulting[pick_slot];
+  assign pick_ovf = pick_valid && !faulting[pick_slot] && stack_ovf[pick_slot];
+  assign pick_coll = pick_valid && to_coll[pick_slot];
+  assign pick_bar   = pick_valid && !faulting[pick_slot] && (pick_instr.opcode == OC_OP_BAR) &&
+                      (pick_exec != '0);
+
+  assign alloc_valid = pick_coll && (pick_instr.rd_wr || pick_instr.pd_wr);
+  assign coll_valid = pick_coll;
+  assign coll_load = (pick_instr.opcode == OC_OP_LD) || (pick_instr.opcode == OC_OP_ATOM);
+  assign coll_store = (pick_instr.opcode == OC_OP_ST);
+
+  always_comb begin
+    ss_op_valid = pick_valid && !pick_fault && !pick_ovf;
+    case (pick_instr.opcode)
+      OC_OP_BRA:   ss_op = SS_OP_BRA;
+      OC_OP_EXIT:  ss_op = SS_OP_EXIT;
+      OC_OP_BAR:   ss_op = (pick_exec != '0) ? SS_OP_BAR : SS_OP_NEXT;
+      OC_OP_FENCE: ss_op = SS_OP_NEXT;
+      default:     ss_op = SS_OP_SEQ;
+    endcase
+  end
+
+  // ---- special registers ----
+  // S2R leaves as an ALU instruction: imm holds the base value and
+  // modifier[0] asks the ALU to add the lane index.
+  function automatic oc_instr_t s2r_rewrite(input oc_instr_t in, input oc_cta_warp_t warp,
+                                            input cta_ctx_t ctx);
+    oc_instr_t out;
+    out          = in;
+    out.modifier = '0;
+    case (in.imm[7:0])
+      8'(OC_SR_TID): begin
+        out.imm      = 32'(warp) * OC_LANES;
+        out.modifier = 4'b0001;
+      end
+      8'(OC_SR_LANEID): begin
+        out.imm      = '0;
+        out.modifier = 4'b0001;
+      end
+      8'(OC_SR_WARPID):  out.imm = 32'(warp);
+      8'(OC_SR_CTAID_X): out.imm = 32'(ctx.ctaid_x);
+      8'(OC_SR_CTAID_Y): out.imm = 32'(ctx.ctaid_y);
+      8'(OC_SR_CTAID_Z): out.imm = 32'(ctx.ctaid_z);
+      default:           out.imm = 32'(ctx.threads);
+    endcase
+    return out;
+  endfunction
+
+  oc_issue_t issue_d;
+
+  always_comb begin
+    issue_d = '0;
+    issue_d.wslot = pick;
+    issue_d.cta = cta_q[pick_slot];
+    issue_d.epoch = epoch_q[pick_slot];
+    issue_d.seq = seq_q[pick_slot];
+    issue_d.sb_idx = sb_idx;
+    issue_d.instr = (pick_instr.opcode == OC_OP_S2R) ?
+        s2r_rewrite(pick_instr, cta_warp_q[pick_slot], cta_ctx_q[cta_q[pick_slot]]) : pick_instr;
+    issue_d.exec_mask = pick_exec;
+    issue_d.psel_mask = pred[pick_slot][pick_instr.sub[OC_PRED_W-1:0]];
+    issue_d.rd_loc = oc_rf_locate(gmap_q[pick_slot], pick, pick_instr.rd);
+    issue_d.ra_loc = oc_rf_locate(gmap_q[pick_slot], pick, pick_instr.ra);
+    issue_d.rb_loc = oc_rf_locate(gmap_q[pick_slot], pick, pick_instr.rb);
+    issue_d.rc_loc = oc_rf_locate(gmap_q[pick_slot], pick, pick_instr.rc);
+  end
+
+  // ---- issue, fault and barrier registers ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      is_co_issue_valid_i <= 1'b0;
+      sc_lc_fault_valid_i <= 1'b0;
+      sc_lc_bar_valid_i   <= 1'b0;
+      sc_lc_issued_i      <= 1'b0;
+    end else begin
+      is_co_issue_valid_i <= pick_coll;
+      sc_lc_fault_valid_i <= pick_fault || pick_ovf;
+      sc_lc_bar_valid_i   <= pick_bar;
+      sc_lc_issued_i      <= pick_valid && !pick_fault && !pick_ovf;
+    end
+  end
+
+  // Payloads are read only with their valid flags.
+  always_ff @(posedge clk) begin
+    if (pick_coll) is_co_issue_i <= issue_d;
+    if (pick_fault || pick_ovf) begin
+      sc_lc_fault_i <= '{
+          cta: cta_q[pick_slot],
+          sc: oc_sc_t'(SC_ID),
+          wslot: pick,
+          seq: seq_q[pick_slot],
+          pc: pick_instr.pc,
+          cause: pick_fault ? pick_instr.cause : OC_CAUSE_STACK_OVF,
+          lanes: active[pick_slot]
+      };
+    end
+    if (pick_bar) begin
+      sc_lc_bar_i <= '{
+          cta: cta_q[pick_slot],
+          sc: oc_sc_t'(SC_ID),
+          wslot: pick,
+          bar_id: pick_instr.modifier[OC_BAR_W-1:0],
+          count: pick_instr.imm[OC_BAR_COUNT_W-1:0],
+          threads: 6'($countones(pick_exec))
+      };
+    end
+  end
+
+  // ---- warp state ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q   <= '0;
+      stopped_q <= '0;
+      seq_q     <= '0;
+      idle_q    <= '0;
+    end else begin
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (init_here[w]) begin
+          alive_q[w]   <= 1'b1;
+          stopped_q[w] <= 1'b0;
+          seq_q[w]     <= '0;
+          idle_q[w]    <= '0;
+        end else if (free_here[w]) begin
+          alive_q[w]   <= 1'b0;
+          stopped_q[w] <= 1'b0;
+        end else begin
+          if (retire_valid && (retire_wslot == oc_wslot_t'(w))) alive_q[w] <= 1'b0;
+          if (pick_valid && (pick == oc_wslot_t'(w))) begin
+            seq_q[w] <= seq_q[w] + 1'b1;
+            if (pick_fault || pick_ovf) stopped_q[w] <= 1'b1;
+          end
+          if (head_valid[w] || ss_busy[w]) idle_q[w] <= '0;
+          else if (idle_q[w] != IDLE_LIMIT) idle_q[w] <= idle_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs to launch
+  // ==========================================================================
+
+  assign sc_lc_retire_valid_i = retire_valid;
+  assign sc_lc_retire_wslot_i = retire_wslot;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      sc_lc_warp_busy_i[w] = sb_busy[w] || (is_co_issue_valid_i && (is_co_issue_i.wslot == oc_wslot_t'(w)));
+    end
+  end
+
+  // Stack spill and fill are not built: a push past the on-chip entries
+  // faults instead, so the local-memory port stays idle.
+  assign is_lsu_stack_req_valid_i = 1'b0;
+  assign is_lsu_stack_req_i       = '0;
 
 endmodule

@@ -1,0 +1,368 @@
+// ============================================================================
+// oc_simt_stack.sv : per-warp SIMT stacks, top in flops, rest in RAM
+// ============================================================================
+
+module oc_simt_stack
+  import oc_pkg::*;
+  import oc_issue_pkg::*;
+#(
+    parameter int unsigned WARP_SLOTS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // warp setup and kill
+    input logic                           lc_ss_init_valid_l,
+    input oc_wslot_t                      lc_ss_init_wslot_l,
+    input oc_lane_mask_t                  lc_ss_init_live_l,
+    input logic          [WARP_SLOTS-1:0] is_ss_flush_i,
+
+    // operation from issue
+    input logic          is_ss_op_valid_i,
+    input oc_wslot_t     is_ss_op_wslot_i,
+    input oc_ss_op_e     is_ss_op_i,
+    input oc_pc_t        is_ss_op_pc_i,
+    input oc_lane_mask_t is_ss_op_mask_i,
+    input oc_pc_t        is_ss_op_target_i,
+    input oc_pc_t        is_ss_op_rpc_i,
+
+    // barrier release
+    input logic [WARP_SLOTS-1:0] lc_sc_bar_release_l,
+
+    // per-warp state
+    output oc_lane_mask_t [WARP_SLOTS-1:0] ss_is_active_i,
+    output logic          [WARP_SLOTS-1:0] ss_is_busy_i,
+    output logic          [WARP_SLOTS-1:0] ss_is_bar_wait_i,
+    output logic          [WARP_SLOTS-1:0] ss_is_full_i,
+
+    // retire, fetch redirect and reconvergence PC
+    output logic                          ss_is_retire_valid_i,
+    output oc_wslot_t                     ss_is_retire_wslot_i,
+    output logic                          is_fe_redirect_valid_i,
+    output oc_redirect_t                  is_fe_redirect_i,
+    output logic         [WARP_SLOTS-1:0] ss_fe_rpc_valid_i,
+    output oc_pc_t       [WARP_SLOTS-1:0] ss_fe_rpc_i
+);
+
+  typedef struct packed {
+    oc_pc_t        pc;
+    oc_pc_t        rpc;
+    oc_lane_mask_t mask;
+  } ss_entry_t;
+
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned SP_W = 3;
+  localparam int unsigned SLOT_W = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1;
+  localparam int unsigned BANK_LEVELS = DEPTH / 2;
+  localparam int unsigned ROWS_USED = WARP_SLOTS * BANK_LEVELS;
+  // The wrapper tiles 64-row macros, so a smaller configuration still takes 64 rows.
+  localparam int unsigned RAM_DEPTH = (ROWS_USED < 64) ? 64 : ROWS_USED;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned ENTRY_W = $bits(ss_entry_t);
+  localparam logic [SP_W-1:0] SP_PUSH_MAX = SP_W'(DEPTH - 3);
+
+  // ---- per-warp state ----
+  oc_lane_mask_t [WARP_SLOTS-1:0]           live_q;
+  oc_lane_mask_t [WARP_SLOTS-1:0]           tos_mask_q;
+  oc_pc_t        [WARP_SLOTS-1:0]           tos_rpc_q;
+  logic          [WARP_SLOTS-1:0][SP_W-1:0] sp_q;
+  logic          [WARP_SLOTS-1:0]           pop_pend_q;
+  logic          [WARP_SLOTS-1:0]           pop_busy_q;
+  logic          [WARP_SLOTS-1:0]           redir_q;
+  oc_pc_t        [WARP_SLOTS-1:0]           redir_pc_q;
+  logic          [WARP_SLOTS-1:0]           bar_wait_q;
+
+  // ---- operation decode ----
+  logic          [    SLOT_W-1:0]           op_slot;
+
+  assign op_slot = SLOT_W'(is_ss_op_wslot_i);
+
+  oc_lane_mask_t            op_active;
+  oc_lane_mask_t            op_taken;
+  oc_lane_mask_t            op_not_taken;
+  logic                     op_split;
+  logic          [SP_W-1:0] op_sp;
+  oc_pc_t                   op_next_pc;
+  logic                     op_pop_now;
+
+  assign op_active    = tos_mask_q[op_slot];
+  assign op_sp        = sp_q[op_slot];
+  assign op_taken     = is_ss_op_mask_i & op_active;
+  assign op_not_taken = op_active & ~is_ss_op_mask_i;
+  assign op_split     = (is_ss_op_i == SS_OP_BRA) && (op_taken != '0) && (op_not_taken != '0);
+
+  always_comb begin
+    op_next_pc = is_ss_op_pc_i + oc_pc_t'(1);
+    if ((is_ss_op_i == SS_OP_BRA) && (op_taken != '0)) op_next_pc = is_ss_op_target_i;
+  end
+
+  // The taken path starts at its own reconvergence PC when the target equals
+  // it; that entry is popped at once, as any other entry reaching its RPC.
+  assign op_pop_now = op_split ? (is_ss_op_target_i == is_ss_op_rpc_i) :
+                      ((op_sp != '0) && (op_next_pc == tos_rpc_q[op_slot]));
+
+  // ---- stack RAM, even and odd levels ----
+  // Level L of warp w sits in bank L[0] at row {w, L[2:1]}. A split writes the
+  // reconvergence entry at the top level and the not-taken entry one above,
+  // which always fall in different banks.
+  logic      [1:0]                 ram_wr_en;
+  logic      [1:0][RAM_ADDR_W-1:0] ram_wr_addr;
+  ss_entry_t [1:0]                 ram_wr_data;
+  logic      [1:0]                 ram_rd_en;
+  logic      [1:0][RAM_ADDR_W-1:0] ram_rd_addr;
+  logic      [1:0][   ENTRY_W-1:0] ram_rd_data;
+
+  ss_entry_t                       entry_reconv;
+  ss_entry_t                       entry_not_taken;
+
+  // Bit 0 of the level selects the bank, not the row.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RAM_ADDR_W-1:0] row_of(input oc_wslot_t w, input logic [SP_W-1:0] lvl);
+    return RAM_ADDR_W'({w, lvl[SP_W-1:1]});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_reconv = '{pc: is_ss_op_rpc_i, rpc: tos_rpc_q[op_slot], mask: op_active};
+  assign entry_not_taken = '{
+          pc: is_ss_op_pc_i + oc_pc_t'(1),
+          rpc: is_ss_op_rpc_i,
+          mask: op_not_taken
+      };
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ram_wr_en[b] = is_ss_op_valid_i && op_split;
+      ram_wr_addr[b] = (op_sp[0] == b[0]) ? row_of(is_ss_op_wslot_i, op_sp) :
+          row_of(is_ss_op_wslot_i, op_sp + SP_W'(1));
+      ram_wr_data[b] = (op_sp[0] == b[0]) ? entry_reconv : entry_not_taken;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    oc_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd_en  (ram_rd_en[b]),
+        .rd_addr(ram_rd_addr[b]),
+        .rd_data(ram_rd_data[b]),
+        .wr_en  (ram_wr_en[b]),
+        .wr_addr(ram_wr_addr[b]),
+        .wr_data(ram_wr_data[b]),
+        .wr_mask({ENTRY_W{1'b1}})
+    );
+  end
+
+  // ---- pop read arbitration ----
+  logic      [WARP_SLOTS-1:0] pop_req;
+  logic      [WARP_SLOTS-1:0] pop_grant;
+  oc_wslot_t                  pop_wslot;
+  logic      [      SP_W-1:0] pop_level;
+  logic                       rd_valid_q;
+  oc_wslot_t                  rd_wslot_q;
+  logic                       rd_bank_q;
+
+  assign pop_req = pop_pend_q & ~pop_busy_q;
+
+  oc_rr_arb #(
+      .N(WARP_SLOTS)
+  ) u_pop_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pop_req),
+      .advance(1'b1),
+      .grant  (pop_grant)
+  );
+
+  always_comb begin
+    pop_wslot = '0;
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      if (pop_grant[w]) pop_wslot = oc_wslot_t'(w);
+    end
+    pop_level = sp_q[SLOT_W'(pop_wslot)] - SP_W'(1);
+    for (int b = 0; b < 2; b++) begin
+      ram_rd_en[b]   = (pop_req != '0) && (pop_level[0] == b[0]);
+      ram_rd_addr[b] = row_of(pop_wslot, pop_level);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_wslot_q <= '0;
+      rd_bank_q  <= 1'b0;
+    end else begin
+      rd_valid_q <= (pop_req != '0);
+      if (pop_req != '0) begin
+        rd_wslot_q <= pop_wslot;
+        rd_bank_q  <= pop_level[0];
+      end
+    end
+  end
+
+  // ---- pop response ----
+  ss_entry_t     rd_entry;
+  oc_lane_mask_t rd_mask;
+  logic          rd_apply;
+  logic          rd_again;
+
+  assign rd_entry = ss_entry_t'(ram_rd_data[rd_bank_q]);
+  assign rd_mask = rd_entry.mask & live_q[SLOT_W'(rd_wslot_q)];
+  assign rd_apply = rd_valid_q && pop_busy_q[SLOT_W'(rd_wslot_q)] && !is_ss_flush_i[SLOT_W'(rd_wslot_q)];
+  // Pop again when the revealed entry lost every lane to EXIT or already
+  // sits at its own reconvergence PC.
+  assign rd_again = (rd_mask == '0) ||
+                    ((sp_q[SLOT_W'(rd_wslot_q)] != SP_W'(1)) && (rd_entry.pc == rd_entry.rpc));
+
+  // ---- redirect arbitration ----
+  logic      [WARP_SLOTS-1:0] redir_grant;
+  oc_wslot_t                  redir_wslot;
+
+  oc_rr_arb #(
+      .N(WARP_SLOTS)
+  ) u_redir_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (redir_q),
+      .advance(1'b1),
+      .grant  (redir_grant)
+  );
+
+  always_comb begin
+    redir_wslot = '0;
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      if (redir_grant[w]) redir_wslot = oc_wslot_t'(w);
+    end
+  end
+
+  assign is_fe_redirect_valid_i = (redir_q != '0);
+  assign is_fe_redirect_i       = '{wslot: redir_wslot, pc: redir_pc_q[SLOT_W'(redir_wslot)]};
+
+  // ---- per-warp update ----
+  logic retire_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q     <= '0;
+      tos_mask_q <= '0;
+      tos_rpc_q  <= '0;
+      sp_q       <= '0;
+      pop_pend_q <= '0;
+      pop_busy_q <= '0;
+      redir_q    <= '0;
+      redir_pc_q <= '0;
+      bar_wait_q <= '0;
+    end else begin
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        logic op_here;
+        op_here = is_ss_op_valid_i && (is_ss_op_wslot_i == oc_wslot_t'(w));
+
+        if (redir_grant[w]) redir_q[w] <= 1'b0;
+        if (pop_grant[w]) pop_busy_q[w] <= 1'b1;
+
+        if (lc_ss_init_valid_l && (lc_ss_init_wslot_l == oc_wslot_t'(w))) begin
+          live_q[w]     <= lc_ss_init_live_l;
+          tos_mask_q[w] <= lc_ss_init_live_l;
+          tos_rpc_q[w]  <= '0;
+          sp_q[w]       <= '0;
+          pop_pend_q[w] <= 1'b0;
+          pop_busy_q[w] <= 1'b0;
+          redir_q[w]    <= 1'b0;
+          bar_wait_q[w] <= 1'b0;
+        end else if (is_ss_flush_i[w]) begin
+          pop_pend_q[w] <= 1'b0;
+          pop_busy_q[w] <= 1'b0;
+          redir_q[w]    <= 1'b0;
+          bar_wait_q[w] <= 1'b0;
+        end else if (rd_apply && (rd_wslot_q == oc_wslot_t'(w))) begin
+          tos_mask_q[w] <= rd_mask;
+          tos_rpc_q[w]  <= rd_entry.rpc;
+          sp_q[w]       <= sp_q[w] - SP_W'(1);
+          pop_busy_q[w] <= 1'b0;
+          if (!rd_again) begin
+            pop_pend_q[w] <= 1'b0;
+            redir_q[w]    <= 1'b1;
+            redir_pc_q[w] <= rd_entry.pc;
+          end
+        end else if (bar_wait_q[w] && lc_sc_bar_release_l[w]) begin
+          bar_wait_q[w] <= 1'b0;
+          if ((sp_q[w] != '0) && (redir_pc_q[w] == tos_rpc_q[w])) pop_pend_q[w] <= 1'b1;
+          else redir_q[w] <= 1'b1;
+        end else if (op_here) begin
+          case (is_ss_op_i)
+            SS_OP_BRA: begin
+              // A split on a full stack never arrives: issue faults the warp.
+              if (op_split) begin
+                tos_mask_q[w] <= op_taken;
+                tos_rpc_q[w]  <= is_ss_op_rpc_i;
+                sp_q[w]       <= sp_q[w] + SP_W'(2);
+              end
+              if (op_pop_now) begin
+                pop_pend_q[w] <= 1'b1;
+              end else begin
+                redir_q[w]    <= 1'b1;
+                redir_pc_q[w] <= op_next_pc;
+              end
+            end
+            SS_OP_EXIT: begin
+              live_q[w]     <= live_q[w] & ~is_ss_op_mask_i;
+              tos_mask_q[w] <= op_active & ~is_ss_op_mask_i;
+              if ((live_q[w] & ~is_ss_op_mask_i) == '0) begin
+                // retiring, nothing left to fetch
+              end else if (((op_active & ~is_ss_op_mask_i) == '0) || op_pop_now) begin
+                pop_pend_q[w] <= 1'b1;
+              end else begin
+                redir_q[w]    <= 1'b1;
+                redir_pc_q[w] <= op_next_pc;
+              end
+            end
+            SS_OP_BAR: begin
+              bar_wait_q[w] <= 1'b1;
+              redir_pc_q[w] <= op_next_pc;
+            end
+            SS_OP_NEXT: begin
+              if (op_pop_now) begin
+                pop_pend_q[w] <= 1'b1;
+              end else begin
+                redir_q[w]    <= 1'b1;
+                redir_pc_q[w] <= op_next_pc;
+              end
+            end
+            default: begin
+              if (op_pop_now) pop_pend_q[w] <= 1'b1;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // ---- retire ----
+  assign retire_d = is_ss_op_valid_i && (is_ss_op_i == SS_OP_EXIT) &&
+                    ((live_q[op_slot] & ~is_ss_op_mask_i) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_is_retire_valid_i <= 1'b0;
+      ss_is_retire_wslot_i <= '0;
+    end else begin
+      ss_is_retire_valid_i <= retire_d;
+      if (retire_d) ss_is_retire_wslot_i <= is_ss_op_wslot_i;
+    end
+  end
+
+  // ---- outputs ----
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      ss_is_active_i[w]    = tos_mask_q[w];
+      ss_is_busy_i[w]      = pop_pend_q[w] || pop_busy_q[w] || redir_q[w] || bar_wait_q[w];
+      ss_is_bar_wait_i[w]  = bar_wait_q[w];
+      ss_is_full_i[w]      = (sp_q[w] > SP_PUSH_MAX);
+      ss_fe_rpc_valid_i[w] = (sp_q[w] != '0);
+      ss_fe_rpc_i[w]       = tos_rpc_q[w];
+    end
+  end
+
+endmodule
