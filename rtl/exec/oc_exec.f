@@ -1,3 +1,7 @@
+oc_fma.sv
+oc_int_unit.sv
+oc_fp_misc.sv
+oc_alu_lane.sv
 oc_alu.sv
 oc_sfu.sv
 oc_variant.sv
