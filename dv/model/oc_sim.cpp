@@ -256,6 +256,12 @@ CtaResult Simulator::run_cta(const Descriptor& desc) {
 void Simulator::fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lanes) {
   if (w.state == WarpState::kFaulted) return;
   w.state = WarpState::kFaulted;
+  for (const FaultRecord& f : cta.result.faults) {
+    if (f.warp == w.index) {
+      cta.result.status = kDoneFault;
+      return;
+    }
+  }
   cta.result.faults.push_back({cta.desc.tag, w.index, pc * 8, cause, lanes});
   cta.result.status = kDoneFault;
 }
@@ -349,7 +355,14 @@ void Simulator::step(Cta& cta, Warp& w) {
 void Simulator::exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec) {
   Barrier& b = cta.bars[in.mod & 7];
   unsigned raw = in.imm & 0x7FF;
-  if (b.open && b.raw_count != raw) return fault(cta, w, pc, kCauseBarMismatch, exec);
+  if (b.open && b.raw_count != raw) {
+    // In another interleaving a waiting warp arrives second and takes the fault
+    for (unsigned idx : b.waiters) {
+      const Warp& other = cta.warps[idx];
+      cta.result.faults.push_back({cta.desc.tag, other.index, other.bar_pc * 8, kCauseBarMismatch, other.bar_lanes});
+    }
+    return fault(cta, w, pc, kCauseBarMismatch, exec);
+  }
   if (!b.open) {
     b.open = true;
     b.raw_count = raw;

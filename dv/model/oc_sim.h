@@ -143,7 +143,7 @@ struct CtaResult {
   uint32_t tag = 0;
   DoneStatus status = kDoneOk;
   Cause reject_cause = kCauseNone;
-  std::vector<FaultRecord> faults;  // every warp's first fault, warp order
+  std::vector<FaultRecord> faults;  // first fault of each faulting warp
   uint64_t steps = 0;
   std::unordered_set<uint64_t> written_lines;
 };
