@@ -91,10 +91,13 @@ module oc_issue
   oc_seq_t         [  WARP_SLOTS-1:0]                 seq_q;
   logic            [  WARP_SLOTS-1:0][    IDLE_W-1:0] idle_q;
 
+  logic            [      SLOT_W-1:0]                 init_slot;
   logic            [  WARP_SLOTS-1:0]                 init_here;
   logic            [  WARP_SLOTS-1:0]                 free_here;
   logic            [  WARP_SLOTS-1:0]                 killed;
   logic            [  WARP_SLOTS-1:0]                 flush;
+
+  assign init_slot = SLOT_W'(lc_sc_warp_init_l.wslot);
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
@@ -165,10 +168,8 @@ module oc_issue
   logic                                     pick_valid;
   oc_wslot_t                                pick;
   logic      [    SLOT_W-1:0]               pick_slot;
-  logic      [    SLOT_W-1:0]               init_slot;
 
   assign pick_slot = SLOT_W'(pick);
-  assign init_slot = SLOT_W'(lc_sc_warp_init_l.wslot);
 
   oc_ibuffer #(
       .WARP_SLOTS(WARP_SLOTS)

@@ -118,7 +118,7 @@ module oc_simt_stack
   // Bit 0 of the level selects the bank, not the row.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RAM_ADDR_W-1:0] row_of(input oc_wslot_t w, input logic [SP_W-1:0] lvl);
-    return RAM_ADDR_W'({w, lvl[SP_W-1:1]});
+    return {w, lvl[SP_W-1:1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,0 +1,73 @@
+// ============================================================================
+// oc_issue_bind.sv : binds checkers to the issue unit
+// ============================================================================
+
+bind oc_decode oc_decode_chk u_decode_chk (
+    .fe_de_cause_d(fe_de_cause_d),
+    .de_ib_instr_d(de_ib_instr_d)
+);
+
+bind oc_scoreboard oc_scoreboard_chk #(
+    .WARP_SLOTS(WARP_SLOTS),
+    .ENTRY_W   ($bits(sb_entry_t))
+) u_scoreboard_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .entry_q                 (entry_q),
+    .release_hit             (release_hit),
+    .is_sb_alloc_valid_i     (is_sb_alloc_valid_i),
+    .is_sb_alloc_wslot_i     (is_sb_alloc_wslot_i),
+    .sb_is_has_free_i        (sb_is_has_free_i),
+    .is_sb_coll_valid_i      (is_sb_coll_valid_i),
+    .is_sb_coll_wslot_i      (is_sb_coll_wslot_i),
+    .is_sb_alloc_instr_i     (is_sb_alloc_instr_i),
+    .reads_q                 (reads_q),
+    .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
+    .co_is_reads_done_c      (co_is_reads_done_c)
+);
+
+bind oc_simt_stack oc_simt_stack_chk #(
+    .WARP_SLOTS(WARP_SLOTS),
+    .SP_W      (SP_W)
+) u_simt_stack_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .is_ss_op_valid_i(is_ss_op_valid_i),
+    .is_ss_op_wslot_i(is_ss_op_wslot_i),
+    .op_split        (op_split),
+    .op_active       (op_active),
+    .op_taken        (op_taken),
+    .op_not_taken    (op_not_taken),
+    .ram_wr_en       (ram_wr_en),
+    .ram_wr_data     (ram_wr_data),
+    .ss_is_full_i    (ss_is_full_i),
+    .ss_is_busy_i    (ss_is_busy_i),
+    .live_q          (live_q),
+    .tos_mask_q      (tos_mask_q),
+    .sp_q            (sp_q),
+    .pop_busy_q      (pop_busy_q)
+);
+
+bind oc_issue oc_issue_chk #(
+    .WARP_SLOTS(WARP_SLOTS)
+) u_issue_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .grant                (grant),
+    .candidate            (candidate),
+    .killed               (killed),
+    .active_q             (u_warp_sched.active_q),
+    .pick_coll            (pick_coll),
+    .pick_instr           (pick_instr),
+    .pick_exec            (pick_exec),
+    .co_is_free_c         (co_is_free_c),
+    .fe_de_bundle_valid_f1(fe_de_bundle_valid_f1),
+    .fe_de_bundle_f1      (fe_de_bundle_f1),
+    .de_fe_ibuf_free_d    (de_fe_ibuf_free_d),
+    .is_co_issue_valid_i  (is_co_issue_valid_i),
+    .is_co_issue_i        (is_co_issue_i),
+    .sc_lc_bar_valid_i    (sc_lc_bar_valid_i),
+    .sc_lc_bar_i          (sc_lc_bar_i),
+    .sc_lc_fault_valid_i  (sc_lc_fault_valid_i),
+    .sc_lc_fault_i        (sc_lc_fault_i)
+);
