@@ -21,3 +21,14 @@ test-model: $(MODEL_BIN)
 	$(PYTHON) $(MODEL_DIR)/tests/test_model.py --model $(MODEL_BIN) --work $(BUILD)/model/selftest
 
 UNIT_TESTS += test-model
+
+# ---- test cases through the model ----
+# build/model/cases/<case>/ receives mem.txt, desc.txt, errors.txt, dump.txt,
+# plusargs.txt, config.txt and expect.txt for the top-level testbench
+MODEL_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.run)))
+
+$(BUILD)/model/cases/%/expect.txt: dv/tests/cases/%.run $(wildcard dv/tests/cases/*.s) $(MODEL_BIN) dv/asm/oc_asm.py
+	$(PYTHON) $(MODEL_DIR)/oc_case.py $< $(dir $@) --model $(MODEL_BIN)
+
+.PHONY: model-cases
+model-cases: $(foreach c,$(MODEL_CASES),$(BUILD)/model/cases/$(c)/expect.txt)

@@ -1,4 +1,4 @@
-; lanes 0-15 of each warp reach the barrier; 64 threads arrive as 4 x 16
+; lanes 0-15 of each warp reach the barrier, then read the next warp's words
         S2R   R0, SR_TID
         S2R   R1, SR_LANEID
         MOVI  R2, 2
@@ -9,12 +9,8 @@
         ST.S  [R3], R0
         BAR   5, 64
         S2R   R5, SR_NTID
-        MOVI  R6, 16
-        IADD  R7, R0, R6
-        ISETP.GE P1, R7, R5
-        @P1 ISUB R7, R7, R5
         MOVI  R6, 32
-        IADD  R7, R7, R6
+        IADD  R7, R0, R6
         ISETP.GE P1, R7, R5
         @P1 ISUB R7, R7, R5
         SHL   R8, R7, R2

@@ -1,12 +1,20 @@
-; dependent FFMA chain, 64 iterations of eight, one result per thread
+; dependent FFMA chain, 32 iterations of sixteen, one result per thread
         S2R   R0, SR_TID
         I2F   R1, R0
         MOVI  R2, 0x3f7ff000
         MOVI  R3, 0x3c000000
         MOVI  R4, 0
         MOVI  R5, 1
-        MOVI  R6, 64
+        MOVI  R6, 32
 loop:   FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
+        FFMA  R1, R1, R2, R3
         FFMA  R1, R1, R2, R3
         FFMA  R1, R1, R2, R3
         FFMA  R1, R1, R2, R3
