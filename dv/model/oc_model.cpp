@@ -464,6 +464,8 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
     results.push_back(r);
   }
 
+  for (auto& w : sim.warnings) run.warnings.push_back(w);
+
   // a faulting CTA's stores outside its own checked regions are not reproducible
   std::set<uint32_t> bad_tags;
   for (auto& r : results) {

@@ -4,6 +4,7 @@
 
 #include "oc_sim.h"
 
+#include <cstdio>
 #include <cstring>
 #include <stdexcept>
 
@@ -210,6 +211,8 @@ Cause Simulator::axi_error(uint64_t addr, bool write) const {
 CtaResult Simulator::run_cta(const Descriptor& desc) {
   Cta cta;
   cta.desc = desc;
+  cta.index = ctas_run_++;
+  shared_writers_.clear();
   cta.result.tag = desc.tag;
   unsigned nwarps = (desc.threads + kLanes - 1) / kLanes;
   cta.warps.resize(nwarps);
@@ -377,6 +380,7 @@ void Simulator::exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, ui
       if (cta.warps[idx].state == WarpState::kBarrier) cta.warps[idx].state = WarpState::kRunning;
     }
     b = Barrier();
+    cta.generation++;
     return;
   }
   w.state = WarpState::kBarrier;
@@ -433,6 +437,13 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
     if (first) return fault(cta, w, pc, first, lanes);
   }
 
+  const bool atomic = in.opcode == kOpAtom;
+  for (int l = 0; l < kLanes; l++) {
+    if (!(exec & lane_bit(l))) continue;
+    uint64_t word = shared ? offset[l] >> 2 : (d.gwin[in.sub].base + offset[l]) >> 2;
+    note_access(cta, w, pc, shared, word, in.opcode != kOpLd, atomic);
+  }
+
   auto load = [&](int l, uint8_t& kind) -> uint32_t {
     if (shared) {
       kind = cta.smem_kinds[offset[l] >> 2];
@@ -484,6 +495,28 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
       w.kinds[in.rd][l] = kind;
     }
   }
+}
+
+// Warns when another warp touched a word without a barrier between, or another CTA wrote it
+void Simulator::note_access(Cta& cta, const Warp& w, uint32_t pc, bool shared, uint64_t word, bool write,
+                            bool atomic) {
+  auto& writers = shared ? shared_writers_ : global_writers_;
+  auto it = writers.find(word);
+  if (it != writers.end() && !atomic) {
+    const Writer& last = it->second;
+    bool other_cta = last.cta != cta.index;
+    bool same_phase = !other_cta && last.warp != w.index && last.generation == cta.generation;
+    if ((other_cta && write) || same_phase) {
+      if (race_warnings_++ < 20) {
+        char text[160];
+        std::snprintf(text, sizeof text, "CTA %08x warp %u pc 0x%x: %s word 0x%llx %s without a barrier", cta.desc.tag,
+                      w.index, pc * 8, shared ? "shared" : "global", (unsigned long long)(word * 4),
+                      other_cta ? "also written by another CTA" : "written by another warp");
+        warnings.push_back(text);
+      }
+    }
+  }
+  if (write && !atomic) writers[word] = {cta.index, w.index, cta.generation};
 }
 
 // ==========================================================================

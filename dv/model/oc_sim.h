@@ -191,6 +191,13 @@ class Simulator {
     std::vector<uint8_t> smem_kinds;
     Barrier bars[kNumBarriers];
     CtaResult result;
+    unsigned index = 0;
+    unsigned generation = 0;  // barrier releases so far
+  };
+
+  // Last plain writer of a word, for the race warnings
+  struct Writer {
+    unsigned cta, warp, generation;
   };
 
   void step(Cta& cta, Warp& w);
@@ -203,7 +210,13 @@ class Simulator {
 
   const Config& cfg_;
   Memory& mem_;
+  void note_access(Cta& cta, const Warp& w, uint32_t pc, bool shared, uint64_t word, bool write, bool atomic);
+
   const std::vector<AxiError>& errors_;
+  std::unordered_map<uint64_t, Writer> global_writers_;
+  std::unordered_map<uint64_t, Writer> shared_writers_;
+  unsigned ctas_run_ = 0;
+  unsigned race_warnings_ = 0;
 };
 
 }  // namespace oc

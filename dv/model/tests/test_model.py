@@ -301,6 +301,18 @@ def test_all_cases(c, model, work):
         c.check("random mix %d runs clean" % seed, all(v == (0, 0) for v in dones.values()))
 
 
+def test_race_warning(c, model, work):
+    outdir = os.path.join(work, "race")
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "race.s"), "w") as src:
+        src.write("S2R R0, SR_TID\nMOVI R1, 0\nST.G0 [R1], R0\nLD.G0 R2, [R1]\nEXIT\n")
+    run = os.path.join(outdir, "race.run")
+    with open(run, "w") as src:
+        src.write("kernel race.s 0x10000\ncta tag=1 threads=64 regs=4 code=race g0=0x200000,4,rw\n")
+    warnings = oc_case.prepare(run, outdir, model)
+    c.check("race between warps is reported", "written by another warp" in warnings, warnings)
+
+
 # ==========================================================================
 # Comparator
 # ==========================================================================
@@ -357,6 +369,7 @@ def main():
     test_faults(c, model, work)
     test_descriptors(c, model, work)
     test_all_cases(c, model, work)
+    test_race_warning(c, model, work)
     test_compare(c, work)
     print("%d passed, %d failed" % (c.passed, c.failed))
     return 1 if c.failed else 0

@@ -1,4 +1,4 @@
-; a warp stores then loads the same word, global and shared, and a word of a neighbour lane
+; a warp stores then loads the same word, global and shared
         S2R   R0, SR_TID
         MOVI  R1, 2
         SHL   R2, R0, R1
@@ -13,7 +13,6 @@
         ST.S  [R2+0], R4
         LD.G0 R7, [R2+0]
         LD.S  R8, [R2+0]
-        LD.G0 R9, [R2+4]
         MOVI  R1, 4
         SHL   R10, R0, R1
         ST.G1 [R10+0], R5
