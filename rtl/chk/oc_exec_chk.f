@@ -1,2 +1,3 @@
 oc_exec_alu_chk.sv
+oc_exec_hs_chk.sv
 oc_exec_bind.sv

@@ -3,5 +3,6 @@ oc_int_unit.sv
 oc_fp_misc.sv
 oc_alu_lane.sv
 oc_alu.sv
+oc_dp4a_lane.sv
 oc_sfu.sv
 oc_variant.sv

@@ -334,8 +334,7 @@ module oc_fma #(
     logic [WIN_W-1:0] mag;
   } norm_t;
 
-  norm_t             norm_add;
-  logic  [LZC_W-1:0] lzc_add;
+  norm_t norm_add;
 
   always_comb begin
     norm_add.force_nan = side_add.force_nan;
@@ -348,31 +347,25 @@ module oc_fma #(
     norm_add.mag       = mag_add;
   end
 
-  assign lzc_add = count_leading_zeros(mag_add);
-
-  // ---- optional register between the count and the shift ----
-  norm_t             norm_sh;
-  logic  [LZC_W-1:0] lzc_sh;
+  // ---- optional register between the wide add and the normalization ----
+  norm_t norm_sh;
 
   if (NORM_STAGE) begin : g_norm_stage
-    norm_t             norm_q;
-    logic  [LZC_W-1:0] lzc_q;
+    norm_t norm_q;
 
     always_ff @(posedge clk) begin
-      if (advance && valid_q[ADD_IDX]) begin
-        norm_q <= norm_add;
-        lzc_q  <= lzc_add;
-      end
+      if (advance && valid_q[ADD_IDX]) norm_q <= norm_add;
     end
 
     assign norm_sh = norm_q;
-    assign lzc_sh  = lzc_q;
   end else begin : g_norm_direct
     assign norm_sh = norm_add;
-    assign lzc_sh  = lzc_add;
   end
 
-  norm_t norm_done;
+  logic  [LZC_W-1:0] lzc_sh;
+  norm_t             norm_done;
+
+  assign lzc_sh = count_leading_zeros(norm_sh.mag);
 
   always_comb begin
     norm_done         = norm_sh;

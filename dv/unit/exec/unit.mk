@@ -18,3 +18,19 @@ test-alu:
 	  $(EXEC_RTL) $(EXEC_DV)/oc_alu_tb.sv
 	$(EXEC_BUILD)/alu/obj/Voc_alu_tb +vectors=$(EXEC_BUILD)/alu/vectors.txt +seed=1 \
 	  +verilator+seed+1 +verilator+rand+reset+2
+
+UNIT_TESTS += test-variant
+
+# ---- variant unit, both builds ----
+test-variant: test-variant-compute test-variant-inference
+
+test-variant-%:
+	@mkdir -p $(EXEC_BUILD)/variant-$*
+	cd $(EXEC_DV) && $(PYTHON) gen_var_vectors.py --variant $* --seed 2 \
+	  --instructions $(if $(filter compute,$*),400,1000) \
+	  --out $(abspath $(EXEC_BUILD))/variant-$*/vectors.txt
+	$(VERILATOR) $(EXEC_VLT) $(if $(filter inference,$*),+define+OC_BUILD_INFERENCE) \
+	  --top-module oc_variant_tb -Mdir $(EXEC_BUILD)/variant-$*/obj \
+	  -F rtl/common/oc_common.f $(EXEC_RTL) $(EXEC_DV)/oc_variant_tb.sv
+	$(EXEC_BUILD)/variant-$*/obj/Voc_variant_tb +vectors=$(EXEC_BUILD)/variant-$*/vectors.txt \
+	  +seed=2 +verilator+seed+2 +verilator+rand+reset+2
