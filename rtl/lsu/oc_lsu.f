@@ -1,1 +1,11 @@
+oc_lsu_pkg.sv
+oc_lsu_arb.sv
+oc_lsu_cfg.sv
+oc_lsu_agu.sv
+oc_lsu_coalesce.sv
+oc_lsu_l1req.sv
+oc_lsu_ldtable.sv
+oc_lsu_return.sv
+oc_lsu_wrtrack.sv
+oc_lsu_event.sv
 oc_lsu.sv

@@ -1,9 +1,10 @@
 // ============================================================================
-// oc_lsu.sv : interface stub, body not written yet
+// oc_lsu.sv : load-store unit top
 // ============================================================================
 
 module oc_lsu
   import oc_pkg::*;
+  import oc_lsu_pkg::*;
 #(
     parameter int unsigned NUM_SUBCORES = 4,
     parameter int unsigned ARRAY_KB = 128
@@ -13,7 +14,11 @@ module oc_lsu
     input logic lc_all_cta_cfg_valid_l,
     input oc_cta_t lc_all_cta_cfg_slot_l,
     input oc_cta_cfg_t lc_all_cta_cfg_l,
+    // Only aborted shared-atomic passes would need the kill, and shared
+    // atomics perform no access in this build.
+    // verilator lint_off UNUSEDSIGNAL
     input logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
     input oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
     output logic [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
@@ -35,16 +40,292 @@ module oc_lsu
     input oc_l1_wr_rsp_t l1_lsu_wr_rsp_a
 );
 
-  assign lsu_sc_req_ready_m0 = '0;
-  assign lsu_sc_ld_rsp_valid_m7 = '0;
-  assign lsu_sc_ld_rsp_m7 = '0;
-  assign lsu_sc_event_valid_m = '0;
-  assign lsu_sc_event_m = '0;
-  assign lsu_lc_fault_valid_m = '0;
-  assign lsu_lc_fault_m = '0;
-  assign lsu_lc_smem_pass_m = '0;
-  assign lsu_l1_req_valid_m1 = '0;
-  assign lsu_l1_req_m1 = '0;
-  assign lsu_l1_rsp_ready_m4 = '0;
+  // ==========================================================================
+  // Internal wiring
+  // ==========================================================================
+
+  logic                                  arb_agu_valid_m1;
+  oc_lsu_acc_t                           arb_agu_m1;
+  logic                                  agu_arb_ready_m1;
+  oc_cta_t                               agu_cfg_cta_m1;
+  oc_space_e                             agu_cfg_space_m1;
+  oc_lsu_win_t                           cfg_agu_win_m1;
+  logic                                  agu_co_valid_m2;
+  oc_lsu_chk_t                           agu_co_m2;
+  logic                                  co_agu_ready_m2;
+  logic                                  ldt_co_free_m2;
+  logic             [      OC_LDT_W-1:0] ldt_co_free_idx_m2;
+  logic                                  co_ldt_alloc_m2;
+  oc_lsu_ldt_info_t                      co_ldt_info_m2;
+  logic                                  wt_co_credit_ok_m2;
+  logic                                  co_wt_credit_take_m2;
+  logic                                  co_l1q_valid_m3;
+  oc_lsu_beat_t                          co_l1q_m3;
+  logic                                  l1q_co_ready_m3;
+  logic                                  wt_l1q_ready_m4;
+  logic                                  l1q_wt_push_m4;
+  oc_lsu_wr_t                            l1q_wt_m4;
+  logic                                  fault_ok_m5;
+  logic                                  ret_ok_m5;
+  logic                                  l1q_fault_fire_m5;
+  oc_fault_t                             l1q_fault_m5;
+  logic                                  l1q_ret_fire_m5;
+  oc_sc_t                                l1q_ret_sc_m5;
+  oc_ld_rsp_t                            l1q_ret_m5;
+  logic                                  l1q_ev_valid_m5;
+  oc_sc_t                                l1q_ev_sc_m5;
+  oc_mem_event_t                         l1q_ev_m5;
+  logic                                  ret_ldt_valid_m4;
+  logic             [      OC_LDT_W-1:0] ret_ldt_idx_m4;
+  oc_lane_mask_t                         ret_ldt_lanes_m4;
+  logic                                  ret_ldt_err_m4;
+  oc_lsu_ldt_info_t                      ldt_ret_info_m4;
+  logic                                  ldt_ret_last_m4;
+  logic                                  ldt_ret_err_first_m4;
+  oc_lsu_wofs_t                          ldt_ret_wofs_m5;
+  // Read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q;
+  logic                                  wt_head_valid_a;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  ret_fault_fire_m5;
+  oc_fault_t                             ret_fault_m5;
+  logic                                  wt_fault_fire_a;
+  oc_fault_t                             wt_fault_a;
+  logic             [  NUM_SUBCORES-1:0] wt_ev_valid_a;
+  oc_wslot_t        [  NUM_SUBCORES-1:0] wt_ev_wslot_a;
+  logic             [  NUM_SUBCORES-1:0] ev_wt_pop_a;
+  logic             [  NUM_SUBCORES-1:0] ret_ev_valid_m7;
+  oc_wslot_t        [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
+  logic             [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
+
+  // ==========================================================================
+  // m0-m1: arbitration
+  // ==========================================================================
+
+  oc_lsu_arb #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_arb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
+      .sc_lsu_req_c       (sc_lsu_req_c),
+      .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
+      .arb_agu_valid_m1   (arb_agu_valid_m1),
+      .arb_agu_m1         (arb_agu_m1),
+      .agu_arb_ready_m1   (agu_arb_ready_m1)
+  );
+
+  // ==========================================================================
+  // m1-m2: CTA windows, addresses and checks
+  // ==========================================================================
+
+  oc_lsu_cfg u_cfg (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lc_all_cta_cfg_valid_l(lc_all_cta_cfg_valid_l),
+      .lc_all_cta_cfg_slot_l (lc_all_cta_cfg_slot_l),
+      .lc_all_cta_cfg_l      (lc_all_cta_cfg_l),
+      .agu_cfg_cta_m1        (agu_cfg_cta_m1),
+      .agu_cfg_space_m1      (agu_cfg_space_m1),
+      .cfg_agu_win_m1        (cfg_agu_win_m1)
+  );
+
+  oc_lsu_agu #(
+      .ARRAY_KB(ARRAY_KB)
+  ) u_agu (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arb_agu_valid_m1(arb_agu_valid_m1),
+      .arb_agu_m1      (arb_agu_m1),
+      .agu_arb_ready_m1(agu_arb_ready_m1),
+      .agu_cfg_cta_m1  (agu_cfg_cta_m1),
+      .agu_cfg_space_m1(agu_cfg_space_m1),
+      .cfg_agu_win_m1  (cfg_agu_win_m1),
+      .agu_co_valid_m2 (agu_co_valid_m2),
+      .agu_co_m2       (agu_co_m2),
+      .co_agu_ready_m2 (co_agu_ready_m2)
+  );
+
+  // ==========================================================================
+  // m3: coalescing and shared passes
+  // ==========================================================================
+
+  oc_lsu_coalesce u_coalesce (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .agu_co_valid_m2     (agu_co_valid_m2),
+      .agu_co_m2           (agu_co_m2),
+      .co_agu_ready_m2     (co_agu_ready_m2),
+      .ldt_co_free_m2      (ldt_co_free_m2),
+      .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
+      .co_ldt_alloc_m2     (co_ldt_alloc_m2),
+      .wt_co_credit_ok_m2  (wt_co_credit_ok_m2),
+      .co_wt_credit_take_m2(co_wt_credit_take_m2),
+      .co_l1q_valid_m3     (co_l1q_valid_m3),
+      .co_l1q_m3           (co_l1q_m3),
+      .l1q_co_ready_m3     (l1q_co_ready_m3)
+  );
+
+  // ==========================================================================
+  // m4-m5: line assembly and the L1 request port
+  // ==========================================================================
+
+  oc_lsu_l1req u_l1req (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .co_l1q_valid_m3    (co_l1q_valid_m3),
+      .co_l1q_m3          (co_l1q_m3),
+      .l1q_co_ready_m3    (l1q_co_ready_m3),
+      .wt_l1q_ready_m4    (wt_l1q_ready_m4),
+      .l1q_wt_push_m4     (l1q_wt_push_m4),
+      .l1q_wt_m4          (l1q_wt_m4),
+      .lsu_l1_req_valid_m1(lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1      (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1(l1_lsu_req_ready_m1),
+      .lsu_lc_smem_pass_m (lsu_lc_smem_pass_m),
+      .fault_ok_m5        (fault_ok_m5),
+      .ret_ok_m5          (ret_ok_m5),
+      .l1q_fault_fire_m5  (l1q_fault_fire_m5),
+      .l1q_fault_m5       (l1q_fault_m5),
+      .l1q_ret_fire_m5    (l1q_ret_fire_m5),
+      .l1q_ret_sc_m5      (l1q_ret_sc_m5),
+      .l1q_ret_m5         (l1q_ret_m5),
+      .l1q_ev_valid_m5    (l1q_ev_valid_m5),
+      .l1q_ev_sc_m5       (l1q_ev_sc_m5),
+      .l1q_ev_m5          (l1q_ev_m5)
+  );
+
+  // ==========================================================================
+  // Load table and returns
+  // ==========================================================================
+
+  assign co_ldt_info_m2.id       = agu_co_m2.id;
+  assign co_ldt_info_m2.to_stack = agu_co_m2.to_stack;
+  assign co_ldt_info_m2.tag      = agu_co_m2.tag;
+
+  oc_lsu_ldtable u_ldtable (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ldt_co_free_m2      (ldt_co_free_m2),
+      .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
+      .co_ldt_alloc_m2     (co_ldt_alloc_m2),
+      .co_ldt_info_m2      (co_ldt_info_m2),
+      .co_ldt_mask_m2      (agu_co_m2.mask),
+      .co_ldt_wofs_m2      (agu_co_m2.wofs),
+      .ret_ldt_valid_m4    (ret_ldt_valid_m4),
+      .ret_ldt_idx_m4      (ret_ldt_idx_m4),
+      .ret_ldt_lanes_m4    (ret_ldt_lanes_m4),
+      .ret_ldt_err_m4      (ret_ldt_err_m4),
+      .ldt_ret_info_m4     (ldt_ret_info_m4),
+      .ldt_ret_last_m4     (ldt_ret_last_m4),
+      .ldt_ret_err_first_m4(ldt_ret_err_first_m4),
+      .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
+      .ldt_busy_q          (ldt_busy_q)
+  );
+
+  oc_lsu_return #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_return (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .l1_lsu_rsp_valid_m4   (l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4         (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4   (lsu_l1_rsp_ready_m4),
+      .ret_ldt_valid_m4      (ret_ldt_valid_m4),
+      .ret_ldt_idx_m4        (ret_ldt_idx_m4),
+      .ret_ldt_lanes_m4      (ret_ldt_lanes_m4),
+      .ret_ldt_err_m4        (ret_ldt_err_m4),
+      .ldt_ret_info_m4       (ldt_ret_info_m4),
+      .ldt_ret_last_m4       (ldt_ret_last_m4),
+      .ldt_ret_err_first_m4  (ldt_ret_err_first_m4),
+      .ldt_ret_wofs_m5       (ldt_ret_wofs_m5),
+      .ret_ok_m5             (ret_ok_m5),
+      .l1q_ret_fire_m5       (l1q_ret_fire_m5),
+      .l1q_ret_sc_m5         (l1q_ret_sc_m5),
+      .l1q_ret_m5            (l1q_ret_m5),
+      .fault_busy_m5         (wt_fault_fire_a),
+      .ret_fault_fire_m5     (ret_fault_fire_m5),
+      .ret_fault_m5          (ret_fault_m5),
+      .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
+      .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
+      .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),
+      .ret_ev_valid_m7       (ret_ev_valid_m7),
+      .ret_ev_wslot_m7       (ret_ev_wslot_m7),
+      .ev_ret_pop_m7         (ev_ret_pop_m7)
+  );
+
+  // ==========================================================================
+  // Write tracker
+  // ==========================================================================
+
+  oc_lsu_wrtrack #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_wrtrack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .co_wt_sc_m2          (agu_co_m2.id.sc),
+      .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
+      .co_wt_credit_take_m2 (co_wt_credit_take_m2),
+      .wt_l1q_ready_m4      (wt_l1q_ready_m4),
+      .l1q_wt_push_m4       (l1q_wt_push_m4),
+      .l1q_wt_m4            (l1q_wt_m4),
+      .l1_lsu_wr_rsp_valid_a(l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a      (l1_lsu_wr_rsp_a),
+      .wt_fault_fire_a      (wt_fault_fire_a),
+      .wt_fault_a           (wt_fault_a),
+      .wt_ev_valid_a        (wt_ev_valid_a),
+      .wt_ev_wslot_a        (wt_ev_wslot_a),
+      .ev_wt_pop_a          (ev_wt_pop_a),
+      .wt_head_valid_a      (wt_head_valid_a)
+  );
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  oc_lsu_event #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_event (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .l1q_ev_valid_m5     (l1q_ev_valid_m5),
+      .l1q_ev_sc_m5        (l1q_ev_sc_m5),
+      .l1q_ev_m5           (l1q_ev_m5),
+      .wt_ev_valid_a       (wt_ev_valid_a),
+      .wt_ev_wslot_a       (wt_ev_wslot_a),
+      .ev_wt_pop_a         (ev_wt_pop_a),
+      .ret_ev_valid_m7     (ret_ev_valid_m7),
+      .ret_ev_wslot_m7     (ret_ev_wslot_m7),
+      .ev_ret_pop_m7       (ev_ret_pop_m7),
+      .lsu_sc_event_valid_m(lsu_sc_event_valid_m),
+      .lsu_sc_event_m      (lsu_sc_event_m)
+  );
+
+  // ==========================================================================
+  // Fault port
+  // ==========================================================================
+
+  // Write responses cannot wait, so the tracker wins, then fill errors, then
+  // the check faults of the in-order stream.
+  logic      fault_valid_q;
+  oc_fault_t fault_q;
+
+  assign fault_ok_m5 = !wt_fault_fire_a && !ret_fault_fire_m5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid_q <= 1'b0;
+      fault_q       <= '0;
+    end else begin
+      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || l1q_fault_fire_m5;
+      if (wt_fault_fire_a) fault_q <= wt_fault_a;
+      else if (ret_fault_fire_m5) fault_q <= ret_fault_m5;
+      else if (l1q_fault_fire_m5) fault_q <= l1q_fault_m5;
+    end
+  end
+
+  assign lsu_lc_fault_valid_m = fault_valid_q;
+  assign lsu_lc_fault_m       = fault_q;
 
 endmodule

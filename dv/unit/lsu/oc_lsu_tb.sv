@@ -1,0 +1,998 @@
+// ============================================================================
+// oc_lsu_tb.sv : load-store unit testbench with an L1 stand-in
+// ============================================================================
+
+module oc_lsu_tb;
+
+  import oc_pkg::*;
+
+  localparam int unsigned NUM_SUBCORES = 4;
+  localparam int unsigned ARRAY_KB = 128;
+  localparam int unsigned ARRAY_ROWS = ARRAY_KB * 1024 / OC_LINE_BYTES;
+  localparam int unsigned NUM_CTAS = 4;
+  localparam int unsigned NUM_WIN = 5;  // four global windows and the stack
+  localparam longint unsigned STACK_BASE = 64'h0000_1000_0000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  logic                             lc_all_cta_cfg_valid_l;
+  oc_cta_t                          lc_all_cta_cfg_slot_l;
+  oc_cta_cfg_t                      lc_all_cta_cfg_l;
+  logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l;
+  logic          [NUM_SUBCORES-1:0] sc_lsu_req_valid_c;
+  oc_lsu_req_t   [NUM_SUBCORES-1:0] sc_lsu_req_c;
+  logic          [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0;
+  logic          [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7;
+  oc_ld_rsp_t    [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7;
+  logic          [NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w;
+  logic          [NUM_SUBCORES-1:0] lsu_sc_event_valid_m;
+  oc_mem_event_t [NUM_SUBCORES-1:0] lsu_sc_event_m;
+  logic                             lsu_lc_fault_valid_m;
+  oc_fault_t                        lsu_lc_fault_m;
+  logic                             lsu_lc_smem_pass_m;
+  logic                             lsu_l1_req_valid_m1;
+  oc_l1_req_t                       lsu_l1_req_m1;
+  logic                             l1_lsu_req_ready_m1;
+  logic                             l1_lsu_rsp_valid_m4;
+  oc_l1_rsp_t                       l1_lsu_rsp_m4;
+  logic                             lsu_l1_rsp_ready_m4;
+  logic                             l1_lsu_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a;
+
+  oc_lsu #(
+      .NUM_SUBCORES(NUM_SUBCORES),
+      .ARRAY_KB    (ARRAY_KB)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lc_all_cta_cfg_valid_l(lc_all_cta_cfg_valid_l),
+      .lc_all_cta_cfg_slot_l (lc_all_cta_cfg_slot_l),
+      .lc_all_cta_cfg_l      (lc_all_cta_cfg_l),
+      .lc_all_kill_l         (lc_all_kill_l),
+      .sc_lsu_req_valid_c    (sc_lsu_req_valid_c),
+      .sc_lsu_req_c          (sc_lsu_req_c),
+      .lsu_sc_req_ready_m0   (lsu_sc_req_ready_m0),
+      .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
+      .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
+      .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),
+      .lsu_sc_event_valid_m  (lsu_sc_event_valid_m),
+      .lsu_sc_event_m        (lsu_sc_event_m),
+      .lsu_lc_fault_valid_m  (lsu_lc_fault_valid_m),
+      .lsu_lc_fault_m        (lsu_lc_fault_m),
+      .lsu_lc_smem_pass_m    (lsu_lc_smem_pass_m),
+      .lsu_l1_req_valid_m1   (lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1         (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1   (l1_lsu_req_ready_m1),
+      .l1_lsu_rsp_valid_m4   (l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4         (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4   (lsu_l1_rsp_ready_m4),
+      .l1_lsu_wr_rsp_valid_a (l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a       (l1_lsu_wr_rsp_a)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  // ---- CTA windows as the model sees them ----
+  longint unsigned        win_base     [  NUM_CTAS]       [      NUM_WIN];
+  longint unsigned        win_size     [  NUM_CTAS]       [      NUM_WIN];
+  bit                     win_read     [  NUM_CTAS]       [      NUM_WIN];
+  bit                     win_write    [  NUM_CTAS]       [      NUM_WIN];
+  int unsigned            smem_bytes   [  NUM_CTAS];
+  int unsigned            smem_row_base[  NUM_CTAS];
+
+  // ---- memories: reference model and L1 stand-in ----
+  bit              [31:0] gmem_ref     [longint unsigned];
+  bit              [31:0] gmem_l1      [longint unsigned];
+  bit              [31:0] smem_ref     [ARRAY_ROWS]       [OC_SMEM_BANKS];
+  bit              [31:0] smem_l1      [ARRAY_ROWS]       [OC_SMEM_BANKS];
+
+  function automatic bit [31:0] init_word(longint unsigned word_addr);
+    return 32'(word_addr * 64'h9E37_79B1) ^ 32'h5BD1_E995;
+  endfunction
+
+  function automatic bit [31:0] ref_read(longint unsigned word_addr);
+    if (gmem_ref.exists(word_addr)) return gmem_ref[word_addr];
+    return init_word(word_addr);
+  endfunction
+
+  function automatic bit [31:0] l1_read(longint unsigned word_addr);
+    if (gmem_l1.exists(word_addr)) return gmem_l1[word_addr];
+    return init_word(word_addr);
+  endfunction
+
+  // ==========================================================================
+  // Instruction records
+  // ==========================================================================
+
+  class instr_c;
+    int                 id;
+    int                 sc;
+    oc_lsu_req_t        req;
+    bit          [31:0] eff                                 [OC_LANES];
+    bit                 faulted;
+    oc_cause_e          cause;
+    bit          [31:0] fault_lanes;
+    bit                 returns;  // load, fill or atomic
+    bit                 store;
+    int                 path;  // 0 none, 1 global, 2 shared
+    bit          [31:0] exp_data                            [OC_LANES];
+    // global lines still expected, line address -> lanes
+    bit          [31:0] lines[longint unsigned];
+    int                 line_count;
+    // shared passes
+    int                 exp_passes;
+    int                 passes;
+    bit          [31:0] served;
+    // returns
+    bit          [31:0] returned;
+    bit          [31:0] err_lanes;
+    bit                 err_seen;
+    bit                 last_seen;
+    bit                 entered_ok;
+  endclass
+
+  instr_c recs[int];
+  instr_c l1_order[$];  // access instructions in acceptance order
+  int next_id = 1;
+
+  // expected faults
+  oc_fault_t exp_faults[$];
+
+  // per-warp event accounting
+  int exp_entered[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int exp_load_done[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int exp_store_done[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int may_enter[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int last_returns[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int load_dones[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+
+  // counters
+  int n_accepted = 0;
+  int n_faults_seen = 0;
+  int n_passes_seen = 0;
+  int n_lines_seen = 0;
+  int n_fill_err = 0;
+  int n_wr_err = 0;
+  longint first_pass_cycle = -1;
+  longint last_pass_cycle = -1;
+
+  // ==========================================================================
+  // Reference model of one accepted instruction
+  // ==========================================================================
+
+  function automatic void model_accept(int sc, oc_lsu_req_t req);
+    instr_c r = new();
+    int win;
+    bit global_space;
+    bit shared_space;
+    bit need_read;
+    bit need_write;
+    bit [31:0] mis;
+    bit [31:0] oor;
+    bit perm_bad;
+    int rows_per_bank[OC_SMEM_BANKS][$];
+
+    r.id  = int'({req.tag.rd_loc, req.tag.rd_hi_loc});
+    r.sc  = sc;
+    r.req = req;
+    n_accepted++;
+
+    win = (req.space == OC_SPACE_LOCAL) ? 4 : int'(req.space[1:0]);
+    global_space = req.space inside {OC_SPACE_G0, OC_SPACE_G1, OC_SPACE_G2, OC_SPACE_G3, OC_SPACE_LOCAL};
+    shared_space = req.space == OC_SPACE_SHARED;
+    need_read = req.op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
+    need_write = req.op inside {OC_MEM_STORE, OC_MEM_SPILL, OC_MEM_ATOM};
+    r.returns = need_read;
+    r.store = req.op inside {OC_MEM_STORE, OC_MEM_SPILL};
+
+    mis = '0;
+    oor = '0;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      longint unsigned end_byte;
+      r.eff[lane] = req.addr[lane] + req.offset;
+      end_byte    = longint'(r.eff[lane]) + 4;
+      if (!req.mask[lane]) continue;
+      if (r.eff[lane][1:0] != 0) mis[lane] = 1'b1;
+      if (global_space) begin
+        if (end_byte > win_size[req.cta][win]) oor[lane] = 1'b1;
+      end else if (shared_space) begin
+        if (end_byte > longint'(smem_bytes[req.cta])) oor[lane] = 1'b1;
+      end else begin
+        oor[lane] = 1'b1;
+      end
+    end
+    perm_bad = global_space && ((need_read && !win_read[req.cta][win]) ||
+                                (need_write && !win_write[req.cta][win]));
+
+    r.faulted = 1'b1;
+    if (mis != 0) begin
+      r.cause       = OC_CAUSE_MISALIGNED;
+      r.fault_lanes = mis;
+    end else if (oor != 0) begin
+      r.cause       = OC_CAUSE_ADDR_RANGE;
+      r.fault_lanes = oor;
+    end else if (perm_bad && req.mask != 0) begin
+      r.cause       = OC_CAUSE_PERMISSION;
+      r.fault_lanes = req.mask;
+    end else begin
+      r.faulted = 1'b0;
+      r.cause   = OC_CAUSE_NONE;
+    end
+
+    if (r.faulted) begin
+      oc_fault_t f;
+      f.cta   = req.cta;
+      f.sc    = oc_sc_t'(sc);
+      f.wslot = req.wslot;
+      f.seq   = req.seq;
+      f.pc    = req.pc;
+      f.cause = r.cause;
+      f.lanes = r.fault_lanes;
+      exp_faults.push_back(f);
+    end
+
+    // ---- path and effect ----
+    if (r.faulted || req.mask == 0 || req.op == OC_MEM_ATOM) begin
+      r.path = 0;
+      may_enter[sc][req.wslot]++;
+    end else if (shared_space) begin
+      r.path = 2;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        int unsigned row;
+        int unsigned bank;
+        if (!req.mask[lane]) continue;
+        row  = smem_row_base[req.cta] + (r.eff[lane] >> 7);
+        bank = (r.eff[lane] >> 2) % 32;
+        if (r.returns) r.exp_data[lane] = smem_ref[row][bank];
+        begin
+          bit known = 1'b0;
+          foreach (rows_per_bank[bank][i]) if (rows_per_bank[bank][i] == row) known = 1'b1;
+          if (!known) rows_per_bank[bank].push_back(row);
+        end
+      end
+      r.exp_passes = 0;
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        if (rows_per_bank[bank].size() > r.exp_passes) r.exp_passes = rows_per_bank[bank].size();
+      end
+      if (r.store) begin
+        for (int lane = 0; lane < OC_LANES; lane++) begin
+          if (!req.mask[lane]) continue;
+          smem_ref[smem_row_base[req.cta]+(r.eff[lane]>>7)][(r.eff[lane]>>2)%32] = req.data[lane];
+        end
+      end
+      l1_order.push_back(r);
+    end else begin
+      r.path = 1;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        longint unsigned byte_addr;
+        if (!req.mask[lane]) continue;
+        byte_addr = win_base[req.cta][win] + longint'(r.eff[lane]);
+        if (r.returns) r.exp_data[lane] = ref_read(byte_addr >> 2);
+        r.lines[byte_addr>>7] |= (32'd1 << lane);
+      end
+      r.line_count = r.lines.num();
+      if (r.store) begin
+        for (int lane = 0; lane < OC_LANES; lane++) begin
+          if (!req.mask[lane]) continue;
+          gmem_ref[(win_base[req.cta][win]+longint'(r.eff[lane]))>>2] = req.data[lane];
+        end
+      end
+      l1_order.push_back(r);
+    end
+
+    exp_entered[sc][req.wslot]++;
+    if (r.returns) exp_load_done[sc][req.wslot]++;
+    else exp_store_done[sc][req.wslot]++;
+    recs[r.id] = r;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  // test knobs
+  int p_issue = 50;  // percent of cycles a port offers a new request
+  int p_l1_ready = 70;
+  int p_sc_ready = 80;
+  int p_err = 2;  // percent of L1 responses with an error
+  int p_bad = 6;  // percent of requests with a bad lane
+  int max_delay = 30;
+  string mode = "random";
+  int stream_kind = 0;  // 0 shared unit stride, 1 global line, 2 stride 2
+  bit stim_on = 1'b0;
+  int stim_left = 0;
+  oc_seq_t seq_q[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  oc_lsu_req_t directed_q[$];  // requests for port 0, ahead of random ones
+  longint first_req_cycle = -1;
+  longint last_req_cycle = -1;
+
+  function automatic oc_lsu_req_t gen_req(int sc);
+    oc_lsu_req_t req;
+    int win;
+    int pattern;
+    longint unsigned size;
+    bit [31:0] start;
+    bit [31:0] imm;
+    bit [31:0] target[OC_LANES];
+    int roll;
+
+    req       = '0;
+    req.cta   = oc_cta_t'($urandom_range(0, NUM_CTAS - 1));
+    req.wslot = oc_wslot_t'($urandom_range(0, OC_MAX_WARP_SLOTS - 1));
+    req.epoch = oc_epoch_t'($urandom);
+    req.seq   = seq_q[sc][req.wslot]++;
+    req.pc    = oc_pc_t'($urandom);
+
+    roll      = $urandom_range(0, 99);
+    if (mode == "stream") begin
+      req.op    = OC_MEM_LOAD;
+      req.space = (stream_kind == 1) ? OC_SPACE_G0 : OC_SPACE_SHARED;
+    end else if (roll < 45) begin
+      req.op    = OC_MEM_LOAD;
+      req.space = oc_space_e'($urandom_range(0, 4));
+    end else if (roll < 85) begin
+      req.op    = OC_MEM_STORE;
+      req.space = oc_space_e'($urandom_range(0, 4));
+    end else if (roll < 90) begin
+      req.op    = OC_MEM_ATOM;
+      req.space = ($urandom_range(0, 1) != 0) ? OC_SPACE_SHARED : OC_SPACE_G0;
+    end else if (roll < 95) begin
+      req.op    = OC_MEM_FILL;
+      req.space = OC_SPACE_LOCAL;
+    end else begin
+      req.op    = OC_MEM_SPILL;
+      req.space = OC_SPACE_LOCAL;
+    end
+    req.atom = oc_atom_e'($urandom_range(0, 7));
+
+    // ---- lane mask ----
+    roll = $urandom_range(0, 99);
+    if (mode == "stream" || roll < 55) req.mask = '1;
+    else if (roll < 90) req.mask = $urandom;
+    else req.mask = 32'd1 << $urandom_range(0, 31);
+
+    // ---- lane targets ----
+    if (req.space == OC_SPACE_SHARED) size = smem_bytes[req.cta];
+    else if (req.space == OC_SPACE_LOCAL) size = win_size[req.cta][4];
+    else size = win_size[req.cta][req.space[1:0]];
+
+    pattern = (mode == "stream") ? ((stream_kind == 2) ? 1 : 0) : $urandom_range(0, 5);
+    if (mode == "stream" && stream_kind == 1) start = 32'(128 * $urandom_range(0, 20));
+    else if (mode == "stream") start = 0;
+    else if (size > 1024) start = 32'($urandom_range(0, int'(size) - 1024)) & ~32'h3;
+    else start = 32'($urandom_range(0, int'(size) / 2)) & ~32'h3;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      unique case (pattern)
+        0: target[lane] = start + 4 * lane;
+        1: target[lane] = start + 8 * lane;
+        2: target[lane] = start;
+        3: target[lane] = start + 128 * (lane % 4) + 4 * (lane / 4);
+        4: target[lane] = start + 128 * lane;
+        default: target[lane] = 32'($urandom_range(0, (size > 4) ? int'(size) - 4 : 0)) & ~32'h3;
+      endcase
+    end
+    if (mode != "stream" && $urandom_range(0, 99) < p_bad) begin
+      int lane = $urandom_range(0, 31);
+      unique case ($urandom_range(
+          0, 3
+      ))
+        0: target[lane] += 32'($urandom_range(1, 3));
+        1: target[lane] = 32'(size) - 32'($urandom_range(0, 2)) * 4;
+        2: target[lane] = 32'hFFFF_FFFC;
+        default: target[lane] = 32'(size) + 32'($urandom_range(0, 100)) * 4 + 1;
+      endcase
+    end
+
+    imm        = 32'($urandom_range(0, 32)) * 4 - 32'd64;
+    req.offset = imm;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = target[lane] - imm;
+      req.data[lane] = $urandom;
+      req.cmp[lane]  = $urandom;
+    end
+
+    // unique tag names the instruction
+    req.tag.wslot                       = req.wslot;
+    req.tag.epoch                       = req.epoch;
+    req.tag.sb_idx                      = 3'($urandom);
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    req.tag.rd_wr                       = 1'b1;
+    return req;
+  endfunction
+
+  // ==========================================================================
+  // L1 stand-in state
+  // ==========================================================================
+
+  class line_rsp_c;
+    instr_c     rec;
+    oc_l1_rsp_t rsp;
+    longint     due;
+  endclass
+
+  class wr_rsp_c;
+    instr_c               rec;
+    bit            [31:0] lanes;
+    oc_l1_wr_rsp_t        rsp;
+    longint               due;
+  endclass
+
+  line_rsp_c glob_pending[$];
+  line_rsp_c smem_pending[$];
+  wr_rsp_c wr_pending[$];
+  line_rsp_c rsp_hold;  // offered, not yet accepted
+
+  // Check one accepted L1 request against the head instruction.
+  function automatic void l1_accept(oc_l1_req_t req);
+    instr_c r;
+    if (l1_order.size() == 0) begin
+      fail("L1 request with no instruction outstanding");
+      return;
+    end
+    r = l1_order[0];
+    if (req.cta != r.req.cta)
+      fail($sformatf("L1 request cta %0d, expected %0d", req.cta, r.req.cta));
+    if (!r.entered_ok) begin
+      r.entered_ok = 1'b1;
+      may_enter[r.sc][r.req.wslot]++;
+    end
+
+    if (r.path == 1) begin
+      longint unsigned line = longint'(req.line);
+      n_lines_seen++;
+      if (req.kind != (r.store ? OC_L1_STORE : OC_L1_LOAD))
+        fail($sformatf("id %0d: wrong kind %0d", r.id, req.kind));
+      if (!r.lines.exists(line)) begin
+        fail($sformatf("id %0d: unexpected line %h", r.id, line));
+      end else begin
+        if (r.lines[line] != req.lanes) begin
+          fail($sformatf(
+               "id %0d: line %h lanes %h, expected %h", r.id, line, req.lanes, r.lines[line]));
+        end
+        r.lines.delete(line);
+      end
+      if (r.store) begin
+        wr_rsp_c w = new();
+        for (int word = 0; word < OC_LINE_WORDS; word++) begin
+          bit [3:0] be = req.byte_en[word*4+:4];
+          if (be == 4'hF) gmem_l1[(line<<5)+word] = req.data[word*32+:32];
+          else if (be != 0) fail("partial word byte enable");
+        end
+        w.rec        = r;
+        w.lanes      = req.lanes;
+        w.rsp.err    = ($urandom_range(0, 99) < p_err);
+        w.rsp.decerr = w.rsp.err && ($urandom_range(0, 1) != 0);
+        w.due        = cycle + $urandom_range(1, max_delay);
+        if (wr_pending.size() > 0 && w.due < wr_pending[$].due) w.due = wr_pending[$].due;
+        wr_pending.push_back(w);
+      end else begin
+        line_rsp_c l = new();
+        l.rec         = r;
+        l.rsp         = '0;
+        l.rsp.ldt_idx = req.ldt_idx;
+        l.rsp.lanes   = req.lanes;
+        l.rsp.err     = ($urandom_range(0, 99) < p_err);
+        l.rsp.decerr  = l.rsp.err && ($urandom_range(0, 1) != 0);
+        for (int word = 0; word < OC_LINE_WORDS; word++) begin
+          l.rsp.data[word*32+:32] = l.rsp.err ? 32'hDEAD_BEEF : l1_read((line << 5) + word);
+        end
+        l.due = cycle + $urandom_range(1, max_delay);
+        glob_pending.push_back(l);
+      end
+      if (r.lines.num() == 0) void'(l1_order.pop_front());
+    end else begin
+      bit [31:0] lanes = req.lanes;
+      n_passes_seen++;
+      r.passes++;
+      if (req.kind != (r.store ? OC_L1_SMEM_WRITE : OC_L1_SMEM_READ))
+        fail($sformatf("id %0d: wrong pass kind", r.id));
+      if ((lanes & r.served) != 0) fail($sformatf("id %0d: lane served twice", r.id));
+      if ((lanes & ~r.req.mask) != 0) fail($sformatf("id %0d: pass serves inactive lane", r.id));
+      r.served |= lanes;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        int unsigned row;
+        int unsigned bank;
+        if (!lanes[lane]) continue;
+        row  = smem_row_base[r.req.cta] + (r.eff[lane] >> 7);
+        bank = (r.eff[lane] >> 2) % 32;
+        if (!req.bank_en[bank] || int'(req.bank_row[bank]) != row) begin
+          fail($sformatf("id %0d: lane %0d bank %0d row %0d not in pass", r.id, lane, bank, row));
+        end
+      end
+      // Banks the pass names that no pass lane needs are also flagged.
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        bit used = 1'b0;
+        for (int lane = 0; lane < OC_LANES; lane++) begin
+          if (lanes[lane] && ((r.eff[lane] >> 2) % 32) == bank) used = 1'b1;
+        end
+        if (req.bank_en[bank] != used)
+          fail($sformatf("id %0d: bank %0d enable %0d", r.id, bank, req.bank_en[bank]));
+      end
+      if (r.store) begin
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          if (req.bank_en[bank]) smem_l1[req.bank_row[bank]][bank] = req.data[bank*32+:32];
+        end
+      end else begin
+        line_rsp_c l = new();
+        l.rec         = r;
+        l.rsp         = '0;
+        l.rsp.ldt_idx = req.ldt_idx;
+        l.rsp.lanes   = req.lanes;
+        l.rsp.smem    = 1'b1;
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          l.rsp.data[bank*32+:32] = req.bank_en[bank] ? smem_l1[req.bank_row[bank]][bank] : 32'h0BAD_0BAD;
+        end
+        l.due = cycle + 1;
+        smem_pending.push_back(l);
+      end
+      if (r.served == r.req.mask) begin
+        if (r.passes != r.exp_passes) begin
+          fail($sformatf("id %0d: %0d passes, expected %0d", r.id, r.passes, r.exp_passes));
+        end
+        void'(l1_order.pop_front());
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle process: drivers, stand-in and monitors
+  // ==========================================================================
+
+  function automatic void check_fault(oc_fault_t f);
+    for (int i = 0; i < exp_faults.size(); i++) begin
+      if (exp_faults[i] == f) begin
+        exp_faults.delete(i);
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected fault sc %0d wslot %0d seq %0d pc %h cause %0d lanes %h",
+         f.sc,
+         f.wslot,
+         f.seq,
+         f.pc,
+         f.cause,
+         f.lanes
+         ));
+  endfunction
+
+  function automatic void check_return(int sc, oc_ld_rsp_t rsp);
+    int id = int'({rsp.tag.rd_loc, rsp.tag.rd_hi_loc});
+    instr_c r;
+    if (!recs.exists(id)) begin
+      fail($sformatf("return for unknown id %0d", id));
+      return;
+    end
+    r = recs[id];
+    if (r.sc != sc) fail($sformatf("id %0d returned to sc %0d", id, sc));
+    if (r.last_seen) fail($sformatf("id %0d: return after last", id));
+    if (rsp.tag != r.req.tag) fail($sformatf("id %0d: tag changed", id));
+    if (rsp.to_stack != (r.req.op == OC_MEM_FILL)) fail($sformatf("id %0d: to_stack", id));
+    if ((rsp.mask & r.returned) != 0) fail($sformatf("id %0d: lane returned twice", id));
+    if (r.path == 0 && rsp.mask != 0)
+      fail($sformatf("id %0d: data for an instruction without access", id));
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      if (rsp.mask[lane] && rsp.data[lane] != r.exp_data[lane]) begin
+        fail($sformatf(
+             "id %0d lane %0d: data %h, expected %h", id, lane, rsp.data[lane], r.exp_data[lane]));
+      end
+    end
+    r.returned |= rsp.mask;
+    if (rsp.last) begin
+      r.last_seen = 1'b1;
+      last_returns[sc][r.req.wslot]++;
+      if (r.path != 0 && ((r.returned | r.err_lanes) != r.req.mask)) begin
+        fail($sformatf(
+             "id %0d: last return with lanes %h missing",
+             id,
+             r.req.mask & ~(r.returned | r.err_lanes)
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void check_event(int sc, oc_mem_event_t ev);
+    int w = int'(ev.wslot);
+    if (!(ev.entered || ev.load_done || ev.store_done)) fail("empty event");
+    if (ev.entered) begin
+      exp_entered[sc][w]--;
+      may_enter[sc][w]--;
+      if (exp_entered[sc][w] < 0) fail($sformatf("sc %0d w %0d: extra entered", sc, w));
+      if (may_enter[sc][w] < 0)
+        fail($sformatf("sc %0d w %0d: entered before the L1 took it", sc, w));
+    end
+    if (ev.load_done) begin
+      exp_load_done[sc][w]--;
+      load_dones[sc][w]++;
+      if (exp_load_done[sc][w] < 0) fail($sformatf("sc %0d w %0d: extra load_done", sc, w));
+      if (load_dones[sc][w] > last_returns[sc][w])
+        fail($sformatf("sc %0d w %0d: load_done before last return", sc, w));
+    end
+    if (ev.store_done) begin
+      exp_store_done[sc][w]--;
+      if (exp_store_done[sc][w] < 0) fail($sformatf("sc %0d w %0d: extra store_done", sc, w));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      // ---- request handshakes, in acceptance order ----
+      for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+        if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) model_accept(sc, sc_lsu_req_c[sc]);
+      end
+      if ($countones(sc_lsu_req_valid_c & lsu_sc_req_ready_m0) > 1)
+        fail("two requests accepted in a cycle");
+
+      // ---- L1 request ----
+      if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
+        l1_accept(lsu_l1_req_m1);
+        if (first_req_cycle < 0) first_req_cycle = cycle;
+        last_req_cycle = cycle;
+        if (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}) begin
+          if (first_pass_cycle < 0) first_pass_cycle = cycle;
+          last_pass_cycle = cycle;
+        end
+      end
+      if (lsu_lc_smem_pass_m != (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 &&
+                                 (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}))) begin
+        fail("smem pass count does not follow accepted passes");
+      end
+
+      // ---- L1 response accepted ----
+      if (l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4) begin
+        automatic instr_c r = rsp_hold.rec;
+        if (rsp_hold.rsp.err) begin
+          n_fill_err++;
+          r.err_lanes |= rsp_hold.rsp.lanes;
+          if (!r.err_seen) begin
+            automatic oc_fault_t f;
+            r.err_seen = 1'b1;
+            f.cta   = r.req.cta;
+            f.sc    = oc_sc_t'(r.sc);
+            f.wslot = r.req.wslot;
+            f.seq   = r.req.seq;
+            f.pc    = r.req.pc;
+            f.cause = rsp_hold.rsp.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
+            f.lanes = rsp_hold.rsp.lanes;
+            exp_faults.push_back(f);
+          end
+        end
+        rsp_hold = null;
+      end
+
+      // ---- returns, events, faults ----
+      for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+        if (lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc])
+          check_return(sc, lsu_sc_ld_rsp_m7[sc]);
+      end
+      for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+        if (lsu_sc_event_valid_m[sc]) check_event(sc, lsu_sc_event_m[sc]);
+      end
+      if (lsu_lc_fault_valid_m) begin
+        n_faults_seen++;
+        check_fault(lsu_lc_fault_m);
+      end
+    end
+
+    // ---- drive sub-core ports ----
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      automatic bit taken = sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc];
+      if (!rst_n) begin
+        sc_lsu_req_valid_c[sc] <= 1'b0;
+      end else if (!sc_lsu_req_valid_c[sc] || taken) begin
+        if (sc == 0 && directed_q.size() > 0) begin
+          sc_lsu_req_valid_c[sc] <= 1'b1;
+          sc_lsu_req_c[sc]       <= directed_q.pop_front();
+        end else if (stim_on && stim_left > 0 && $urandom_range(0, 99) < p_issue) begin
+          sc_lsu_req_valid_c[sc] <= 1'b1;
+          sc_lsu_req_c[sc]       <= gen_req(sc);
+          stim_left--;
+        end else begin
+          sc_lsu_req_valid_c[sc] <= 1'b0;
+        end
+      end
+      sc_lsu_ld_rsp_ready_w[sc] <= ($urandom_range(0, 99) < p_sc_ready);
+    end
+
+    // ---- L1 stand-in outputs ----
+    l1_lsu_req_ready_m1   <= rst_n && ($urandom_range(0, 99) < p_l1_ready);
+
+    l1_lsu_wr_rsp_valid_a <= 1'b0;
+    if (rst_n && wr_pending.size() > 0 && wr_pending[0].due <= cycle) begin
+      automatic wr_rsp_c w = wr_pending.pop_front();
+      l1_lsu_wr_rsp_valid_a <= 1'b1;
+      l1_lsu_wr_rsp_a       <= w.rsp;
+      if (w.rsp.err) begin
+        n_wr_err++;
+        if (!w.rec.err_seen) begin
+          automatic oc_fault_t f;
+          w.rec.err_seen = 1'b1;
+          f.cta   = w.rec.req.cta;
+          f.sc    = oc_sc_t'(w.rec.sc);
+          f.wslot = w.rec.req.wslot;
+          f.seq   = w.rec.req.seq;
+          f.pc    = w.rec.req.pc;
+          f.cause = w.rsp.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
+          f.lanes = w.lanes;
+          exp_faults.push_back(f);
+        end
+      end
+    end
+
+    if (rst_n && rsp_hold == null) begin
+      if (smem_pending.size() > 0 && smem_pending[0].due <= cycle) begin
+        rsp_hold = smem_pending.pop_front();
+      end else begin
+        automatic int ready_idx[$];
+        for (int i = 0; i < glob_pending.size(); i++)
+        if (glob_pending[i].due <= cycle) ready_idx.push_back(i);
+        if (ready_idx.size() > 0) begin
+          automatic int pick = ready_idx[$urandom_range(0, ready_idx.size()-1)];
+          rsp_hold = glob_pending[pick];
+          glob_pending.delete(pick);
+        end
+      end
+    end
+    l1_lsu_rsp_valid_m4 <= rst_n && (rsp_hold != null);
+    if (rsp_hold != null) l1_lsu_rsp_m4 <= rsp_hold.rsp;
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  task automatic program_ctas();
+    for (int cta = 0; cta < NUM_CTAS; cta++) begin
+      oc_cta_cfg_t cfg = '0;
+      win_base[cta][0]  = 64'h0000_0100_0000 + cta * 64'h10_0000;
+      win_size[cta][0]  = 16384;
+      win_read[cta][0]  = 1;
+      win_write[cta][0] = 1;
+      win_base[cta][1]  = 64'h0000_0200_0000 + cta * 64'h10_0000;
+      win_size[cta][1]  = 4096;
+      win_read[cta][1]  = 1;
+      win_write[cta][1] = 0;
+      win_base[cta][2]  = 64'h0000_0300_0000 + cta * 64'h10_0000;
+      win_size[cta][2]  = 4096;
+      win_read[cta][2]  = 0;
+      win_write[cta][2] = 1;
+      // window 3 overlaps window 0 of the same CTA and ends inside a line
+      win_base[cta][3]  = win_base[cta][0] + 256;
+      win_size[cta][3]  = 300 + 4 * cta;
+      win_read[cta][3]  = 1;
+      win_write[cta][3] = 1;
+      win_base[cta][4]  = STACK_BASE + cta * 64'h1_0000;
+      win_size[cta][4]  = 128 * 32;
+      win_read[cta][4]  = 1;
+      win_write[cta][4] = 1;
+      smem_bytes[cta]    = (cta % 2 == 0) ? 8192 : 4096 + 64;
+      smem_row_base[cta] = cta * 80;
+
+      for (int win = 0; win < OC_NUM_GWIN; win++) begin
+        cfg.desc.gwin[win].base  = oc_addr_t'(win_base[cta][win]);
+        cfg.desc.gwin[win].size  = 32'(win_size[cta][win]);
+        cfg.desc.gwin[win].read  = win_read[cta][win];
+        cfg.desc.gwin[win].write = win_write[cta][win];
+      end
+      cfg.desc.stack_base  = oc_addr_t'(win_base[cta][4]);
+      cfg.desc.stack_bytes = 16'd128;
+      cfg.desc.smem_bytes  = 17'(smem_bytes[cta]);
+      cfg.smem_row_base    = 12'(smem_row_base[cta]);
+      cfg.smem_rows        = 12'((smem_bytes[cta] + 127) / 128);
+
+      lc_all_cta_cfg_valid_l <= 1'b1;
+      lc_all_cta_cfg_slot_l  <= oc_cta_t'(cta);
+      lc_all_cta_cfg_l       <= cfg;
+      @(posedge clk);
+    end
+    lc_all_cta_cfg_valid_l <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    if (l1_order.size() != 0 || glob_pending.size() != 0 || smem_pending.size() != 0) return 0;
+    if (wr_pending.size() != 0 || rsp_hold != null) return 0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      if (sc_lsu_req_valid_c[sc]) return 0;
+      for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
+        if (exp_entered[sc][w] != 0 || exp_load_done[sc][w] != 0 || exp_store_done[sc][w] != 0)
+          return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic run_phase(string name, int count);
+    int wait_cycles = 0;
+    $display("phase %s: %0d instructions", name, count);
+    stim_left = count;
+    stim_on   = 1'b1;
+    while (stim_left > 0) @(posedge clk);
+    stim_on = 1'b0;
+    while (!all_done() && wait_cycles < 20000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    repeat (20) @(posedge clk);
+    if (!all_done()) fail($sformatf("phase %s did not drain", name));
+  endtask
+
+  // Pass or line count of one known instruction.
+  task automatic directed_single(string name, oc_space_e space, int stride_words, int start,
+                                 int exp_requests);
+    oc_lsu_req_t req;
+    int count_before;
+    int seen;
+    count_before = (space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen;
+    req          = '0;
+    req.op       = OC_MEM_LOAD;
+    req.space    = space;
+    req.cta      = 0;
+    req.wslot    = 1;
+    req.mask     = '1;
+    req.seq      = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++)
+      req.addr[lane] = 32'(start + 4 * stride_words * lane);
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+    repeat (2) @(posedge clk);
+    while (!all_done()) @(posedge clk);
+    seen = ((space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen) - count_before;
+    if (seen != exp_requests)
+      fail($sformatf("%s: %0d requests, expected %0d", name, seen, exp_requests));
+    else $display("directed %s: %0d requests", name, seen);
+  endtask
+
+  // Back-to-back conflict-free instructions from every port with the L1
+  // always ready: one pass or line per cycle.
+  task automatic stream_phase(int kind, int count);
+    int requests_before;
+    int requests;
+    longint span;
+    mode            = "stream";
+    stream_kind     = kind;
+    p_issue         = 100;
+    p_l1_ready      = 100;
+    p_sc_ready      = 100;
+    p_err           = 0;
+    first_req_cycle = -1;
+    last_req_cycle  = -1;
+    requests_before = n_passes_seen + n_lines_seen;
+    stim_left       = count;
+    stim_on         = 1'b1;
+    while (stim_left > 0) @(posedge clk);
+    stim_on = 1'b0;
+    repeat (2) @(posedge clk);
+    while (!all_done()) @(posedge clk);
+    requests = n_passes_seen + n_lines_seen - requests_before;
+    span     = last_req_cycle - first_req_cycle + 1;
+    $display("stream kind %0d: %0d instructions, %0d L1 requests in %0d cycles", kind, count,
+             requests, span);
+    if (requests != ((kind == 2) ? 2 * count : count))
+      fail($sformatf("stream kind %0d: %0d requests", kind, requests));
+    if (span != longint'(requests))
+      fail($sformatf("stream kind %0d: requests not back to back", kind));
+    mode = "random";
+  endtask
+
+  initial begin
+    int seed;
+    int count;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("count=%d", count)) count = 3000;
+    void'($urandom(seed));
+    #1 rst_n = 1'b0;
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        smem_ref[row][bank] = init_word(64'h8000_0000 + row * 32 + bank);
+        smem_l1[row][bank]  = smem_ref[row][bank];
+      end
+    end
+    lc_all_cta_cfg_valid_l = 1'b0;
+    lc_all_cta_cfg_slot_l  = '0;
+    lc_all_cta_cfg_l       = '0;
+    lc_all_kill_l          = '0;
+    sc_lsu_req_valid_c     = '0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) sc_lsu_req_c[sc] = '0;
+    sc_lsu_ld_rsp_ready_w = '0;
+    l1_lsu_req_ready_m1   = 1'b0;
+    l1_lsu_rsp_valid_m4   = 1'b0;
+    l1_lsu_rsp_m4         = '0;
+    l1_lsu_wr_rsp_valid_a = 1'b0;
+    l1_lsu_wr_rsp_a       = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    program_ctas();
+
+    // ---- directed: passes and lines of one instruction ----
+    p_l1_ready = 100;
+    p_sc_ready = 100;
+    p_err      = 0;
+    directed_single("shared unit stride", OC_SPACE_SHARED, 1, 0, 1);
+    directed_single("shared stride 2", OC_SPACE_SHARED, 2, 0, 2);
+    directed_single("shared broadcast", OC_SPACE_SHARED, 0, 256, 1);
+    directed_single("shared stride 32", OC_SPACE_SHARED, 32, 0, 32);
+    directed_single("shared stride 3", OC_SPACE_SHARED, 3, 4, 1);
+    directed_single("global aligned line", OC_SPACE_G0, 1, 512, 1);
+    directed_single("global split line", OC_SPACE_G0, 1, 64, 2);
+    directed_single("global stride 2", OC_SPACE_G0, 2, 0, 2);
+    directed_single("global stride 32", OC_SPACE_G0, 32, 0, 32);
+
+    // ---- throughput ----
+    stream_phase(0, 64);
+    stream_phase(1, 64);
+    stream_phase(2, 32);
+
+    // ---- random with backpressure and errors ----
+    mode       = "random";
+    p_issue    = 50;
+    p_l1_ready = 70;
+    p_sc_ready = 80;
+    p_err      = 2;
+    run_phase("random", count);
+    p_issue    = 90;
+    p_l1_ready = 30;
+    p_sc_ready = 20;
+    max_delay  = 120;
+    run_phase("backpressure", count / 2);
+    p_issue    = 100;
+    p_l1_ready = 100;
+    p_sc_ready = 100;
+    max_delay  = 8;
+    run_phase("full rate", count / 2);
+
+    // ---- final memories ----
+    foreach (gmem_ref[addr]) begin
+      if (l1_read(addr) != gmem_ref[addr]) begin
+        fail($sformatf("global word %h: L1 %h, model %h", addr << 2, l1_read(addr), gmem_ref[addr]
+             ));
+      end
+    end
+    foreach (gmem_l1[addr]) begin
+      if (gmem_l1[addr] != ref_read(addr))
+        fail($sformatf("global word %h written unexpectedly", addr << 2));
+    end
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        if (smem_l1[row][bank] != smem_ref[row][bank])
+          fail($sformatf("shared row %0d bank %0d differs", row, bank));
+      end
+    end
+    if (exp_faults.size() != 0)
+      fail($sformatf("%0d expected faults not reported", exp_faults.size()));
+
+    $display("accepted %0d, faults %0d, lines %0d, passes %0d, fill errors %0d, write errors %0d",
+             n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
+    if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
+    else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    $display("FAIL oc_lsu_tb: timeout");
+    $finish;
+  end
+
+endmodule

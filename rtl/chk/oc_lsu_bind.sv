@@ -1,0 +1,27 @@
+// ============================================================================
+// oc_lsu_bind.sv : binds the checker to the load-store unit
+// ============================================================================
+
+bind oc_lsu oc_lsu_chk #(
+    .NUM_SUBCORES(NUM_SUBCORES)
+) u_lsu_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sc_lsu_req_valid_c    (sc_lsu_req_valid_c),
+    .lsu_sc_req_ready_m0   (lsu_sc_req_ready_m0),
+    .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
+    .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
+    .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),
+    .lsu_sc_event_valid_m  (lsu_sc_event_valid_m),
+    .lsu_sc_event_m        (lsu_sc_event_m),
+    .lsu_lc_smem_pass_m    (lsu_lc_smem_pass_m),
+    .lsu_l1_req_valid_m1   (lsu_l1_req_valid_m1),
+    .lsu_l1_req_m1         (lsu_l1_req_m1),
+    .l1_lsu_req_ready_m1   (l1_lsu_req_ready_m1),
+    .l1_lsu_rsp_valid_m4   (l1_lsu_rsp_valid_m4),
+    .l1_lsu_rsp_m4         (l1_lsu_rsp_m4),
+    .lsu_l1_rsp_ready_m4   (lsu_l1_rsp_ready_m4),
+    .l1_lsu_wr_rsp_valid_a (l1_lsu_wr_rsp_valid_a),
+    .ldt_busy_q            (ldt_busy_q),
+    .wt_head_valid_a       (wt_head_valid_a)
+);

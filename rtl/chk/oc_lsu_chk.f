@@ -1,0 +1,2 @@
+oc_lsu_chk.sv
+oc_lsu_bind.sv

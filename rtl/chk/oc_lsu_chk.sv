@@ -1,0 +1,86 @@
+// ============================================================================
+// oc_lsu_chk.sv : load-store unit handshake and table assertions
+// ============================================================================
+
+module oc_lsu_chk
+  import oc_pkg::*;
+#(
+    parameter int unsigned NUM_SUBCORES = 4
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic          [  NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
+    input logic          [  NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
+    input logic          [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
+    input oc_ld_rsp_t    [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
+    input logic          [  NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
+    input logic          [  NUM_SUBCORES-1:0] lsu_sc_event_valid_m,
+    input oc_mem_event_t [  NUM_SUBCORES-1:0] lsu_sc_event_m,
+    input logic                               lsu_lc_smem_pass_m,
+    input logic                               lsu_l1_req_valid_m1,
+    input oc_l1_req_t                         lsu_l1_req_m1,
+    input logic                               l1_lsu_req_ready_m1,
+    input logic                               l1_lsu_rsp_valid_m4,
+    input oc_l1_rsp_t                         l1_lsu_rsp_m4,
+    input logic                               lsu_l1_rsp_ready_m4,
+    input logic                               l1_lsu_wr_rsp_valid_a,
+    input logic          [OC_LDT_ENTRIES-1:0] ldt_busy_q,
+    input logic                               wt_head_valid_a
+);
+
+  // ---- one instruction accepted a cycle ----
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sc_lsu_req_valid_c & lsu_sc_req_ready_m0
+  ));
+
+  // ---- L1 request holds until accepted ----
+  a_l1_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 |=> lsu_l1_req_valid_m1 && $stable(
+      lsu_l1_req_m1
+  ));
+
+  a_l1_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 |-> lsu_l1_req_m1.kind inside {OC_L1_LOAD, OC_L1_STORE, OC_L1_SMEM_READ,
+                                                           OC_L1_SMEM_WRITE});
+
+  a_l1_req_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 |-> lsu_l1_req_m1.lanes != '0);
+
+  a_smem_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_lc_smem_pass_m |-> lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 &&
+                             (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}));
+
+  // ---- responses name live entries ----
+  a_rsp_busy_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4 |-> ldt_busy_q[l1_lsu_rsp_m4.ldt_idx]);
+
+  a_wr_rsp_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_wr_rsp_valid_a |-> wt_head_valid_a);
+
+  // ---- sub-core returns and events ----
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
+    a_ld_rsp_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lsu_sc_ld_rsp_valid_m7[sc] && !sc_lsu_ld_rsp_ready_w[sc] |=>
+        lsu_sc_ld_rsp_valid_m7[sc] && $stable(
+        lsu_sc_ld_rsp_m7[sc]
+    ));
+
+    a_event_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lsu_sc_event_valid_m[sc] |-> lsu_sc_event_m[sc].entered || lsu_sc_event_m[sc].load_done ||
+                                     lsu_sc_event_m[sc].store_done);
+
+    a_no_return_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !lsu_sc_ld_rsp_valid_m7[sc] && !lsu_sc_event_valid_m[sc]);
+  end
+
+  a_no_request_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !lsu_l1_req_valid_m1);
+
+endmodule

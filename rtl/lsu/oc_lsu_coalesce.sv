@@ -1,0 +1,175 @@
+// ============================================================================
+// oc_lsu_coalesce.sv : global line coalescing and shared bank passes
+// ============================================================================
+
+module oc_lsu_coalesce
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // checked instruction
+    input  logic                        agu_co_valid_m2,
+    input  oc_lsu_chk_t                 agu_co_m2,
+    output logic                        co_agu_ready_m2,
+    // load table allocation
+    input  logic                        ldt_co_free_m2,
+    input  logic         [OC_LDT_W-1:0] ldt_co_free_idx_m2,
+    output logic                        co_ldt_alloc_m2,
+    // global store credits
+    input  logic                        wt_co_credit_ok_m2,
+    output logic                        co_wt_credit_take_m2,
+    // lines and passes
+    output logic                        co_l1q_valid_m3,
+    output oc_lsu_beat_t                co_l1q_m3,
+    input  logic                        l1q_co_ready_m3
+);
+
+  // ==========================================================================
+  // m3 instruction register
+  // ==========================================================================
+
+  logic                         valid_m3_q;
+  // The mask is copied into remain_m3_q.
+  // verilator lint_off UNUSEDSIGNAL
+  oc_lsu_chk_t                  instr_m3_q;
+  // verilator lint_on UNUSEDSIGNAL
+  oc_lane_mask_t                remain_m3_q;
+  logic                         first_m3_q;
+  logic          [OC_LDT_W-1:0] ldt_idx_m3_q;
+
+  logic                         need_ldt_m2;
+  logic                         need_credit_m2;
+  logic                         resources_m2;
+  logic                         done_m3;
+  logic                         load_m3;
+  logic                         beat_m3;
+  oc_lane_mask_t                served_m3;
+  oc_lane_mask_t                remain_next_m3;
+
+  assign need_ldt_m2 = agu_co_m2.load && (agu_co_m2.path != LSU_PATH_NONE);
+  assign need_credit_m2 = agu_co_m2.store && (agu_co_m2.path == LSU_PATH_GLOBAL);
+  assign resources_m2 = (!need_ldt_m2 || ldt_co_free_m2) && (!need_credit_m2 || wt_co_credit_ok_m2);
+
+  assign beat_m3 = valid_m3_q && l1q_co_ready_m3;
+  assign remain_next_m3 = remain_m3_q & ~served_m3;
+  assign done_m3 = beat_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0));
+
+  assign co_agu_ready_m2 = (!valid_m3_q || done_m3) && resources_m2;
+  assign load_m3 = agu_co_valid_m2 && co_agu_ready_m2;
+  assign co_ldt_alloc_m2 = load_m3 && need_ldt_m2;
+  assign co_wt_credit_take_m2 = load_m3 && need_credit_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m3_q <= 1'b0;
+    end else if (load_m3 || done_m3) begin
+      valid_m3_q <= load_m3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remain_m3_q <= '0;
+      first_m3_q  <= 1'b0;
+    end else if (load_m3) begin
+      remain_m3_q <= agu_co_m2.mask;
+      first_m3_q  <= 1'b1;
+    end else if (beat_m3) begin
+      remain_m3_q <= remain_next_m3;
+      first_m3_q  <= 1'b0;
+    end
+  end
+
+  // Payload is read only while valid_m3_q is set.
+  always_ff @(posedge clk) begin
+    if (load_m3) begin
+      instr_m3_q   <= agu_co_m2;
+      ldt_idx_m3_q <= ldt_co_free_idx_m2;
+    end
+  end
+
+  // ==========================================================================
+  // Global line: every remaining lane on the leader's line
+  // ==========================================================================
+
+  oc_lane_mask_t                 leader_m3;
+  logic          [LSU_KEY_W-1:0] leader_key_m3;
+  oc_lane_mask_t                 line_lanes_m3;
+
+  assign leader_m3 = oc_lsu_first_one(remain_m3_q);
+
+  always_comb begin
+    leader_key_m3 = '0;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      leader_key_m3 |= leader_m3[lane] ? instr_m3_q.key[lane] : '0;
+    end
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      line_lanes_m3[lane] = remain_m3_q[lane] && (instr_m3_q.key[lane] == leader_key_m3);
+    end
+  end
+
+  // ==========================================================================
+  // Shared pass: one row per bank, the lowest remaining lane's row
+  // ==========================================================================
+
+  logic          [OC_SMEM_BANKS-1:0][OC_LANES-1:0] in_bank_m3;
+  logic          [OC_SMEM_BANKS-1:0][OC_LANES-1:0] bank_leader_m3;
+  logic          [OC_SMEM_BANKS-1:0]               bank_en_m3;
+  oc_lsu_rows_t                                    bank_row_m3;
+  oc_lane_mask_t                                   pass_lanes_m3;
+
+  always_comb begin
+    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        in_bank_m3[bank][lane] = remain_m3_q[lane] && (instr_m3_q.wofs[lane] == LSU_WOFS_W'(bank));
+      end
+      bank_leader_m3[bank] = oc_lsu_first_one(in_bank_m3[bank]);
+      bank_en_m3[bank]     = in_bank_m3[bank] != '0;
+      bank_row_m3[bank]    = '0;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        bank_row_m3[bank] |= bank_leader_m3[bank][lane] ? instr_m3_q.key[lane][OC_ARRAY_ROW_W-1:0] : '0;
+      end
+    end
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      pass_lanes_m3[lane] = remain_m3_q[lane] &&
+                            (instr_m3_q.key[lane][OC_ARRAY_ROW_W-1:0] == bank_row_m3[instr_m3_q.wofs[lane]]);
+    end
+  end
+
+  // ==========================================================================
+  // Beat out
+  // ==========================================================================
+
+  always_comb begin
+    unique case (instr_m3_q.path)
+      LSU_PATH_GLOBAL: served_m3 = line_lanes_m3;
+      LSU_PATH_SHARED: served_m3 = pass_lanes_m3;
+      default:         served_m3 = remain_m3_q;
+    endcase
+  end
+
+  always_comb begin
+    co_l1q_m3.id          = instr_m3_q.id;
+    co_l1q_m3.path        = instr_m3_q.path;
+    co_l1q_m3.load        = instr_m3_q.load;
+    co_l1q_m3.store       = instr_m3_q.store;
+    co_l1q_m3.to_stack    = instr_m3_q.to_stack;
+    co_l1q_m3.tag         = instr_m3_q.tag;
+    co_l1q_m3.first       = first_m3_q;
+    co_l1q_m3.last        = (instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0);
+    co_l1q_m3.cause       = instr_m3_q.cause;
+    co_l1q_m3.fault_lanes = instr_m3_q.fault_lanes;
+    co_l1q_m3.ldt_idx     = ldt_idx_m3_q;
+    co_l1q_m3.lanes       = served_m3;
+    co_l1q_m3.base_line   = instr_m3_q.base_line;
+    co_l1q_m3.key         = leader_key_m3;
+    co_l1q_m3.bank_en     = bank_en_m3;
+    co_l1q_m3.bank_row    = bank_row_m3;
+    co_l1q_m3.wofs        = instr_m3_q.wofs;
+    co_l1q_m3.data        = instr_m3_q.data;
+  end
+
+  assign co_l1q_valid_m3 = valid_m3_q;
+
+endmodule

@@ -1,0 +1,116 @@
+// ============================================================================
+// oc_lsu_ldtable.sv : load table of loads waiting for line data
+// ============================================================================
+
+module oc_lsu_ldtable
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // allocation
+    output logic                                  ldt_co_free_m2,
+    output logic             [      OC_LDT_W-1:0] ldt_co_free_idx_m2,
+    input  logic                                  co_ldt_alloc_m2,
+    input  oc_lsu_ldt_info_t                      co_ldt_info_m2,
+    input  oc_lane_mask_t                         co_ldt_mask_m2,
+    input  oc_lsu_wofs_t                          co_ldt_wofs_m2,
+    // response lookup
+    input  logic                                  ret_ldt_valid_m4,
+    input  logic             [      OC_LDT_W-1:0] ret_ldt_idx_m4,
+    input  oc_lane_mask_t                         ret_ldt_lanes_m4,
+    input  logic                                  ret_ldt_err_m4,
+    output oc_lsu_ldt_info_t                      ldt_ret_info_m4,
+    output logic                                  ldt_ret_last_m4,
+    output logic                                  ldt_ret_err_first_m4,
+    output oc_lsu_wofs_t                          ldt_ret_wofs_m5,
+    // occupancy for the checker
+    output logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q
+);
+
+  localparam int unsigned WOFS_BITS = OC_LANES * LSU_WOFS_W;
+  localparam int unsigned RAM_DEPTH = 64;  // smallest register-file macro
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  logic             [OC_LDT_ENTRIES-1:0] busy_q;
+  logic             [OC_LDT_ENTRIES-1:0] err_seen_q;
+  oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] remain_q;
+  oc_lsu_ldt_info_t [OC_LDT_ENTRIES-1:0] info_q;
+
+  logic             [OC_LDT_ENTRIES-1:0] free_onehot_m2;
+  oc_lane_mask_t                         remain_next_m4;
+
+  assign ldt_busy_q = busy_q;
+
+  // ---- lowest free entry ----
+  assign free_onehot_m2 = oc_lsu_first_one(~busy_q);
+  assign ldt_co_free_m2 = busy_q != '1;
+
+  always_comb begin
+    ldt_co_free_idx_m2 = '0;
+    for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
+      ldt_co_free_idx_m2 |= free_onehot_m2[entry] ? OC_LDT_W'(entry) : '0;
+    end
+  end
+
+  // ---- response lookup ----
+  assign ldt_ret_info_m4      = info_q[ret_ldt_idx_m4];
+  assign remain_next_m4       = remain_q[ret_ldt_idx_m4] & ~ret_ldt_lanes_m4;
+  assign ldt_ret_last_m4      = remain_next_m4 == '0;
+  assign ldt_ret_err_first_m4 = ret_ldt_err_m4 && !err_seen_q[ret_ldt_idx_m4];
+
+  // ---- state update ----
+  // Allocation takes a free entry and a response names a busy one, so the
+  // two never touch the same entry in a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q     <= '0;
+      err_seen_q <= '0;
+      remain_q   <= '0;
+    end else begin
+      if (co_ldt_alloc_m2) begin
+        busy_q[ldt_co_free_idx_m2]     <= 1'b1;
+        err_seen_q[ldt_co_free_idx_m2] <= 1'b0;
+        remain_q[ldt_co_free_idx_m2]   <= co_ldt_mask_m2;
+      end
+      if (ret_ldt_valid_m4) begin
+        remain_q[ret_ldt_idx_m4] <= remain_next_m4;
+        if (ret_ldt_err_m4) err_seen_q[ret_ldt_idx_m4] <= 1'b1;
+        if (ldt_ret_last_m4) busy_q[ret_ldt_idx_m4] <= 1'b0;
+      end
+    end
+  end
+
+  // Info is read only for a busy entry.
+  always_ff @(posedge clk) begin
+    if (co_ldt_alloc_m2) info_q[ldt_co_free_idx_m2] <= co_ldt_info_m2;
+  end
+
+  // ==========================================================================
+  // Lane word offsets behind the RAM wrapper
+  // ==========================================================================
+
+  logic [WOFS_BITS-1:0] wofs_rd_m5;
+
+  oc_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WOFS_BITS)
+  ) u_wofs_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (ret_ldt_valid_m4),
+      .rd_addr(RAM_ADDR_W'(ret_ldt_idx_m4)),
+      .rd_data(wofs_rd_m5),
+      .wr_en  (co_ldt_alloc_m2),
+      .wr_addr(RAM_ADDR_W'(ldt_co_free_idx_m2)),
+      .wr_data(co_ldt_wofs_m2),
+      .wr_mask('1)
+  );
+
+  assign ldt_ret_wofs_m5 = wofs_rd_m5;
+
+endmodule

@@ -1,0 +1,174 @@
+// ============================================================================
+// oc_lsu_pkg.sv : load-store unit internal types
+// ============================================================================
+
+package oc_lsu_pkg;
+
+  import oc_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned LSU_KEY_W = OC_WORD_W - OC_LINE_OFS_W;  // line index in a window
+  localparam int unsigned LSU_WOFS_W = 5;  // word inside a line, bank of a shared row
+  localparam int unsigned LSU_NUM_WIN = OC_NUM_GWIN + 1;  // global windows and the stack
+  localparam int unsigned LSU_WIN_W = 3;
+  localparam int unsigned LSU_STORE_CREDITS = 8;  // global stores per sub-core in flight
+  localparam int unsigned LSU_WRTRACK_DEPTH = 32;  // store lines awaiting a response
+  localparam int unsigned LSU_RET_DEPTH = 2;  // load returns queued per sub-core
+  localparam int unsigned LSU_SMEM_LIMIT_W = OC_SMEM_BYTES_W;
+
+  localparam logic [LSU_WIN_W-1:0] LSU_WIN_STACK = LSU_WIN_W'(OC_NUM_GWIN);
+
+  typedef logic [OC_LANES-1:0][LSU_KEY_W-1:0] oc_lsu_keys_t;
+  typedef logic [OC_LANES-1:0][LSU_WOFS_W-1:0] oc_lsu_wofs_t;
+  typedef logic [OC_SMEM_BANKS-1:0][OC_ARRAY_ROW_W-1:0] oc_lsu_rows_t;
+
+  // Access path after the checks
+  typedef enum logic [1:0] {
+    LSU_PATH_NONE   = 2'd0,  // no access: fault, empty mask or operation not built
+    LSU_PATH_GLOBAL = 2'd1,
+    LSU_PATH_SHARED = 2'd2
+  } oc_lsu_path_e;
+
+  // Instruction identity, carried to faults and events
+  typedef struct packed {
+    oc_sc_t    sc;
+    oc_cta_t   cta;
+    oc_wslot_t wslot;
+    oc_seq_t   seq;
+    oc_pc_t    pc;
+  } oc_lsu_id_t;
+
+  // ==========================================================================
+  // CTA window view for one instruction
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                        global_space;   // G0..G3 or the stack region
+    logic                        shared_space;
+    logic [OC_WIN_SIZE_W-1:0]    limit;          // size - 4
+    logic                        limit_ok;       // size >= 4
+    logic                        read;
+    logic                        write;
+    oc_line_addr_t               base_line;
+    logic [LSU_SMEM_LIMIT_W-1:0] smem_limit;
+    logic                        smem_ok;
+    logic [OC_SMEM_ROW_W-1:0]    smem_row_base;
+  } oc_lsu_win_t;
+
+  // ==========================================================================
+  // Pipeline payloads
+  // ==========================================================================
+
+  // Accepted request with its port; compare data is dropped while atomics
+  // perform no access
+  typedef struct packed {
+    oc_sc_t        sc;
+    oc_mem_op_e    op;
+    oc_space_e     space;
+    oc_cta_t       cta;
+    oc_wslot_t     wslot;
+    oc_seq_t       seq;
+    oc_pc_t        pc;
+    oc_lane_mask_t mask;
+    logic [31:0]   offset;
+    oc_warp_data_t addr;
+    oc_warp_data_t data;
+    oc_wb_tag_t    tag;
+  } oc_lsu_acc_t;
+
+  // Checked instruction into the coalescer
+  typedef struct packed {
+    oc_lsu_id_t    id;
+    oc_lsu_path_e  path;
+    logic          load;         // returns data: load, fill, atomic
+    logic          store;        // store or spill
+    logic          to_stack;
+    oc_cause_e     cause;
+    oc_lane_mask_t fault_lanes;
+    oc_lane_mask_t mask;
+    oc_line_addr_t base_line;
+    oc_lsu_keys_t  key;          // line index (global) or array row (shared)
+    oc_lsu_wofs_t  wofs;
+    oc_warp_data_t data;
+    oc_wb_tag_t    tag;
+  } oc_lsu_chk_t;
+
+  // One line or pass of an instruction
+  typedef struct packed {
+    oc_lsu_id_t               id;
+    oc_lsu_path_e             path;
+    logic                     load;
+    logic                     store;
+    logic                     to_stack;
+    oc_wb_tag_t               tag;
+    logic                     first;
+    logic                     last;
+    oc_cause_e                cause;
+    oc_lane_mask_t            fault_lanes;
+    logic [OC_LDT_W-1:0]      ldt_idx;
+    oc_lane_mask_t            lanes;
+    oc_line_addr_t            base_line;
+    logic [LSU_KEY_W-1:0]     key;
+    logic [OC_SMEM_BANKS-1:0] bank_en;
+    oc_lsu_rows_t             bank_row;
+    oc_lsu_wofs_t             wofs;
+    oc_warp_data_t            data;
+  } oc_lsu_beat_t;
+
+  // L1 request with its bookkeeping
+  typedef struct packed {
+    oc_lsu_id_t    id;
+    oc_lsu_path_e  path;
+    logic          load;
+    logic          store;
+    logic          to_stack;
+    oc_wb_tag_t    tag;
+    logic          first;
+    logic          last;
+    oc_cause_e     cause;
+    oc_lane_mask_t fault_lanes;
+    oc_l1_req_t    req;
+  } oc_lsu_out_t;
+
+  // Load-table entry, static part
+  typedef struct packed {
+    oc_lsu_id_t id;
+    logic       to_stack;
+    oc_wb_tag_t tag;
+  } oc_lsu_ldt_info_t;
+
+  // Write-tracker entry, one store line
+  typedef struct packed {
+    oc_lsu_id_t    id;
+    oc_lane_mask_t lanes;
+    logic          last;
+  } oc_lsu_wr_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Lowest set bit as a one-hot vector, by a log-depth prefix OR
+  function automatic oc_lane_mask_t oc_lsu_first_one(oc_lane_mask_t vec);
+    oc_lane_mask_t below;
+    below = vec;
+    for (int step = 1; step < OC_LANES; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  // Highest set bit as a one-hot vector
+  function automatic oc_lane_mask_t oc_lsu_last_one(oc_lane_mask_t vec);
+    oc_lane_mask_t above;
+    above = vec;
+    for (int step = 1; step < OC_LANES; step = step * 2) begin
+      above = above | (above >> step);
+    end
+    return vec & ~(above >> 1);
+  endfunction
+
+endpackage

@@ -1,0 +1,129 @@
+// ============================================================================
+// oc_lsu_wrtrack.sv : global store write tracker and store-done events
+// ============================================================================
+
+module oc_lsu_wrtrack
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+#(
+    parameter int unsigned NUM_SUBCORES = 4
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // store credits
+    input  oc_sc_t                           co_wt_sc_m2,
+    output logic                             wt_co_credit_ok_m2,
+    input  logic                             co_wt_credit_take_m2,
+    // store lines
+    output logic                             wt_l1q_ready_m4,
+    input  logic                             l1q_wt_push_m4,
+    input  oc_lsu_wr_t                       l1q_wt_m4,
+    // write responses, in order
+    input  logic                             l1_lsu_wr_rsp_valid_a,
+    input  oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a,
+    output logic                             wt_fault_fire_a,
+    output oc_fault_t                        wt_fault_a,
+    // store-done events
+    output logic          [NUM_SUBCORES-1:0] wt_ev_valid_a,
+    output oc_wslot_t     [NUM_SUBCORES-1:0] wt_ev_wslot_a,
+    input  logic          [NUM_SUBCORES-1:0] ev_wt_pop_a,
+    // tracker occupancy for the checker
+    output logic                             wt_head_valid_a
+);
+
+  localparam int unsigned CREDIT_W = $clog2(LSU_STORE_CREDITS + 1);
+
+  // ==========================================================================
+  // Store lines in order
+  // ==========================================================================
+
+  oc_lsu_wr_t head_a;
+  logic       err_seen_q;
+
+  // Occupancy is not needed, only the handshakes.
+  // verilator lint_off PINCONNECTEMPTY
+  oc_fifo #(
+      .T    (oc_lsu_wr_t),
+      .DEPTH(LSU_WRTRACK_DEPTH)
+  ) u_track_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (l1q_wt_push_m4),
+      .in_ready (wt_l1q_ready_m4),
+      .in_data  (l1q_wt_m4),
+      .out_valid(wt_head_valid_a),
+      .out_ready(l1_lsu_wr_rsp_valid_a),
+      .out_data (head_a),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ---- one fault per store instruction, its first failing line ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_seen_q <= 1'b0;
+    else if (l1_lsu_wr_rsp_valid_a)
+      err_seen_q <= (err_seen_q || l1_lsu_wr_rsp_a.err) && !head_a.last;
+  end
+
+  assign wt_fault_fire_a = l1_lsu_wr_rsp_valid_a && l1_lsu_wr_rsp_a.err && !err_seen_q;
+
+  always_comb begin
+    wt_fault_a.cta   = head_a.id.cta;
+    wt_fault_a.sc    = head_a.id.sc;
+    wt_fault_a.wslot = head_a.id.wslot;
+    wt_fault_a.seq   = head_a.id.seq;
+    wt_fault_a.pc    = head_a.id.pc;
+    wt_fault_a.cause = l1_lsu_wr_rsp_a.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
+    wt_fault_a.lanes = head_a.lanes;
+  end
+
+  // ==========================================================================
+  // Store-done queues and credits, one per sub-core
+  // ==========================================================================
+
+  // A credit is taken when a global store enters the coalescer and returned
+  // when its store-done event leaves, so the queue never overflows although
+  // write responses cannot be held.
+  logic [NUM_SUBCORES-1:0][CREDIT_W-1:0] credit_q;
+
+  always_comb begin
+    wt_co_credit_ok_m2 = 1'b0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      wt_co_credit_ok_m2 |= (co_wt_sc_m2 == oc_sc_t'(sc)) && (credit_q[sc] != CREDIT_W'(LSU_STORE_CREDITS));
+    end
+  end
+
+  // The credit bounds the queue, so its ready and occupancy are not needed.
+  // verilator lint_off PINCONNECTEMPTY
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_done
+    logic take;
+    logic give;
+    logic push;
+
+    assign take = co_wt_credit_take_m2 && (co_wt_sc_m2 == oc_sc_t'(sc));
+    assign give = ev_wt_pop_a[sc];
+    assign push = l1_lsu_wr_rsp_valid_a && head_a.last && (head_a.id.sc == oc_sc_t'(sc));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) credit_q[sc] <= '0;
+      else if (take != give) credit_q[sc] <= take ? credit_q[sc] + 1'b1 : credit_q[sc] - 1'b1;
+    end
+
+    oc_fifo #(
+        .T    (oc_wslot_t),
+        .DEPTH(LSU_STORE_CREDITS)
+    ) u_done_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (),
+        .in_data  (head_a.id.wslot),
+        .out_valid(wt_ev_valid_a[sc]),
+        .out_ready(give),
+        .out_data (wt_ev_wslot_a[sc]),
+        .count    ()
+    );
+  end
+  // verilator lint_on PINCONNECTEMPTY
+
+endmodule
