@@ -1,0 +1,44 @@
+# ============================================================================
+# unit.mk : issue-unit tests (decoder, scoreboard, SIMT stack, issue)
+# ============================================================================
+
+ISSUE_DV    := dv/unit/issue
+ISSUE_BUILD := $(BUILD)/unit/issue
+ISSUE_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/issue/oc_issue.f \
+               -F rtl/oc_sim_models.f -F rtl/chk/oc_chk.f -F rtl/chk/oc_issue_chk.f
+ISSUE_VLT   := --binary --timing --assert -j 2 -O1 -Wno-fatal -Wno-lint -Wno-style \
+               -x-assign unique -x-initial unique
+ISSUE_RUN   := +verilator+seed+1 +verilator+rand+reset+2 +seed=1
+
+UNIT_TESTS += test-issue
+
+.PHONY: test-issue test-issue-decode test-issue-decode-inference test-issue-scoreboard \
+        test-issue-simt
+test-issue: test-issue-decode test-issue-decode-inference test-issue-scoreboard test-issue-simt
+
+# ---- decoder, both builds ----
+test-issue-decode:
+	@mkdir -p $(ISSUE_BUILD)/decode
+	$(VERILATOR) $(ISSUE_VLT) --top-module oc_decode_tb -Mdir $(ISSUE_BUILD)/decode/obj \
+	  $(ISSUE_RTL) $(ISSUE_DV)/oc_decode_tb.sv
+	$(ISSUE_BUILD)/decode/obj/Voc_decode_tb $(ISSUE_RUN)
+
+test-issue-decode-inference:
+	@mkdir -p $(ISSUE_BUILD)/decode_inf
+	$(VERILATOR) $(ISSUE_VLT) +define+OC_BUILD_INFERENCE --top-module oc_decode_tb \
+	  -Mdir $(ISSUE_BUILD)/decode_inf/obj $(ISSUE_RTL) $(ISSUE_DV)/oc_decode_tb.sv
+	$(ISSUE_BUILD)/decode_inf/obj/Voc_decode_tb $(ISSUE_RUN)
+
+# ---- scoreboard against a pending-write model ----
+test-issue-scoreboard:
+	@mkdir -p $(ISSUE_BUILD)/scoreboard
+	$(VERILATOR) $(ISSUE_VLT) --top-module oc_scoreboard_tb -Mdir $(ISSUE_BUILD)/scoreboard/obj \
+	  $(ISSUE_RTL) $(ISSUE_DV)/oc_scoreboard_tb.sv
+	$(ISSUE_BUILD)/scoreboard/obj/Voc_scoreboard_tb $(ISSUE_RUN)
+
+# ---- SIMT stack against a stack model ----
+test-issue-simt:
+	@mkdir -p $(ISSUE_BUILD)/simt
+	$(VERILATOR) $(ISSUE_VLT) --top-module oc_simt_stack_tb -Mdir $(ISSUE_BUILD)/simt/obj \
+	  $(ISSUE_RTL) $(ISSUE_DV)/oc_simt_stack_tb.sv
+	$(ISSUE_BUILD)/simt/obj/Voc_simt_stack_tb $(ISSUE_RUN)
