@@ -4,5 +4,7 @@ oc_fp_misc.sv
 oc_alu_lane.sv
 oc_alu.sv
 oc_dp4a_lane.sv
+oc_sfu_table.sv
+oc_sfu_lane.sv
 oc_sfu.sv
 oc_variant.sv

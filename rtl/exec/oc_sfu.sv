@@ -1,22 +1,124 @@
 // ============================================================================
-// oc_sfu.sv : interface stub, body not written yet
+// oc_sfu.sv : four special-function lanes with a result queue
 // ============================================================================
 
 module oc_sfu
   import oc_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic co_sfu_req_valid_c,
-    input oc_sfu_req_t co_sfu_req_c,
-    output logic sfu_co_req_ready_c,
-    output logic sfu_wb_rsp_valid_e8,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        co_sfu_req_valid_c,
+    input  oc_sfu_req_t co_sfu_req_c,
+    output logic        sfu_co_req_ready_c,
+    output logic        sfu_wb_rsp_valid_e8,
     output oc_sfu_rsp_t sfu_wb_rsp_e8,
-    input logic wb_sfu_rsp_ready_w
+    input  logic        wb_sfu_rsp_ready_w
 );
 
-  assign sfu_co_req_ready_c = '0;
-  assign sfu_wb_rsp_valid_e8 = '0;
-  assign sfu_wb_rsp_e8 = '0;
+  localparam int unsigned LATENCY = 8;
+  // Credits cover the pipeline plus one cycle of queue turnaround
+  localparam int unsigned DEPTH = LATENCY + 2;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  // Response fields that ride beside the lanes
+  typedef struct packed {
+    logic [2:0]              chunk;
+    logic                    last;
+    logic [OC_SFU_LANES-1:0] mask;
+    oc_wb_tag_t              tag;
+  } ctrl_t;
+
+  logic  accept_c;
+  ctrl_t ctrl_c;
+
+  assign accept_c = co_sfu_req_valid_c && sfu_co_req_ready_c;
+  assign ctrl_c = '{
+          chunk: co_sfu_req_c.chunk,
+          last: co_sfu_req_c.last,
+          mask: co_sfu_req_c.mask,
+          tag: co_sfu_req_c.tag
+      };
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+
+  logic [OC_SFU_LANES-1:0]                lane_valid_e8;
+  logic [OC_SFU_LANES-1:0][OC_WORD_W-1:0] lane_result_e8;
+
+  for (genvar lane = 0; lane < OC_SFU_LANES; lane++) begin : g_lane
+    oc_sfu_lane u_lane (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (accept_c && co_sfu_req_c.mask[lane]),
+        .in_fn        (co_sfu_req_c.fn),
+        .in_x         (co_sfu_req_c.a[lane]),
+        .out_valid_e8 (lane_valid_e8[lane]),
+        .out_result_e8(lane_result_e8[lane])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Control pipeline
+  // --------------------------------------------------------------------------
+
+  logic  [LATENCY-1:0] valid_q;
+  ctrl_t               ctrl_q  [LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], accept_c};
+    end
+  end
+
+  // Payload registers need no reset: each is enabled only by its own valid.
+  always_ff @(posedge clk) begin
+    if (accept_c) ctrl_q[0] <= ctrl_c;
+    for (int s = 1; s < LATENCY; s++) begin
+      if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Result queue
+  // --------------------------------------------------------------------------
+
+  oc_sfu_rsp_t               push_rsp;
+  logic                      queue_in_ready;
+  logic        [COUNT_W-1:0] queue_count;
+  logic        [COUNT_W-1:0] inflight;
+
+  always_comb begin
+    push_rsp.chunk = ctrl_q[LATENCY-1].chunk;
+    push_rsp.last  = ctrl_q[LATENCY-1].last;
+    push_rsp.mask  = ctrl_q[LATENCY-1].mask;
+    push_rsp.tag   = ctrl_q[LATENCY-1].tag;
+    push_rsp.data  = lane_result_e8;
+  end
+
+  oc_fifo #(
+      .T    (oc_sfu_rsp_t),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[LATENCY-1]),
+      .in_ready (queue_in_ready),
+      .in_data  (push_rsp),
+      .out_valid(sfu_wb_rsp_valid_e8),
+      .out_ready(wb_sfu_rsp_ready_w),
+      .out_data (sfu_wb_rsp_e8),
+      .count    (queue_count)
+  );
+
+  assign inflight           = COUNT_W'($countones(valid_q));
+  assign sfu_co_req_ready_c = (queue_count + inflight) < COUNT_W'(DEPTH);
+
+  // The lane valids repeat the control pipeline and the queue never refuses
+  // a push under the credit count.
+  logic unused_sfu;
+  assign unused_sfu = ^{lane_valid_e8, queue_in_ready};
 
 endmodule

@@ -34,3 +34,15 @@ test-variant-%:
 	  -F rtl/common/oc_common.f $(EXEC_RTL) $(EXEC_DV)/oc_variant_tb.sv
 	$(EXEC_BUILD)/variant-$*/obj/Voc_variant_tb +vectors=$(EXEC_BUILD)/variant-$*/vectors.txt \
 	  +seed=2 +verilator+seed+2 +verilator+rand+reset+2
+
+UNIT_TESTS += test-sfu
+
+# ---- special-function unit ----
+test-sfu:
+	@mkdir -p $(EXEC_BUILD)/sfu
+	cd $(EXEC_DV) && $(PYTHON) gen_sfu_vectors.py --seed 3 --out $(abspath $(EXEC_BUILD))/sfu/vectors.txt
+	$(VERILATOR) $(EXEC_VLT) --top-module oc_sfu_tb -Mdir $(EXEC_BUILD)/sfu/obj \
+	  -F rtl/common/oc_common.f $(EXEC_RTL) $(EXEC_DV)/oc_sfu_tb.sv
+	$(EXEC_BUILD)/sfu/obj/Voc_sfu_tb +vectors=$(EXEC_BUILD)/sfu/vectors.txt \
+	  +dump=$(EXEC_BUILD)/sfu/results.txt +seed=3 +verilator+seed+3 +verilator+rand+reset+2
+	cd $(EXEC_DV) && $(PYTHON) sfu_accuracy.py $(abspath $(EXEC_BUILD))/sfu/results.txt
