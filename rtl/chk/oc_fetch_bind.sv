@@ -55,14 +55,14 @@ bind oc_fetch oc_fetch_chk #(
 ) u_fetch_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .lc_all_kill_l          (lc_all_kill_l),
     .lc_sc_warp_init_valid_l(lc_sc_warp_init_valid_l),
-    .lc_sc_warp_init_l      (lc_sc_warp_init_l),
+    .lc_sc_warp_init_wslot_l(lc_sc_warp_init_l.wslot),
+    .lc_sc_warp_init_pc_l   (lc_sc_warp_init_l.pc),
     .fe_ic_req_valid_f0     (fe_ic_req_valid_f0),
     .fe_ic_req_f0           (fe_ic_req_f0),
     .ic_fe_req_ready_f0     (ic_fe_req_ready_f0),
     .ic_fe_rsp_valid_f1     (ic_fe_rsp_valid_f1),
-    .ic_fe_rsp_f1           (ic_fe_rsp_f1),
+    .ic_fe_rsp_wslot_f1     (ic_fe_rsp_f1.wslot),
     .fe_de_bundle_valid_f1  (fe_de_bundle_valid_f1),
     .fe_de_bundle_f1        (fe_de_bundle_f1),
     .de_fe_ibuf_free_d      (de_fe_ibuf_free_d),
@@ -74,7 +74,8 @@ bind oc_fetch oc_fetch_chk #(
     .warp_flight_q          (warp_flight_q),
     .warp_killed            (warp_killed),
     .slot_valid_f2_q        (slot_valid_f2_q),
-    .slot_f2_q              (slot_f2_q),
+    .slot_kind_f2           (slot_f2_q.kind),
+    .slot_wslot_f2          (slot_f2_q.wslot),
     .rsp_bundle             (rsp_bundle),
     .rsp_wait_fill          (rsp_wait_fill)
 );

@@ -8,30 +8,31 @@ module oc_fetch_chk
 #(
     parameter int unsigned WARP_SLOTS = 16
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic              [OC_CTA_SLOTS-1:0]      lc_all_kill_l,
-    input logic                                      lc_sc_warp_init_valid_l,
-    input oc_warp_init_t                             lc_sc_warp_init_l,
-    input logic                                      fe_ic_req_valid_f0,
-    input oc_ic_req_t                                fe_ic_req_f0,
-    input logic                                      ic_fe_req_ready_f0,
-    input logic                                      ic_fe_rsp_valid_f1,
-    input oc_ic_rsp_t                                ic_fe_rsp_f1,
-    input logic                                      fe_de_bundle_valid_f1,
-    input oc_fetch_bundle_t                          fe_de_bundle_f1,
-    input logic              [  WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
-    input logic                                      is_fe_redirect_valid_i,
-    input oc_redirect_t                              is_fe_redirect_i,
-    input logic                                      sel_load,
-    input logic              [  WARP_SLOTS-1:0]      sel_grant,
-    input oc_fe_warp_state_e [  WARP_SLOTS-1:0]      warp_state_q,
-    input logic              [  WARP_SLOTS-1:0]      warp_flight_q,
-    input logic              [  WARP_SLOTS-1:0]      warp_killed,
-    input logic                                      slot_valid_f2_q,
-    input oc_fe_slot_t                               slot_f2_q,
-    input logic                                      rsp_bundle,
-    input logic                                      rsp_wait_fill
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    lc_sc_warp_init_valid_l,
+    input oc_wslot_t                               lc_sc_warp_init_wslot_l,
+    input oc_pc_t                                  lc_sc_warp_init_pc_l,
+    input logic                                    fe_ic_req_valid_f0,
+    input oc_ic_req_t                              fe_ic_req_f0,
+    input logic                                    ic_fe_req_ready_f0,
+    input logic                                    ic_fe_rsp_valid_f1,
+    input oc_wslot_t                               ic_fe_rsp_wslot_f1,
+    input logic                                    fe_de_bundle_valid_f1,
+    input oc_fetch_bundle_t                        fe_de_bundle_f1,
+    input logic              [WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
+    input logic                                    is_fe_redirect_valid_i,
+    input oc_redirect_t                            is_fe_redirect_i,
+    input logic                                    sel_load,
+    input logic              [WARP_SLOTS-1:0]      sel_grant,
+    input oc_fe_warp_state_e [WARP_SLOTS-1:0]      warp_state_q,
+    input logic              [WARP_SLOTS-1:0]      warp_flight_q,
+    input logic              [WARP_SLOTS-1:0]      warp_killed,
+    input logic                                    slot_valid_f2_q,
+    input oc_fe_kind_e                             slot_kind_f2,
+    input oc_wslot_t                               slot_wslot_f2,
+    input logic                                    rsp_bundle,
+    input logic                                    rsp_wait_fill
 );
 
   localparam int unsigned IDX_W = $clog2(WARP_SLOTS);
@@ -50,10 +51,10 @@ module oc_fetch_chk
   // ---- responses line up with the slot pipeline ----
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_fe_rsp_valid_f1 == (slot_valid_f2_q && (slot_f2_q.kind == OC_FE_KIND_ICACHE)));
+      ic_fe_rsp_valid_f1 == (slot_valid_f2_q && (slot_kind_f2 == OC_FE_KIND_ICACHE)));
   a_rsp_warp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_fe_rsp_valid_f1 |-> (ic_fe_rsp_f1.wslot == slot_f2_q.wslot));
+      ic_fe_rsp_valid_f1 |-> (ic_fe_rsp_wslot_f1 == slot_wslot_f2));
 
   // ---- bundle shape ----
   a_bundle_count :
@@ -91,9 +92,9 @@ module oc_fetch_chk
 
     assign sel_hit = sel_load && sel_grant[w];
     assign bundle_hit = fe_de_bundle_valid_f1 && (fe_de_bundle_f1.wslot == OC_WSLOT_W'(w));
-    assign end_hit = slot_valid_f2_q && (slot_f2_q.wslot == OC_WSLOT_W'(w)) && !rsp_bundle;
+    assign end_hit = slot_valid_f2_q && (slot_wslot_f2 == OC_WSLOT_W'(w)) && !rsp_bundle;
     assign redir_hit = is_fe_redirect_valid_i && (is_fe_redirect_i.wslot == OC_WSLOT_W'(w));
-    assign init_hit = lc_sc_warp_init_valid_l && (lc_sc_warp_init_l.wslot == OC_WSLOT_W'(w));
+    assign init_hit = lc_sc_warp_init_valid_l && (lc_sc_warp_init_wslot_l == OC_WSLOT_W'(w));
     assign last_op    = oc_opcode_e'((fe_de_bundle_f1.count == 2'd2) ?
         fe_de_bundle_f1.instr[1][OC_INSTR_W-1-:8] : fe_de_bundle_f1.instr[0][OC_INSTR_W-1-:8]);
 
@@ -119,7 +120,7 @@ module oc_fetch_chk
         expect_pc_q    <= '0;
       end else if (init_hit) begin
         expect_valid_q <= 1'b1;
-        expect_pc_q    <= lc_sc_warp_init_l.pc;
+        expect_pc_q    <= lc_sc_warp_init_pc_l;
       end else if (redir_hit) begin
         expect_valid_q <= 1'b1;
         expect_pc_q    <= is_fe_redirect_i.pc;

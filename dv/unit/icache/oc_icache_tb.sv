@@ -13,6 +13,7 @@ module oc_icache_tb;
   localparam int unsigned COLD_LINES = 16;
   localparam int unsigned POOL = HOT_SETS * HOT_TAGS + COLD_LINES;
   localparam int unsigned WAIT_LIMIT = 20000;
+  localparam int unsigned ORPHAN_LIMIT = 2000;
   localparam logic [OC_ADDR_W-1:0] CODE_BASE = 48'h0000_7a30_0000;
 
   // virtual warp states
@@ -145,6 +146,7 @@ module oc_icache_tb;
   int          vw_state         [PORTS] [VWARPS];
   oc_addr_t    vw_addr          [PORTS] [VWARPS];
   longint      vw_since         [PORTS] [VWARPS];
+  logic        vw_orphan        [PORTS] [VWARPS];
   lookup_t     pipe             [PORTS] [     $];
   refill_t     refills          [    $];
   fill_t       fills            [    $];
@@ -203,6 +205,12 @@ module oc_icache_tb;
     l1_ic_beat_a         = '0;
     lc_ic_inval_req_l    = 1'b0;
   endtask
+
+  function automatic logic refill_pending(oc_line_addr_t line);
+    foreach (refills[i]) if (refills[i].line == line) return 1'b1;
+    foreach (fills[i]) if (fills[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic oc_addr_t random_addr();
     oc_line_addr_t line;
@@ -364,8 +372,9 @@ module oc_icache_tb;
             vw_state[p][lk.vw] = VW_IDLE;
           end else begin
             n_miss++;
-            vw_state[p][lk.vw] = VW_WAIT;
-            vw_since[p][lk.vw] = cycle;
+            vw_state[p][lk.vw]  = VW_WAIT;
+            vw_since[p][lk.vw]  = cycle;
+            vw_orphan[p][lk.vw] = !refill_pending(lk.addr[OC_ADDR_W-1:OC_LINE_OFS_W]);
           end
         end
       end
@@ -413,6 +422,11 @@ module oc_icache_tb;
       r.inject_resp  = $urandom_range(1) ? OC_AXI_DECERR : OC_AXI_SLVERR;
       refills.push_back(r);
       n_refill++;
+      for (int p = 0; p < PORTS; p++) begin
+        for (int v = 0; v < VWARPS; v++) begin
+          if (vw_addr[p][v][OC_ADDR_W-1:OC_LINE_OFS_W] == r.line) vw_orphan[p][v] = 1'b0;
+        end
+      end
     end
 
     // ---- beats ----
@@ -451,8 +465,19 @@ module oc_icache_tb;
     end
 
     // ---- hang check ----
+    // A miss answered while no refill of its line is visible must be followed
+    // by a refill request for that line.
     for (int p = 0; p < PORTS; p++) begin
       for (int v = 0; v < VWARPS; v++) begin
+        if ((vw_state[p][v] == VW_WAIT) && vw_orphan[p][v] && (cycle - vw_since[p][v] > ORPHAN_LIMIT)) begin
+          fail($sformatf(
+               "port %0d warp %0d: miss on line %h without a refill",
+               p,
+               v,
+               vw_addr[p][v][OC_ADDR_W-1:OC_LINE_OFS_W]
+               ));
+          vw_orphan[p][v] = 1'b0;
+        end
         if ((vw_state[p][v] == VW_WAIT) && (cycle - vw_since[p][v] > WAIT_LIMIT)) begin
           fail($sformatf(
                "port %0d warp %0d waits for line %h since %0d",
