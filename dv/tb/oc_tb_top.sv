@@ -151,19 +151,24 @@ module oc_tb_top;
     longint unsigned lo;
     longint unsigned hi;
   } range_t;
-  range_t dump_ranges[$];
+  range_t          dump_ranges      [$];
 
-  string out_path;
-  int    out_fd;
-  int unsigned seed;
+  string           out_path;
+  int              out_fd;
+  int unsigned     seed;
   longint unsigned max_cycles;
   longint unsigned idle_limit;
   longint unsigned reset_at;
-  int unsigned gap_pct;
-  int unsigned done_ready_pct;
+  int unsigned     gap_pct;
+  int unsigned     done_ready_pct;
   longint unsigned cycle;
   longint unsigned last_progress;
-  int unsigned errors;
+  bit              poll_enable;
+  bit              poll_busy;
+  longint unsigned busy_first_cycle;
+  longint unsigned busy_last_cycle;
+  longint unsigned busy_last_value;
+  int unsigned     errors;
 
   task automatic load_mem(string path);
     int fd;
@@ -359,6 +364,32 @@ module oc_tb_top;
   end
 
   // ==========================================================================
+  // FP32 busy window, sampled through APB
+  // ==========================================================================
+
+  // The busy counter is read every 32 cycles; the window runs from the last
+  // sample that read zero to the first sample that read the final value.
+  task automatic poll_busy_counter();
+    longint unsigned value;
+    busy_first_cycle = 0;
+    busy_last_cycle  = 0;
+    busy_last_value  = 0;
+    poll_busy        = 1'b1;
+    while (poll_enable) begin
+      longint unsigned sample_cycle;
+      sample_cycle = cycle;
+      apb_read64(OC_REG_CNT_BASE + 12'(8 * OC_CNT_FP32_BUSY), value);
+      if (value == 0) busy_first_cycle = sample_cycle;
+      if (value != busy_last_value) begin
+        busy_last_value = value;
+        busy_last_cycle = cycle;
+      end
+      repeat (32) @(posedge clk);
+    end
+    poll_busy = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -402,6 +433,8 @@ module oc_tb_top;
       apb_read64(OC_REG_CNT_BASE + 12'(8 * n), counter);
       $fdisplay(out_fd, "STAT %s %0d", names[n], counter);
     end
+    if (busy_last_cycle > busy_first_cycle)
+      $fdisplay(out_fd, "STAT issue_window_cycles %0d", busy_last_cycle - busy_first_cycle);
     $fdisplay(out_fd, "STAT axi_reads_max_outstanding %0d", u_mem.reads_outstanding_max);
     $fdisplay(out_fd, "STAT axi_reads %0d", u_mem.reads_total);
     $fdisplay(out_fd, "STAT axi_writes %0d", u_mem.writes_total);
@@ -420,6 +453,7 @@ module oc_tb_top;
   initial begin
     string path;
     logic [31:0] id_value;
+    logic [31:0] value;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -445,6 +479,8 @@ module oc_tb_top;
     last_progress = 0;
     errors = 0;
     descs_sent = 0;
+    poll_busy = 1'b0;
+    poll_enable = 1'b0;
     m_axis_done_tready = 1'b0;
 
     apply_reset(5);
@@ -477,7 +513,18 @@ module oc_tb_top;
       end
     end else begin
       @(posedge clk);
+      if ($value$plusargs("bar_watchdog=%d", value)) apb_write(OC_REG_BAR_WATCHDOG, value);
+      if ($value$plusargs("starve_bound=%d", value)) apb_write(OC_REG_STARVE_BOUND, value);
+      poll_enable = $test$plusargs("poll_busy");
+      if (poll_enable) begin
+        fork
+          poll_busy_counter();
+        join_none
+        @(posedge clk);
+      end
       run_and_wait(1'b0);
+      poll_enable = 1'b0;
+      while (poll_busy) @(posedge clk);
     end
 
     repeat (20) @(posedge clk);

@@ -22,3 +22,12 @@ $(BUILD)/tb/pnr-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f'
 	  || (tail -40 $(BUILD)/tb/pnr-$*/build.log; exit 1)
 
 tb-build: $(BUILD)/tb/full-compute/Voc_tb_top
+
+# ---- one top-level test per modelled case ----
+case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/tests/cases/$(1).run),full-compute)
+
+.SECONDEXPANSION:
+top-%: $(BUILD)/model/cases/%/expect.txt $$(BUILD)/tb/$$(call case_config,$$*)/Voc_tb_top
+	$(PYTHON) $(TB_DIR)/oc_run_case.py $* --build $(BUILD)
+
+TOP_TESTS += $(foreach c,$(MODEL_CASES),top-$(c))

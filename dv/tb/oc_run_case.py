@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+# ============================================================================
+# oc_run_case.py : runs one modelled case on the testbench and compares
+# ============================================================================
+import argparse
+import os
+import subprocess
+import sys
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def stats_of(path):
+    stats = {}
+    for line in read_lines(path):
+        fields = line.split()
+        if fields[0] == "STAT" and len(fields) == 3:
+            stats[fields[1]] = int(fields[2])
+    return stats
+
+
+# Targets that a case must meet, measured from the testbench's counters
+def check_targets(case, stats, config):
+    failures = []
+    subcores = 1 if config.startswith("pnr") else 4
+    if stats.get("tb_errors", 1) != 0:
+        failures.append("testbench reported %d errors" % stats.get("tb_errors", -1))
+    if stats.get("axi_protocol_errors", 1) != 0:
+        failures.append("AXI protocol errors: %d" % stats.get("axi_protocol_errors", -1))
+    if case == "fma_loop":
+        busy = stats["fp32_busy"]
+        window = stats["issue_window_cycles"] if "issue_window_cycles" in stats else stats["cycles"]
+        occupancy = busy / float(window * subcores)
+        print("FP32 lane occupancy %.1f%% (%d half-warp cycles over %d cycles x %d sub-cores)"
+              % (100.0 * occupancy, busy, window, subcores))
+        if occupancy < 0.90:
+            failures.append("FP32 occupancy %.1f%% below 90%%" % (100.0 * occupancy))
+    if case == "vadd":
+        print("AXI reads in flight, maximum %d" % stats["axi_reads_max_outstanding"])
+        if stats["axi_reads_max_outstanding"] < 64:
+            failures.append("only %d reads in flight, 64 required" % stats["axi_reads_max_outstanding"])
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    case_dir = os.path.join(args.build, "model", "cases", args.case)
+    config = (read_lines(os.path.join(case_dir, "config.txt")) or ["full-compute"])[0]
+    binary = os.path.join(args.build, "tb", config, "Voc_tb_top")
+    out = os.path.join(case_dir, "tb_out.txt")
+    plusargs = [
+        "+seed=%d" % args.seed,
+        "+out=" + out,
+        "+mem=" + os.path.join(case_dir, "mem.txt"),
+        "+desc=" + os.path.join(case_dir, "desc.txt"),
+        "+dump=" + os.path.join(case_dir, "dump.txt"),
+    ]
+    if os.path.exists(os.path.join(case_dir, "errors.txt")):
+        plusargs.append("+errors=" + os.path.join(case_dir, "errors.txt"))
+    plusargs += read_lines(os.path.join(case_dir, "plusargs.txt"))
+
+    print("run:", binary, " ".join(plusargs), flush=True)
+    proc = subprocess.run([binary] + plusargs)
+    if proc.returncode != 0 or not os.path.exists(out):
+        print("FAIL: testbench exited with %d" % proc.returncode)
+        return 1
+
+    compare = subprocess.run([sys.executable, os.path.join("dv", "model", "oc_compare.py"),
+                              os.path.join(case_dir, "expect.txt"), out])
+    failures = [] if compare.returncode == 0 else ["results differ from the model"]
+    failures += check_targets(args.case, stats_of(out), config)
+    for failure in failures:
+        print("FAIL:", failure)
+    if not failures:
+        print("PASS:", args.case)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
