@@ -75,7 +75,7 @@ Beat  Bits      Field
 2     [16:0]    shared-memory bytes
 2     [47:32]   stack bytes per warp, a multiple of 32
 3     [47:0]    code window base, 128-byte aligned
-4     [19:0]    code window bytes, a multiple of 8, 8 to 524,288
+4     [19:0]    code window bytes, a multiple of 8, 8 to 524,280
 5     [47:0]    window G0 base, 128-byte aligned
 5     [48]      window G0 read permission
 5     [49]      window G0 write permission
@@ -99,8 +99,8 @@ REJ_LENGTH    TLAST on a beat other than beat 13, or no TLAST on beat 13. The
               block consumes beats up to and including the next TLAST.
 REJ_FIELD     a reserved bit set; thread count 0 or above 1024; registers 0 or
               above 64; split 0; entry PC not below code bytes / 8; code bytes
-              0, not a multiple of 8, or above 524,288; a window or code base
-              not 128-byte aligned; a window base plus size above 2^48; stack
+              0, not a multiple of 8, or above 524,280; a window, code or stack
+              base not 128-byte aligned; a window base plus size above 2^48; stack
               bytes not a multiple of 32
 REJ_CAPACITY  warps above sub-cores x warp slots; register granules per warp
               times the warps placed in one sub-core above 64; shared bytes

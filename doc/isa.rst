@@ -233,9 +233,27 @@ HADD2, HMUL2 and HFMA2 operate independently on the binary16 halves in bits
 DADD, DMUL and DFMA read and write register pairs. The even register holds
 bits [31:0] and the next register bits [63:32] of the binary64 value.
 
-MUFU results are approximations. The reciprocal and reciprocal square root
-are within 1 ulp, log2 and exp2 within 2 ulp, and sine and cosine within an
-absolute error of 2^-21 for arguments in [-pi, pi].
+MUFU results are approximations. The reciprocal, reciprocal square root and
+square root are within 1 ulp, log2 and exp2 within 2 ulp, and sine and cosine
+within an absolute error of 2^-21 for arguments in [-pi, pi]. Subnormal
+inputs are read as zero of the same sign, and results below 2^-126 are
+flushed to zero of the same sign. The special inputs give the results in the
+following table, where every NaN is the canonical NaN.
+
+======== =========================================================================
+Function Special inputs and results
+======== =========================================================================
+RCP      +-0 gives +-inf, +-inf gives +-0
+RSQ      +-0 gives +-inf, +inf gives +0, a negative value or -inf gives NaN
+SQRT     +-0 gives +-0, +inf gives +inf, a negative value gives NaN
+LG2      +-0 gives -inf, +inf gives +inf, a negative value gives NaN, 1 gives +0
+EX2      +-0 gives 1, +inf or a value of 128 or more gives +inf, -inf or a value
+         of -128 or less gives +0
+SIN      NaN or +-inf gives NaN, a magnitude below 2^-12 gives the input
+COS      NaN or +-inf gives NaN, a magnitude below 2^-12 gives 1
+======== =========================================================================
+
+A NaN input gives NaN for every function.
 
 4 Control flow
 ==============
@@ -253,10 +271,18 @@ first, and the taken entry (target, lanes whose guard is true) goes on top,
 so the taken path runs first. Both pushed entries carry the branch's
 reconvergence PC.
 
+Two rules keep the stack short. A pushed entry whose PC equals its
+reconvergence PC is left out, because it would be popped at once. When the
+branch's reconvergence PC equals the reconvergence PC of the top entry, the
+top entry is replaced by the pushed entries instead of being kept, because the
+entry below it already continues at that PC. A loop whose lanes leave one by
+one therefore needs no more entries than its first divergence.
+
 When a warp's next PC equals the reconvergence PC of its top entry, that
 entry is popped and the warp continues with the entry below it. The stack
-holds eight entries per warp. A ninth push is a stack overflow fault (cause
-STACK_OVF) until spilling to local memory is built.
+holds eight entries per warp, the bottom entry included. A push that would
+make a ninth entry is a stack overflow fault (cause STACK_OVF) until spilling
+to local memory is built.
 
 4.2 EXIT
 --------
@@ -274,7 +300,14 @@ and a thread count in imm[10:0], where 0 means every thread of the CTA. Each
 warp that arrives adds the number of its executing lanes. When the sum reaches
 the count, every waiting warp continues. A sum that exceeds the count, or an
 arrival whose count differs from the first arrival of the same phase, is a
-barrier-count mismatch (cause BAR_MISMATCH). A warp's arrival counts only
+barrier-count mismatch (cause BAR_MISMATCH). The count fields are compared
+as encoded, so 0 and the CTA's thread count are different counts. A count of 0
+includes threads that have exited, so such a barrier after an EXIT can only
+end with the watchdog. A BAR whose guard is false on every active lane does not
+arrive. The mismatch record names the arriving warp, its BAR PC and its
+executing lanes. The timeout record names the waiting warp with the lowest
+index in the CTA, its BAR PC and the lanes it arrived with. A warp's arrival
+counts only
 after its earlier memory instructions have entered the memory pipeline, so
 their results are visible to every warp that passes the barrier.
 
@@ -303,6 +336,11 @@ When any executing lane fails a check, the instruction performs no access
 for any lane. Its fault carries the highest-precedence cause among the failing
 lanes, and the lane mask holds every lane that fails with that cause. Shared
 memory has both permissions.
+
+An AXI error on a data read or a write faults the instruction after all its
+lines have been answered. The cause is DECERR when any line was answered with
+DECERR, otherwise SLVERR, and the lane mask holds every lane whose line was
+answered with an error. The data of a load that faults is not written.
 
 Lanes of one instruction that access the same word behave as follows. Loads
 all read the same value. For stores, the highest-numbered lane's value is
