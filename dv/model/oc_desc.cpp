@@ -20,6 +20,7 @@ uint64_t field(uint64_t beat, int lo, int width) {
 
 constexpr int kBeats = 14;
 constexpr uint64_t kAddrMask = (uint64_t(1) << 48) - 1;
+constexpr uint32_t kMaxCodeBytes = 524280;  // 65,535 instructions
 
 // Bits that carry a field, per beat
 const uint64_t kFieldMask[kBeats] = {
@@ -90,9 +91,9 @@ Cause check_descriptor(const std::vector<uint64_t>& beat, const Config& cfg) {
   if (d.threads == 0 || d.threads > 1024) return kCauseRejField;
   if (d.nregs == 0 || d.nregs > 64) return kCauseRejField;
   if (d.split == 0) return kCauseRejField;
-  if (d.code_bytes == 0 || d.code_bytes % 8 || d.code_bytes > 524288) return kCauseRejField;
+  if (d.code_bytes == 0 || d.code_bytes % 8 || d.code_bytes > kMaxCodeBytes) return kCauseRejField;
   if (d.entry_pc >= d.code_bytes / 8) return kCauseRejField;
-  if (d.code_base % kLineBytes) return kCauseRejField;
+  if (d.code_base % kLineBytes || d.stack_base % kLineBytes) return kCauseRejField;
   for (const Window& w : d.gwin) {
     if (w.base % kLineBytes) return kCauseRejField;
     if (w.base + w.size > (uint64_t(1) << 48)) return kCauseRejField;

@@ -288,10 +288,82 @@ uint32_t h2_fma(uint32_t a, uint32_t b, uint32_t c) {
 }
 
 // ---- special functions ----
-double sfu_reference(unsigned fn, uint32_t a) {
+namespace {
+
+constexpr uint32_t kF32Sign = 0x80000000u;
+constexpr uint32_t kF32Inf = 0x7F800000u;
+constexpr uint32_t kF32Nan = 0x7FC00000u;
+constexpr uint32_t kF32One = 0x3F800000u;
+constexpr uint32_t kF32MinNormal = 0x00800000u;
+constexpr uint32_t kF32Tiny = 0x39800000u;    // 2^-12
+constexpr uint32_t kF32Exp2Max = 0x43000000u;  // 128
+
+double f32_value(uint32_t a) {
   float xf;
   std::memcpy(&xf, &a, sizeof xf);
-  double x = xf;
+  return double(xf);
+}
+
+// Subnormal inputs are read as zero of their sign
+uint32_t sfu_input(uint32_t a) { return (a & ~kF32Sign) < kF32MinNormal ? (a & kF32Sign) : a; }
+
+// Results of the special-input table, false for an ordinary input
+bool sfu_table(unsigned fn, uint32_t a, uint32_t& result) {
+  const uint32_t x = sfu_input(a);
+  const uint32_t sign = x & kF32Sign;
+  const uint32_t mag = x & ~kF32Sign;
+  const bool zero = mag == 0;
+  const bool inf = mag == kF32Inf;
+  if (mag > kF32Inf) {
+    result = kF32Nan;
+    return true;
+  }
+  switch (fn) {
+    case 0:
+      if (zero) result = sign | kF32Inf;
+      else if (inf) result = sign;
+      else return false;
+      return true;
+    case 1:
+      if (zero) result = sign | kF32Inf;
+      else if (sign) result = kF32Nan;
+      else if (inf) result = 0;
+      else return false;
+      return true;
+    case 2:
+      if (zero) result = x;
+      else if (sign) result = kF32Nan;
+      else if (inf) result = kF32Inf;
+      else return false;
+      return true;
+    case 3:
+      if (zero) result = kF32Sign | kF32Inf;
+      else if (sign) result = kF32Nan;
+      else if (inf) result = kF32Inf;
+      else if (x == kF32One) result = 0;
+      else return false;
+      return true;
+    case 4:
+      if (zero) result = kF32One;
+      else if (mag >= kF32Exp2Max) result = sign ? 0 : kF32Inf;
+      else return false;
+      return true;
+    case 5:
+    case 6:
+      if (inf) result = kF32Nan;
+      else if (mag < kF32Tiny) result = fn == 5 ? x : kF32One;
+      else return false;
+      return true;
+    default:
+      result = kF32Nan;
+      return true;
+  }
+}
+
+}  // namespace
+
+double sfu_reference(unsigned fn, uint32_t a) {
+  double x = f32_value(sfu_input(a));
   switch (fn) {
     case 0: return 1.0 / x;
     case 1: return 1.0 / std::sqrt(x);
@@ -305,7 +377,20 @@ double sfu_reference(unsigned fn, uint32_t a) {
 }
 
 uint32_t sfu_eval(unsigned fn, uint32_t a) {
-  return uint32_t(fp_from_double(kF32, sfu_reference(fn, a)));
+  uint32_t result;
+  if (sfu_table(fn, a, result)) return result;
+  double value = sfu_reference(fn, a);
+
+  // results below 2^-126 flush to zero of their sign
+  if (std::fabs(value) < std::ldexp(1.0, -126)) return std::signbit(value) ? kF32Sign : 0;
+  return uint32_t(fp_from_double(kF32, value));
+}
+
+SfuBound sfu_bound(unsigned fn, uint32_t a) {
+  uint32_t result;
+  if (sfu_table(fn, a, result)) return SfuBound::kExact;
+  if ((fn == 5 || fn == 6) && std::fabs(f32_value(sfu_input(a))) > M_PI) return SfuBound::kNone;
+  return SfuBound::kBounded;
 }
 
 }  // namespace oc

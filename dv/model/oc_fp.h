@@ -37,7 +37,12 @@ uint32_t h2_mul(uint32_t a, uint32_t b);
 uint32_t h2_fma(uint32_t a, uint32_t b, uint32_t c);
 
 // ---- special functions in double, rounded to binary32 ----
+// A result is exact (special-input table), within the function's bound, or
+// unbounded (sine and cosine outside [-pi, pi])
+enum class SfuBound { kExact, kBounded, kNone };
+
 uint32_t sfu_eval(unsigned fn, uint32_t a);
+SfuBound sfu_bound(unsigned fn, uint32_t a);
 double sfu_reference(unsigned fn, uint32_t a);
 
 }  // namespace oc

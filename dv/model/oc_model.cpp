@@ -455,7 +455,7 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
     } else {
       r = sim.run_cta(unpack_descriptor(beats));
       log << "cta " << std::hex << r.tag << std::dec << (r.status == kDoneOk ? " ok" : " fault") << ", "
-          << r.steps << " warp instructions\n";
+          << r.steps << " warp instructions, stack depth " << r.max_stack << "\n";
       for (auto& f : r.faults) {
         log << "  warp " << f.warp << " pc 0x" << std::hex << f.pc_bytes << " cause " << std::dec << f.cause
             << " lanes 0x" << std::hex << f.lanes << std::dec << "\n";

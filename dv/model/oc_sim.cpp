@@ -317,10 +317,22 @@ void Simulator::step(Cta& cta, Warp& w) {
       if (exec == active) {
         next = target;
       } else if (exec != 0) {
-        if (w.stack.size() + 2 > cfg_.stack_entries) return fault(cta, w, pc, kCauseStackOvf, active);
-        w.stack.back().pc = reconv;
-        w.stack.push_back({pc + 1, reconv, active & ~exec});
-        w.stack.push_back({target, reconv, exec});
+        // An entry that starts at its reconvergence PC is never pushed, and a
+        // top entry with the same reconvergence PC is replaced, not kept.
+        StackEntry pushed[2];
+        size_t count = 0;
+        if (pc + 1 != reconv) pushed[count++] = {pc + 1, reconv, active & ~exec};
+        if (target != reconv) pushed[count++] = {target, reconv, exec};
+        const bool replace = w.stack.size() > 1 && w.stack.back().rpc == reconv;
+        const size_t depth = w.stack.size() - (replace ? 1 : 0) + count;
+        if (depth > cfg_.stack_entries) return fault(cta, w, pc, kCauseStackOvf, active);
+        if (replace) {
+          w.stack.pop_back();
+        } else {
+          w.stack.back().pc = reconv;
+        }
+        for (size_t i = 0; i < count; i++) w.stack.push_back(pushed[i]);
+        if (depth > cta.result.max_stack) cta.result.max_stack = unsigned(depth);
         normalize(w);
         return;
       }
@@ -423,7 +435,8 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
   // bus errors and the exclusive monitor, global space only
   if (!shared) {
     if (in.opcode == kOpAtom && !cfg_.exclusive_monitor) return fault(cta, w, pc, kCauseAtomic, exec);
-    Cause first = kCauseNone;
+    // Every line is answered before the fault, and DECERR outranks SLVERR
+    bool decerr = false;
     uint32_t lanes = 0;
     for (int l = 0; l < kLanes; l++) {
       if (!(exec & lane_bit(l))) continue;
@@ -431,10 +444,13 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
       Cause c = need_read ? axi_error(phys, false) : kCauseNone;
       if (!c && need_write) c = axi_error(phys, true);
       if (!c) continue;
-      if (!first) first = c;
-      if (c == first) lanes |= lane_bit(l);
+      lanes |= lane_bit(l);
+      decerr |= c == kCauseDecerr;
     }
-    if (first) return fault(cta, w, pc, first, lanes);
+    if (lanes) {
+      bus_error_writes(cta, w, in, exec, lanes, offset);
+      return fault(cta, w, pc, decerr ? kCauseDecerr : kCauseSlverr, lanes);
+    }
   }
 
   const bool atomic = in.opcode == kOpAtom;
@@ -493,6 +509,28 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
       store(l, value, new_kind);
       w.regs[in.rd][l] = old;
       w.kinds[in.rd][l] = kind;
+    }
+  }
+}
+
+// Memory effects of a global instruction that a bus error faults. A load
+// writes no register. A store's other lines are written, and the words on its
+// failed lines are left to the slave. The outcome of an atomic's lines is not
+// specified, so none of its words is compared.
+void Simulator::bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t exec, uint32_t failed,
+                                 const uint32_t* offset) {
+  const Descriptor& d = cta.desc;
+  if (in.opcode == kOpLd) return;
+  for (int l = 0; l < kLanes; l++) {
+    if (!(exec & lane_bit(l))) continue;
+    uint64_t phys = d.gwin[in.sub].base + offset[l];
+    if (in.opcode == kOpSt && !(failed & lane_bit(l))) {
+      mem_.write(phys, w.regs[in.rb][l], w.kinds[in.rb][l]);
+
+      // With one warp the faulting store has surely issued, so its lines count as certain
+      if (cta.warps.size() > 1) cta.result.written_lines.insert(phys / kLineBytes);
+    } else {
+      mem_.write(phys, mem_.read(phys), kDerived);
     }
   }
 }
@@ -608,10 +646,14 @@ void Simulator::exec_alu(Cta& cta, Warp& w, const Instr& in, uint32_t exec) {
       case kOpHadd2: r = h2_add(a, b); k = combine(ka, kb); break;
       case kOpHmul2: r = h2_mul(a, b); k = combine(ka, kb); break;
       case kOpHfma2: r = h2_fma(a, b, c); k = combine(combine(ka, kb), kc); break;
-      case kOpMufu:
-        r = sfu_eval(in.mod & 7, a);
-        k = ka == kExact ? uint8_t(kSfuBase + (in.mod & 7)) : uint8_t(kDerived);
+      case kOpMufu: {
+        const unsigned fn = in.mod & 7;
+        const SfuBound bound = sfu_bound(fn, a);
+        r = sfu_eval(fn, a);
+        if (ka != kExact || bound == SfuBound::kNone) k = kDerived;
+        else if (bound == SfuBound::kBounded) k = uint8_t(kSfuBase + fn);
         break;
+      }
       case kOpDadd:
       case kOpDmul:
       case kOpDfma: {

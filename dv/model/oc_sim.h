@@ -145,6 +145,7 @@ struct CtaResult {
   Cause reject_cause = kCauseNone;
   std::vector<FaultRecord> faults;  // first fault of each faulting warp
   uint64_t steps = 0;
+  unsigned max_stack = 1;  // deepest SIMT stack of any warp
   std::unordered_set<uint64_t> written_lines;
 };
 
@@ -205,6 +206,7 @@ class Simulator {
   void fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lanes);
   void exec_alu(Cta& cta, Warp& w, const Instr& in, uint32_t exec);
   void exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
+  void bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t exec, uint32_t failed, const uint32_t* offset);
   void exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
   Cause axi_error(uint64_t addr, bool write) const;
 
