@@ -9,7 +9,8 @@ import struct
 import sys
 from collections import defaultdict
 
-# Special-function bounds: ulp for rcp, rsq, sqrt, lg2, ex2, absolute for sin, cos
+# Special-function bounds: ulp for rcp, rsq, sqrt, lg2, ex2, absolute for sin, cos.
+# Results below 2^-126 are flushed, so the ulp is counted on the flushed number line.
 SFU_ULPS = {0: 1, 1: 1, 2: 1, 3: 2, 4: 2}
 SFU_ABS = {5: 2.0 ** -21, 6: 2.0 ** -21}
 
@@ -18,24 +19,36 @@ def as_float(bits):
     return struct.unpack("<f", struct.pack("<I", bits))[0]
 
 
-def order_key(bits):
+def flushed_key(bits):
+    """Ordinal on the flushed number line: both zeros, then one step per normal value"""
     mag = bits & 0x7FFFFFFF
-    return -mag if bits >> 31 else mag
+    step = 0 if mag < 0x00800000 else mag - 0x007FFFFF
+    return -step if bits >> 31 else step
 
 
 def is_nan(bits):
     return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x7FFFFF) != 0
 
 
+def is_inf(bits):
+    return (bits & 0x7FFFFFFF) == 0x7F800000
+
+
+def is_subnormal(bits):
+    return 0 < (bits & 0x7FFFFFFF) < 0x00800000
+
+
 def sfu_ok(fn, got, expected):
-    exp_value = as_float(expected)
-    if is_nan(expected):
-        return is_nan(got)
-    if math.isinf(exp_value) or is_nan(got):
+    # NaN and infinity come only from the special-input table, so they are exact
+    if is_nan(expected) or is_inf(expected) or is_nan(got) or is_inf(got):
         return got == expected
+    if is_subnormal(got):
+        return False
     if fn in SFU_ABS:
-        return abs(as_float(got) - exp_value) <= SFU_ABS[fn]
-    return abs(order_key(got) - order_key(expected)) <= SFU_ULPS[fn]
+        return abs(as_float(got) - as_float(expected)) <= SFU_ABS[fn]
+    if (got ^ expected) >> 31:
+        return False
+    return abs(flushed_key(got) - flushed_key(expected)) <= SFU_ULPS[fn]
 
 
 def read_expect(path):
