@@ -241,8 +241,8 @@ def strip_comment(line):
     return line.strip()
 
 
-def assemble(source, name="<source>"):
-    """Assemble source text into a list of 64-bit words."""
+def first_pass(source, name="<source>"):
+    """Instruction lines with their line numbers, and the PC of every label."""
     statements, labels = [], {}
     for number, raw in enumerate(source.splitlines(), 1):
         line = strip_comment(raw)
@@ -256,7 +256,12 @@ def assemble(source, name="<source>"):
             line = line[m.end():].strip()
         if line:
             statements.append((number, line))
+    return statements, labels
 
+
+def assemble(source, name="<source>"):
+    """Assemble source text into a list of 64-bit words."""
+    statements, labels = first_pass(source, name)
     words = []
     for number, line in statements:
         try:
