@@ -7,6 +7,7 @@ import argparse
 import glob
 import os
 import shutil
+import struct
 import subprocess
 import sys
 import tempfile
@@ -231,12 +232,281 @@ def test_faults(c, model, work):
     c.check("clean CTAs beside faults", bad == 0, "%d wrong words" % bad)
 
 
+# ---- control flow only, with the stack rules of the instruction set ----
+def run_stack(words, guard, entry=0, lanes=MASK, capacity=8):
+    """Runs the branches of a kernel, other instructions only advance the PC.
+
+    guard(pc, lane, visits) gives a lane's branch guard, where visits counts
+    the lane's executions per PC. Returns the deepest stack and any overflow
+    as (pc, lanes)."""
+    stack = [[entry, None, lanes]]
+    live = lanes
+    visits = [dict() for _ in range(32)]
+    deepest = 1
+    for _ in range(100000):
+        while len(stack) > 1 and (stack[-1][0] == stack[-1][1] or not stack[-1][2] & live):
+            stack.pop()
+        if not live:
+            return deepest, None
+        pc, _, mask = stack[-1]
+        active = mask & live
+        word = words[pc]
+        opcode = word >> 56
+        for lane in range(32):
+            if active >> lane & 1:
+                visits[lane][pc] = visits[lane].get(pc, 0) + 1
+        if opcode == 0x01:
+            live &= ~active
+            stack[-1][0] = pc + 1
+            continue
+        if opcode != 0x02:
+            stack[-1][0] = pc + 1
+            continue
+        target, reconv = word & 0xFFFF, (word >> 16) & 0xFFFF
+        taken = 0
+        for lane in range(32):
+            if active >> lane & 1 and guard(pc, lane, visits[lane]):
+                taken |= 1 << lane
+        if taken == active:
+            stack[-1][0] = target
+        elif not taken:
+            stack[-1][0] = pc + 1
+        else:
+            pushed = [e for e in ([pc + 1, reconv, active & ~taken], [target, reconv, taken]) if e[0] != reconv]
+            replace = stack[-1][1] == reconv
+            depth = len(stack) - replace + len(pushed)
+            if depth > capacity:
+                return deepest, (pc, active)
+            if replace:
+                stack.pop()
+            else:
+                stack[-1][0] = reconv
+            stack += pushed
+            deepest = max(deepest, depth)
+    raise RuntimeError("control flow did not finish")
+
+
+def kernel(name):
+    with open(os.path.join(CASES, name + ".s")) as src:
+        text = src.read()
+    statements, labels = oc_asm.first_pass(text, name)
+    return oc_asm.assemble(text, name), statements, labels
+
+
+def log_depths(work, name):
+    depths = {}
+    with open(os.path.join(work, name, "model.log")) as src:
+        for line in src:
+            f = line.replace(",", "").split()
+            if f[0] == "cta" and "depth" in f:
+                depths[int(f[1], 16)] = int(f[-1])
+    return depths
+
+
+def test_stack(c, model, work):
+    # lanes leave a loop one by one
+    mem, dones, errs, out = load_case(model, work, "div_loop")
+    words, _, labels = kernel("div_loop")
+    deepest, overflow = run_stack(words, lambda pc, lane, v: v[pc] <= lane)
+    c.check("div_loop stack rules", deepest == 2 and overflow is None, str((deepest, overflow)))
+    c.check("div_loop model depth", log_depths(work, "div_loop") == {0xA01: 2})
+    bad = 0
+    for t in range(64):
+        lane, acc = t % 32, 0
+        for i in range(lane + 1):
+            acc = (acc * 3 + i) & MASK
+        bad += (out[0x200000 + 4 * t][0], out[0x200100 + 4 * t][0]) != (lane + 1, acc)
+    c.check("div_loop results", dones[0xA01] == (0, 0) and bad == 0, "%d wrong threads" % bad)
+
+    # every lane on its own path, eight entries at the deepest
+    mem, dones, errs, out = load_case(model, work, "div_paths")
+    words, _, labels = kernel("div_paths")
+    loop_branch = labels["done"] - 1
+    bit = {labels["a_taken"] - 3: 1, labels["b_taken"] - 3: 2, labels["c_taken"] - 3: 4}
+
+    def paths_guard(pc, lane, v):
+        i = v[labels["loop"]] - 1
+        if pc == loop_branch:
+            return i + 1 <= lane
+        if pc in bit:
+            return (i + lane) & bit[pc] != 0
+        return True
+    deepest, overflow = run_stack(words, paths_guard)
+    c.check("div_paths stack rules", deepest == 8 and overflow is None, str((deepest, overflow)))
+    c.check("div_paths model depth", log_depths(work, "div_paths") == {0xA11: 8})
+    bad, paths = 0, set()
+    for t in range(64):
+        lane, acc, level_c, level_b, path = t % 32, 0, 0, 0, []
+        for i in range(lane + 1):
+            x = i + lane
+            if not x & 1:
+                acc, step = acc + i, "a"
+            else:
+                level_b += 1
+                if not x & 2:
+                    acc, step = acc ^ lane, "b"
+                else:
+                    level_c += 1
+                    acc, step = (acc * 3 if not x & 4 else acc + lane + 5), "c%d" % (x >> 2 & 1)
+            acc &= MASK
+            path.append(step)
+        paths.add(tuple(path))
+        got = [out[0x200000 + 16 * t + 4 * k][0] for k in range(4)]
+        bad += got != [lane + 1, acc, level_c, level_b]
+    c.check("div_paths results", dones[0xA11] == (0, 0) and bad == 0, "%d wrong threads" % bad)
+    c.check("div_paths distinct lane paths", len(paths) == 32, str(len(paths)))
+
+    # eight nested levels: full stack in CTA 1, overflow in CTA 0
+    mem, dones, errs, out = load_case(model, work, "stack_ovf")
+    words, statements, labels = kernel("stack_ovf")
+    branches = [pc for pc, w in enumerate(words) if w >> 56 == 0x02]
+    for ctaid, threshold in ((0, 7), (1, 31)):
+        def nest_guard(pc, lane, v, threshold=threshold):
+            level = branches.index(pc)
+            return lane <= (level if level < 7 else threshold)
+        deepest, overflow = run_stack(words, nest_guard)
+        if ctaid == 0:
+            expect_errs = [(0, 11, 8 * overflow[0], overflow[1])] if overflow else []
+            c.check("stack_ovf ninth entry faults", overflow == (branches[7], 0xFFFFFF80), str(overflow))
+            c.check("stack_ovf record", errs.get(0xB00) == expect_errs and dones[0xB00] == (1, 11),
+                    str(errs.get(0xB00)))
+        else:
+            c.check("stack_ovf eight entries run", deepest == 8 and overflow is None, str((deepest, overflow)))
+    c.check("stack_ovf clean CTAs", dones[0xB01] == (0, 0) and dones[0xB02] == (0, 0))
+    got = [(out[0x200000 + 8 * t][0], out[0x200004 + 8 * t][0]) for t in range(64)]
+    c.check("stack_ovf depth counts", got == [(min(t % 32, 7), min(t % 32 + 1, 8)) for t in range(64)], str(got[:9]))
+    bad = 0
+    for i in range(64):
+        bad += out[0x400000 + 4 * i] != ((mem.get(0x100000 + 4 * i, 0) + mem.get(0x100100 + 4 * i, 0)) & MASK, "e")
+    c.check("stack_ovf clean vadd", bad == 0)
+
+
+def test_bus_lines(c, model, work):
+    slverr, decerr = range(0x500000, 0x500080), range(0x500100, 0x500180)
+    mem, dones, errs, out = load_case(model, work, "bus_ld_lines")
+    lanes = bad_decerr = 0
+    for lane in range(32):
+        addr = 0x500000 + 12 * lane
+        if addr in slverr or addr in decerr:
+            lanes |= 1 << lane
+            bad_decerr |= addr in decerr
+    cause = 8 if bad_decerr else 7
+    c.check("load over two error lines", errs.get(0xD00) == [(0, cause, 0x18, lanes)] and lanes == 0xFFC007FF,
+            str(errs.get(0xD00)))
+    c.check("load over two error lines writes nothing", all(out[0x510000 + 4 * i][1] == "x" for i in range(32)))
+    c.check("clean CTA beside the load fault", dones[0xD01] == (0, 0))
+
+    mem, dones, errs, out = load_case(model, work, "bus_st_lines")
+    failed = [range(0x520080, 0x520100), range(0x520180, 0x520200)]
+    lanes, bad = 0, 0
+    for lane in range(32):
+        addr = 0x520000 + 16 * lane
+        if any(addr in r for r in failed):
+            lanes |= 1 << lane
+            bad += out[addr][1] != "x"
+        else:
+            bad += out[addr] != (0x5A000000 + lane, "e")
+    c.check("store with two failed lines", errs.get(0xD10) == [(0, 7, 0x68, lanes)] and lanes == 0xFF00FF00,
+            str(errs.get(0xD10)))
+    c.check("store writes its answered lines", bad == 0, "%d wrong words" % bad)
+
+
+def test_barrier_rules(c, model, work):
+    mem, dones, errs, out = load_case(model, work, "bar_rules")
+    words, statements, labels = kernel("bar_rules")
+    bars = [pc for pc, w in enumerate(words) if w >> 56 == 0x03]
+    mismatch = sorted(errs.get(0xC00, []))
+    c.check("count 0 and 64 differ", mismatch == [(0, 9, 8 * labels["count0"], MASK), (1, 9, 8 * bars[0], 0xFFFF)],
+            str(mismatch))
+    c.check("guarded barrier without lanes does not arrive", dones[0xC01] == (0, 0) and
+            [out[0x200000 + 4 * t][0] for t in range(64)] == list(range(64)))
+    c.check("count-0 barrier after exits times out", errs.get(0xC02) == [(1, 10, 8 * bars[-1], 0xFFFFFF00)] and
+            dones[0xC02] == (1, 10), str(errs.get(0xC02)))
+    c.check("clean CTA beside barrier faults", dones[0xC03] == (0, 0))
+
+
+# ---- MUFU rules written from the specification's table ----
+def mufu_spec(fn, x):
+    """Table result of fn on raw binary32 x, or None for an ordinary input."""
+    if 0 < x & 0x7FFFFFFF < 0x00800000:
+        x &= 0x80000000
+    sign, mag = x & 0x80000000, x & 0x7FFFFFFF
+    nan, inf, one = 0x7FC00000, 0x7F800000, 0x3F800000
+    if mag > inf:
+        return nan
+    table = {
+        0: [(mag == 0, sign | inf), (mag == inf, sign)],
+        1: [(mag == 0, sign | inf), (sign != 0, nan), (mag == inf, 0)],
+        2: [(mag == 0, x), (sign != 0, nan), (mag == inf, inf)],
+        3: [(mag == 0, 0xFF800000), (sign != 0, nan), (mag == inf, inf), (x == one, 0)],
+        4: [(mag == 0, one), (not sign and fp_vectors.np.float32(f32v(x)) >= 128, inf),
+            (sign and f32v(x) <= -128, 0)],
+        5: [(mag == inf, nan), (abs(f32v(x)) < 2.0 ** -12, x)],
+        6: [(mag == inf, nan), (abs(f32v(x)) < 2.0 ** -12, one)],
+    }[fn]
+    for hit, value in table:
+        if hit:
+            return value
+    return None
+
+
+def f32v(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def f32bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def test_sfu(c, model, work):
+    np = fp_vectors.np
+    mem, dones, errs, out = load_case(model, work, "sfu")
+    bad = []
+    for t in range(64):
+        x = mem.get(0x100200 + 4 * t, 0)
+        xin = x & 0x80000000 if 0 < x & 0x7FFFFFFF < 0x00800000 else x
+        for fn in range(7):
+            got, kind = out[0x200000 + 64 * t + 0x20 + 4 * fn]
+            special = mufu_spec(fn, x)
+            if special is not None:
+                ok = (got, kind) == (special, "e")
+            else:
+                v = np.float64(f32v(xin))
+                with np.errstate(all="ignore"):
+                    ref = [1 / v, 1 / np.sqrt(v), np.sqrt(v), np.log2(v), np.exp2(v), np.sin(v), np.cos(v)][fn]
+                if fn >= 5 and abs(v) > np.pi:
+                    ok = kind == "x"
+                elif abs(ref) < 2.0 ** -126:
+                    ok = kind == "s%d" % fn and got == (0x80000000 if ref < 0 else 0)
+                elif fn >= 5:
+                    ok = kind == "s%d" % fn and abs(f32v(got) - ref) <= 2.0 ** -21
+                else:
+                    ulp = 2.0 ** (np.floor(np.log2(abs(ref))) - 23)
+                    ok = kind == "s%d" % fn and abs(f32v(got) - ref) <= [1, 1, 1, 2, 2][fn] * ulp
+            if not ok:
+                bad.append("fn %d x %08x got %08x %s" % (fn, x, got, kind))
+    c.check("sfu special inputs and flushing", not bad, "; ".join(bad[:4]))
+    c.check("sfu case covers the table", all(mufu_spec(fn, mem[0x100200 + 4 * t]) is not None
+                                             for fn, t in ((0, 0), (1, 7), (2, 3), (3, 9), (4, 16), (4, 17),
+                                                           (5, 26), (6, 27), (0, 10))))
+
+    # flushing of ordinary inputs through the vector interface
+    vectors = [(0, 0x7F000000), (0, 0x7E800000), (0, 0x7E800001), (4, 0xC2FD0000), (4, 0xC2FC0000),
+               (2, 0x00400000), (1, 0x807FFFFF), (3, 0x00000001)]
+    proc = subprocess.run([model, "--vectors"], input="".join("sfu%d %x\n" % v for v in vectors),
+                          capture_output=True, text=True, check=True)
+    got = [int(v, 16) for v in proc.stdout.split()]
+    expect = [0, 0x00800000, 0, 0, 0x00800000, 0, 0xFF800000, 0xFF800000]
+    c.check("sfu flushes small results and subnormal inputs", got == expect, str(["%x" % g for g in got]))
+
+
 def test_descriptors(c, model, work):
     mem, dones, errs, out = load_case(model, work, "desc_reject")
     expect = {0x701: (0, 0), 0x702: (2, 16), 0x703: (2, 16), 0x704: (2, 17), 0x705: (2, 17),
               0x706: (2, 17), 0x707: (2, 17), 0x708: (2, 17), 0x709: (2, 17), 0x70A: (2, 17),
               0x70B: (2, 17), 0x70C: (2, 17), 0x70D: (2, 17), 0x70E: (2, 17), 0x70F: (2, 18),
-              0x710: (0, 0), 0x711: (2, 17)}
+              0x710: (0, 0), 0x711: (2, 17), 0x712: (2, 17), 0x713: (0, 0), 0x714: (2, 17),
+              0x715: (0, 0)}
     c.check("descriptor outcomes", dones == expect, str(dones))
     c.check("rejection records", all(errs[t] == [(0, dones[t][1], 0, 0)] for t in expect if expect[t][0] == 2))
     mem, dones, errs, out = load_case(model, work, "desc_reject_pnr")
@@ -296,9 +566,17 @@ def test_compare(c, work):
     c.check("compare accepts the model's own image", not problems and checked > 0, str(problems[:3]))
 
     near = os.path.join(outdir, "tb_near.txt")
-    write(near, lambda a, w, k: w + 1 if k in ("s0", "s3") else w)
+    write(near, lambda a, w, k: w + 1 if k in ("s0", "s3") and w & 0x7F800000 else w)
     problems, _ = oc_compare.compare(expect, near)
     c.check("compare accepts one ulp on rcp and lg2", not problems, str(problems[:3]))
+
+    c.check("compare accepts the smallest normal for a flushed result", oc_compare.sfu_ok(0, 0x00800000, 0))
+    c.check("compare rejects an unflushed subnormal", not oc_compare.sfu_ok(0, 0x00000001, 0))
+    c.check("compare rejects a zero of the wrong sign", not oc_compare.sfu_ok(2, 0x80000000, 0))
+    c.check("compare rejects a finite value for infinity", not oc_compare.sfu_ok(4, 0x7F7FFFFF, 0x7F800000))
+    c.check("compare rejects a non-canonical NaN", not oc_compare.sfu_ok(1, 0x7FC00001, 0x7FC00000))
+    c.check("compare allows one ulp on sqrt", oc_compare.sfu_ok(2, 0x3F800001, 0x3F800000) and
+            not oc_compare.sfu_ok(2, 0x3F800002, 0x3F800000))
 
     far = os.path.join(outdir, "tb_far.txt")
     write(far, lambda a, w, k: w + 3 if k == "s3" else w)
@@ -328,6 +606,10 @@ def main():
     test_atomics(c, model, work)
     test_faults(c, model, work)
     test_descriptors(c, model, work)
+    test_stack(c, model, work)
+    test_bus_lines(c, model, work)
+    test_barrier_rules(c, model, work)
+    test_sfu(c, model, work)
     test_all_cases(c, model, work)
     test_race_warning(c, model, work)
     test_compare(c, work)
