@@ -6,23 +6,33 @@ ICACHE_TB_DIR  := dv/unit/icache
 ICACHE_BUILD   ?= build/unit/icache
 ICACHE_SEEDS   ?= 1 2 3
 ICACHE_CYCLES  ?= 20000
-ICACHE_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal \
-                  --x-assign unique --x-initial unique \
-                  --top-module oc_icache_tb
+FETCH_CYCLES   ?= 40000
+# The testbenches mix int and sized vectors freely, so width warnings are
+# off here; the RTL itself is linted with -Wall by the lint target.
+ICACHE_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
+                  --x-assign unique --x-initial unique
 ICACHE_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f \
                   -F rtl/macros/oc_macros.f -F rtl/fetch/oc_fetch.f \
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
-                  -F rtl/chk/oc_fetch_chk.f \
-                  $(ICACHE_TB_DIR)/oc_icache_tb.sv
+                  -F rtl/chk/oc_fetch_chk.f
 
-$(ICACHE_BUILD)/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
-	verilator $(ICACHE_VFLAGS) --Mdir $(ICACHE_BUILD) $(ICACHE_SOURCES)
+$(ICACHE_BUILD)/cache/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+	verilator $(ICACHE_VFLAGS) --top-module oc_icache_tb --Mdir $(ICACHE_BUILD)/cache \
+	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
+
+$(ICACHE_BUILD)/fetch/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+	verilator $(ICACHE_VFLAGS) --top-module oc_fetch_tb --Mdir $(ICACHE_BUILD)/fetch \
+	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
 .PHONY: test-icache
-test-icache: $(ICACHE_BUILD)/Voc_icache_tb
+test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch_tb
 	for seed in $(ICACHE_SEEDS); do \
-	  $(ICACHE_BUILD)/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(ICACHE_BUILD)/cache/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +cycles=$(ICACHE_CYCLES) || exit 1; \
+	  for lag in 0 1; do \
+	    $(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +cycles=$(FETCH_CYCLES) +free_lag=$$lag || exit 1; \
+	  done; \
 	done
 
 UNIT_TESTS += test-icache
