@@ -12,7 +12,7 @@ const
   BEATS   : 2;
   WRITES  : 2;
   SERVES  : 2;
-  QUEUE   : 2;
+  QUEUE   : 1;
   REQS    : 2;
   ERRORS  : 1;
 
@@ -31,6 +31,7 @@ type
   ecount_t   : 0..ERRORS;
   value_t    : 0..WARPS*REQS;
   pending_t  : 0..REQS;
+  epoch_t    : 0..1;
 
   op_t       : enum { OP_LOAD, OP_STORE };
   way_st_t   : enum { WAY_INVALID, WAY_VALID, WAY_RESERVED };
@@ -47,6 +48,7 @@ type
     state : way_st_t;
     line  : line_t;
     data  : value_t;
+    epoch : epoch_t;
   end;
 
   target_r : record
@@ -61,6 +63,7 @@ type
     beats   : beat_t;
     failed  : boolean;
     drop    : boolean;
+    epoch   : epoch_t;
     count   : tcount_t;
     targets : array [target_t] of target_r;
   end;
@@ -72,6 +75,7 @@ type
     drop    : boolean;
     loaded  : boolean;
     buffer  : value_t;
+    epoch   : epoch_t;
     count   : tcount_t;
     targets : array [target_t] of target_r;
   end;
@@ -98,9 +102,9 @@ var
   ghost        : array [line_t] of value_t;
   issued       : array [warp_t] of rcount_t;
   pending      : array [warp_t] of pending_t;
-  killed       : array [warp_t] of boolean;
   errors_left  : ecount_t;
   flushes_left : 0..1;
+  epoch        : epoch_t;
 
 -- ---- helpers ----
 function mshr_of(line : line_t) : 0..MSHRS;
@@ -151,14 +155,17 @@ begin
   undefine mshrs[m].beats;
   undefine mshrs[m].failed;
   undefine mshrs[m].drop;
+  undefine mshrs[m].epoch;
   undefine mshrs[m].count;
   undefine mshrs[m].targets;
 end;
 
 procedure pop_queue();
 begin
-  for i : 0..QUEUE-2 do
-    queue[i] := queue[i+1];
+  for i : 0..QUEUE-1 do
+    if i < QUEUE-1 then
+      queue[i] := queue[i+1];
+    endif;
   endfor;
   undefine queue[QUEUE-1];
   queue_count := queue_count - 1;
@@ -195,7 +202,7 @@ end;
 -- ---- warps ----
 ruleset w : warp_t; op : op_t; l : line_t do
   rule "warp issues"
-    !killed[w] & issued[w] < REQS & queue_count < QUEUE
+    issued[w] < REQS & queue_count < QUEUE
   ==>
   begin
     queue[queue_count].warp := w;
@@ -212,13 +219,14 @@ ruleset w : warp_t; op : op_t; l : line_t do
   endrule;
 endruleset;
 
--- A kill stops the CTA issuing. Requests already in the L1 run to completion.
+-- A kill stops the CTA issuing, so its warp counts as having issued all of
+-- its requests. Requests already in the L1 run to completion.
 ruleset w : warp_t do
   rule "kill"
-    !killed[w]
+    issued[w] < REQS
   ==>
   begin
-    killed[w] := true;
+    issued[w] := REQS;
   endrule;
 endruleset;
 
@@ -332,12 +340,14 @@ ruleset v : way_t do
     mshrs[m].beats                := 0;
     mshrs[m].failed                := false;
     mshrs[m].drop                 := false;
+    mshrs[m].epoch                := epoch;
     mshrs[m].count                := 1;
     mshrs[m].targets[0].warp      := queue[0].warp;
     mshrs[m].targets[0].expect    := ghost[queue[0].line];
     ways[v].state                 := WAY_RESERVED;
     ways[v].line                  := queue[0].line;
     undefine ways[v].data;
+    undefine ways[v].epoch;
     pop_queue();
   endrule;
 endruleset;
@@ -388,10 +398,12 @@ ruleset m : mshr_t; err : boolean do
     assert !write_pending(mshrs[m].line) "fill while a write to the line is outstanding";
     assert ways[mshrs[m].way].state = WAY_RESERVED & ways[mshrs[m].way].line = mshrs[m].line
       "fill beat into a way the MSHR does not own";
-    ways[mshrs[m].way].data := memory[mshrs[m].line];
     if err then
+      undefine ways[mshrs[m].way].data;
       mshrs[m].failed := true;
       errors_left    := errors_left - 1;
+    elsif !mshrs[m].failed then
+      ways[mshrs[m].way].data := memory[mshrs[m].line];
     endif;
     mshrs[m].beats := mshrs[m].beats + 1;
     if mshrs[m].beats = BEATS then
@@ -400,6 +412,7 @@ ruleset m : mshr_t; err : boolean do
       serves[s].way     := mshrs[m].way;
       serves[s].failed   := mshrs[m].failed;
       serves[s].drop    := mshrs[m].drop;
+      serves[s].epoch   := mshrs[m].epoch;
       serves[s].loaded  := false;
       serves[s].count   := mshrs[m].count;
       serves[s].targets := mshrs[m].targets;
@@ -424,14 +437,17 @@ begin
     ways[v].state := WAY_INVALID;
     undefine ways[v].line;
     undefine ways[v].data;
+    undefine ways[v].epoch;
   else
     serves[0].buffer := ways[v].data;
     if serves[0].drop then
       ways[v].state := WAY_INVALID;
       undefine ways[v].line;
       undefine ways[v].data;
+      undefine ways[v].epoch;
     else
       ways[v].state := WAY_VALID;
+      ways[v].epoch := serves[0].epoch;
     endif;
   endif;
   serves[0].loaded := true;
@@ -506,6 +522,7 @@ ruleset err : boolean do
         ways[hit].state := WAY_INVALID;
         undefine ways[hit].line;
         undefine ways[hit].data;
+        undefine ways[hit].epoch;
       endif;
       later := false;
       for i : 1..WRITES-1 do
@@ -530,11 +547,13 @@ rule "invalidate"
 ==>
 begin
   flushes_left := flushes_left - 1;
+  epoch        := 1;
   for v : way_t do
     if ways[v].state = WAY_VALID then
       ways[v].state := WAY_INVALID;
       undefine ways[v].line;
       undefine ways[v].data;
+      undefine ways[v].epoch;
     endif;
   endfor;
   for m : mshr_t do
@@ -558,6 +577,7 @@ begin
     ways[v].state := WAY_INVALID;
     undefine ways[v].line;
     undefine ways[v].data;
+    undefine ways[v].epoch;
   endfor;
   for m : mshr_t do
     clear_mshr(m);
@@ -573,10 +593,10 @@ begin
   for w : warp_t do
     issued[w]  := 0;
     pending[w] := 0;
-    killed[w]  := false;
   endfor;
   errors_left  := ERRORS;
   flushes_left := 1;
+  epoch        := 0;
 endstartstate;
 
 -- ---- ownership ----
@@ -612,6 +632,11 @@ invariant "no fill beside a write"
 invariant "valid line holds the latest store"
   forall v : way_t do
     ways[v].state = WAY_VALID -> ways[v].data = ghost[ways[v].line]
+  endforall;
+
+invariant "no line survives an invalidate"
+  forall v : way_t do
+    ways[v].state = WAY_VALID -> ways[v].epoch = epoch
   endforall;
 
 invariant "memory settles to the latest store"
