@@ -14,11 +14,7 @@ module oc_lsu
     input logic lc_all_cta_cfg_valid_l,
     input oc_cta_t lc_all_cta_cfg_slot_l,
     input oc_cta_cfg_t lc_all_cta_cfg_l,
-    // Only aborted shared-atomic passes would need the kill, and shared
-    // atomics perform no access in this build.
-    // verilator lint_off UNUSEDSIGNAL
     input logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
     input oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
     output logic [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
@@ -99,6 +95,16 @@ module oc_lsu
   oc_wslot_t        [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
   logic             [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
 
+  logic                                  ret_ldt_free_m5;
+  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5;
+  logic                                  ret_co_valid_m5;
+  logic             [      OC_LDT_W-1:0] ret_co_idx_m5;
+  oc_warp_data_t                         ret_co_old_m5;
+  logic                                  co_ret_abort_valid_m3;
+  logic             [      OC_LDT_W-1:0] co_ret_abort_idx_m3;
+  oc_lane_mask_t                         co_ret_abort_lanes_m3;
+  logic                                  ret_co_abort_ready_m3;
+
   // ==========================================================================
   // m0-m1: arbitration
   // ==========================================================================
@@ -152,19 +158,27 @@ module oc_lsu
   // ==========================================================================
 
   oc_lsu_coalesce u_coalesce (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .agu_co_valid_m2     (agu_co_valid_m2),
-      .agu_co_m2           (agu_co_m2),
-      .co_agu_ready_m2     (co_agu_ready_m2),
-      .ldt_co_free_m2      (ldt_co_free_m2),
-      .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
-      .co_ldt_alloc_m2     (co_ldt_alloc_m2),
-      .wt_co_credit_ok_m2  (wt_co_credit_ok_m2),
-      .co_wt_credit_take_m2(co_wt_credit_take_m2),
-      .co_l1q_valid_m3     (co_l1q_valid_m3),
-      .co_l1q_m3           (co_l1q_m3),
-      .l1q_co_ready_m3     (l1q_co_ready_m3)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lc_all_kill_l        (lc_all_kill_l),
+      .agu_co_valid_m2      (agu_co_valid_m2),
+      .agu_co_m2            (agu_co_m2),
+      .co_agu_ready_m2      (co_agu_ready_m2),
+      .ldt_co_free_m2       (ldt_co_free_m2),
+      .ldt_co_free_idx_m2   (ldt_co_free_idx_m2),
+      .co_ldt_alloc_m2      (co_ldt_alloc_m2),
+      .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
+      .co_wt_credit_take_m2 (co_wt_credit_take_m2),
+      .co_l1q_valid_m3      (co_l1q_valid_m3),
+      .co_l1q_m3            (co_l1q_m3),
+      .l1q_co_ready_m3      (l1q_co_ready_m3),
+      .ret_co_valid_m5      (ret_co_valid_m5),
+      .ret_co_idx_m5        (ret_co_idx_m5),
+      .ret_co_old_m5        (ret_co_old_m5),
+      .co_ret_abort_valid_m3(co_ret_abort_valid_m3),
+      .co_ret_abort_idx_m3  (co_ret_abort_idx_m3),
+      .co_ret_abort_lanes_m3(co_ret_abort_lanes_m3),
+      .ret_co_abort_ready_m3(ret_co_abort_ready_m3)
   );
 
   // ==========================================================================
@@ -221,6 +235,8 @@ module oc_lsu
       .ldt_ret_last_m4     (ldt_ret_last_m4),
       .ldt_ret_err_first_m4(ldt_ret_err_first_m4),
       .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
+      .ret_ldt_free_m5     (ret_ldt_free_m5),
+      .ret_ldt_free_idx_m5 (ret_ldt_free_idx_m5),
       .ldt_busy_q          (ldt_busy_q)
   );
 
@@ -240,6 +256,15 @@ module oc_lsu
       .ldt_ret_last_m4       (ldt_ret_last_m4),
       .ldt_ret_err_first_m4  (ldt_ret_err_first_m4),
       .ldt_ret_wofs_m5       (ldt_ret_wofs_m5),
+      .ret_ldt_free_m5       (ret_ldt_free_m5),
+      .ret_ldt_free_idx_m5   (ret_ldt_free_idx_m5),
+      .ret_co_valid_m5       (ret_co_valid_m5),
+      .ret_co_idx_m5         (ret_co_idx_m5),
+      .ret_co_old_m5         (ret_co_old_m5),
+      .co_ret_abort_valid_m3 (co_ret_abort_valid_m3),
+      .co_ret_abort_idx_m3   (co_ret_abort_idx_m3),
+      .co_ret_abort_lanes_m3 (co_ret_abort_lanes_m3),
+      .ret_co_abort_ready_m3 (ret_co_abort_ready_m3),
       .ret_ok_m5             (ret_ok_m5),
       .l1q_ret_fire_m5       (l1q_ret_fire_m5),
       .l1q_ret_sc_m5         (l1q_ret_sc_m5),

@@ -144,31 +144,36 @@ module oc_lsu_agu
 
   // ---- checked instruction ----
   always_comb begin
-    agu_co_m2.id.sc       = acc_m2_q.sc;
-    agu_co_m2.id.cta      = acc_m2_q.cta;
-    agu_co_m2.id.wslot    = acc_m2_q.wslot;
-    agu_co_m2.id.seq      = acc_m2_q.seq;
-    agu_co_m2.id.pc       = acc_m2_q.pc;
-    agu_co_m2.load        = acc_m2_q.op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    agu_co_m2.store       = acc_m2_q.op inside {OC_MEM_STORE, OC_MEM_SPILL};
-    agu_co_m2.to_stack    = acc_m2_q.op == OC_MEM_FILL;
-    agu_co_m2.cause       = cause_m2;
-    agu_co_m2.fault_lanes = fault_lanes_m2;
-    agu_co_m2.mask        = acc_m2_q.mask;
-    agu_co_m2.base_line   = win_m2_q.base_line;
-    agu_co_m2.key         = key_m2;
-    agu_co_m2.wofs        = wofs_m2;
-    agu_co_m2.data        = acc_m2_q.data;
-    agu_co_m2.tag         = acc_m2_q.tag;
+    agu_co_m2.id.sc         = acc_m2_q.sc;
+    agu_co_m2.id.cta        = acc_m2_q.cta;
+    agu_co_m2.id.wslot      = acc_m2_q.wslot;
+    agu_co_m2.id.seq        = acc_m2_q.seq;
+    agu_co_m2.id.pc         = acc_m2_q.pc;
+    agu_co_m2.load          = acc_m2_q.op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
+    agu_co_m2.store         = acc_m2_q.op inside {OC_MEM_STORE, OC_MEM_SPILL};
+    agu_co_m2.atom          = acc_m2_q.atom;
+    agu_co_m2.atom_unsigned = acc_m2_q.atom_unsigned;
+    agu_co_m2.cmp           = acc_m2_q.cmp;
+    agu_co_m2.to_stack      = acc_m2_q.op == OC_MEM_FILL;
+    agu_co_m2.cause         = cause_m2;
+    agu_co_m2.fault_lanes   = fault_lanes_m2;
+    agu_co_m2.mask          = acc_m2_q.mask;
+    agu_co_m2.base_line     = win_m2_q.base_line;
+    agu_co_m2.key           = key_m2;
+    agu_co_m2.wofs          = wofs_m2;
+    agu_co_m2.data          = acc_m2_q.data;
+    agu_co_m2.tag           = acc_m2_q.tag;
 
-    // Atomics perform no access in this build.
-    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0) || (acc_m2_q.op == OC_MEM_ATOM)) begin
+    // Global atomics perform no access in this build.
+    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0) ||
+        ((acc_m2_q.op == OC_MEM_ATOM) && !win_m2_q.shared_space)) begin
       agu_co_m2.path = LSU_PATH_NONE;
     end else if (win_m2_q.shared_space) begin
       agu_co_m2.path = LSU_PATH_SHARED;
     end else begin
       agu_co_m2.path = LSU_PATH_GLOBAL;
     end
+    agu_co_m2.atomic = (acc_m2_q.op == OC_MEM_ATOM) && (agu_co_m2.path == LSU_PATH_SHARED);
   end
 
   assign agu_co_valid_m2 = valid_m2_q;

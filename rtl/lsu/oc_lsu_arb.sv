@@ -56,17 +56,20 @@ module oc_lsu_arb
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
       in_m0.sc |= grant_m0[sc] ? oc_sc_t'(sc) : '0;
     end
-    in_m0.op     = picked.op;
-    in_m0.space  = picked.space;
-    in_m0.cta    = picked.cta;
-    in_m0.wslot  = picked.wslot;
-    in_m0.seq    = picked.seq;
-    in_m0.pc     = picked.pc;
-    in_m0.mask   = picked.mask;
-    in_m0.offset = picked.offset;
-    in_m0.addr   = picked.addr;
-    in_m0.data   = picked.data;
-    in_m0.tag    = picked.tag;
+    in_m0.op            = picked.op;
+    in_m0.space         = picked.space;
+    in_m0.atom          = picked.atom;
+    in_m0.atom_unsigned = picked.atom_unsigned;
+    in_m0.cta           = picked.cta;
+    in_m0.wslot         = picked.wslot;
+    in_m0.seq           = picked.seq;
+    in_m0.pc            = picked.pc;
+    in_m0.mask          = picked.mask;
+    in_m0.offset        = picked.offset;
+    in_m0.addr          = picked.addr;
+    in_m0.data          = picked.data;
+    in_m0.cmp           = picked.cmp;
+    in_m0.tag           = picked.tag;
   end
 
   // ==========================================================================

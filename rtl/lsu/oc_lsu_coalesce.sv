@@ -6,24 +6,40 @@ module oc_lsu_coalesce
   import oc_pkg::*;
   import oc_lsu_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l,
     // checked instruction
-    input  logic                        agu_co_valid_m2,
-    input  oc_lsu_chk_t                 agu_co_m2,
-    output logic                        co_agu_ready_m2,
+    input  logic                             agu_co_valid_m2,
+    input  oc_lsu_chk_t                      agu_co_m2,
+    output logic                             co_agu_ready_m2,
     // load table allocation
-    input  logic                        ldt_co_free_m2,
-    input  logic         [OC_LDT_W-1:0] ldt_co_free_idx_m2,
-    output logic                        co_ldt_alloc_m2,
+    input  logic                             ldt_co_free_m2,
+    input  logic          [    OC_LDT_W-1:0] ldt_co_free_idx_m2,
+    output logic                             co_ldt_alloc_m2,
     // global store credits
-    input  logic                        wt_co_credit_ok_m2,
-    output logic                        co_wt_credit_take_m2,
+    input  logic                             wt_co_credit_ok_m2,
+    output logic                             co_wt_credit_take_m2,
     // lines and passes
-    output logic                        co_l1q_valid_m3,
-    output oc_lsu_beat_t                co_l1q_m3,
-    input  logic                        l1q_co_ready_m3
+    output logic                             co_l1q_valid_m3,
+    output oc_lsu_beat_t                     co_l1q_m3,
+    input  logic                             l1q_co_ready_m3,
+    // atomic read data and abort
+    input  logic                             ret_co_valid_m5,
+    input  logic          [    OC_LDT_W-1:0] ret_co_idx_m5,
+    input  oc_warp_data_t                    ret_co_old_m5,
+    output logic                             co_ret_abort_valid_m3,
+    output logic          [    OC_LDT_W-1:0] co_ret_abort_idx_m3,
+    output oc_lane_mask_t                    co_ret_abort_lanes_m3,
+    input  logic                             ret_co_abort_ready_m3
 );
+
+  // Shared atomic pass pair
+  typedef enum logic [1:0] {
+    ATOM_READ  = 2'd0,  // next read pass, or abort when the CTA is killed
+    ATOM_WAIT  = 2'd1,  // read data on its way back
+    ATOM_WRITE = 2'd2   // write pass with the new words
+  } atom_state_e;
 
   // ==========================================================================
   // m3 instruction register
@@ -37,6 +53,8 @@ module oc_lsu_coalesce
   oc_lane_mask_t                remain_m3_q;
   logic                         first_m3_q;
   logic          [OC_LDT_W-1:0] ldt_idx_m3_q;
+  atom_state_e                  atom_state_q;
+  oc_warp_data_t                atom_new_q;
 
   logic                         need_ldt_m2;
   logic                         need_credit_m2;
@@ -44,6 +62,10 @@ module oc_lsu_coalesce
   logic                         done_m3;
   logic                         load_m3;
   logic                         beat_m3;
+  logic                         beat_valid_m3;
+  logic                         atom_abort_m3;
+  logic                         atom_data_m3;
+  logic                         consume_m3;
   oc_lane_mask_t                served_m3;
   oc_lane_mask_t                remain_next_m3;
 
@@ -51,14 +73,32 @@ module oc_lsu_coalesce
   assign need_credit_m2 = agu_co_m2.store && (agu_co_m2.path == LSU_PATH_GLOBAL);
   assign resources_m2 = (!need_ldt_m2 || ldt_co_free_m2) && (!need_credit_m2 || wt_co_credit_ok_m2);
 
-  assign beat_m3 = valid_m3_q && l1q_co_ready_m3;
+  // ---- atomic sequencing ----
+  // A kill aborts the remaining pass pairs once the first pair has entered,
+  // so the entered event has already been sent. The load table then drops
+  // the remaining lanes through the return path.
+  assign atom_abort_m3  = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_READ) &&
+                          !first_m3_q && lc_all_kill_l[instr_m3_q.id.cta];
+  assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
+                          ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);
+  assign beat_valid_m3  = valid_m3_q && !(instr_m3_q.atomic &&
+                                          ((atom_state_q == ATOM_WAIT) || atom_abort_m3));
+  assign beat_m3 = beat_valid_m3 && l1q_co_ready_m3;
+
+  // A beat that removes lanes: every beat except an atomic read pass
+  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ));
   assign remain_next_m3 = remain_m3_q & ~served_m3;
-  assign done_m3 = beat_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0));
+  assign done_m3        = (consume_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0))) ||
+                          (atom_abort_m3 && ret_co_abort_ready_m3);
 
   assign co_agu_ready_m2 = (!valid_m3_q || done_m3) && resources_m2;
   assign load_m3 = agu_co_valid_m2 && co_agu_ready_m2;
   assign co_ldt_alloc_m2 = load_m3 && need_ldt_m2;
   assign co_wt_credit_take_m2 = load_m3 && need_credit_m2;
+
+  assign co_ret_abort_valid_m3 = atom_abort_m3;
+  assign co_ret_abort_idx_m3 = ldt_idx_m3_q;
+  assign co_ret_abort_lanes_m3 = remain_m3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +116,22 @@ module oc_lsu_coalesce
       remain_m3_q <= agu_co_m2.mask;
       first_m3_q  <= 1'b1;
     end else if (beat_m3) begin
-      remain_m3_q <= remain_next_m3;
-      first_m3_q  <= 1'b0;
+      if (consume_m3) remain_m3_q <= remain_next_m3;
+      first_m3_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_state_q <= ATOM_READ;
+    end else if (load_m3) begin
+      atom_state_q <= ATOM_READ;
+    end else if (valid_m3_q && instr_m3_q.atomic) begin
+      unique case (atom_state_q)
+        ATOM_READ: if (beat_m3) atom_state_q <= ATOM_WAIT;
+        ATOM_WAIT: if (atom_data_m3) atom_state_q <= ATOM_WRITE;
+        default:   if (beat_m3) atom_state_q <= ATOM_READ;
+      endcase
     end
   end
 
@@ -87,6 +141,26 @@ module oc_lsu_coalesce
       instr_m3_q   <= agu_co_m2;
       ldt_idx_m3_q <= ldt_co_free_idx_m2;
     end
+  end
+
+  // ---- new words of the pass lanes; one lane per bank, so no lane shares a word ----
+  oc_warp_data_t atom_new_m3;
+
+  always_comb begin
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      atom_new_m3[lane] = oc_lsu_atom_op(
+        instr_m3_q.atom,
+        instr_m3_q.atom_unsigned,
+        ret_co_old_m5[lane],
+        instr_m3_q.data[lane],
+        instr_m3_q.cmp[lane]
+      );
+    end
+  end
+
+  // Written before the write pass reads it.
+  always_ff @(posedge clk) begin
+    if (atom_data_m3) atom_new_q <= atom_new_m3;
   end
 
   // ==========================================================================
@@ -118,8 +192,10 @@ module oc_lsu_coalesce
   logic          [OC_SMEM_BANKS-1:0]               bank_en_m3;
   oc_lsu_rows_t                                    bank_row_m3;
   oc_lane_mask_t                                   pass_lanes_m3;
+  oc_lane_mask_t                                   atom_lanes_m3;
 
   always_comb begin
+    atom_lanes_m3 = '0;
     for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
       for (int lane = 0; lane < OC_LANES; lane++) begin
         in_bank_m3[bank][lane] = remain_m3_q[lane] && (instr_m3_q.wofs[lane] == LSU_WOFS_W'(bank));
@@ -130,6 +206,7 @@ module oc_lsu_coalesce
       for (int lane = 0; lane < OC_LANES; lane++) begin
         bank_row_m3[bank] |= bank_leader_m3[bank][lane] ? instr_m3_q.key[lane][OC_ARRAY_ROW_W-1:0] : '0;
       end
+      atom_lanes_m3 |= bank_leader_m3[bank];
     end
     for (int lane = 0; lane < OC_LANES; lane++) begin
       pass_lanes_m3[lane] = remain_m3_q[lane] &&
@@ -141,10 +218,13 @@ module oc_lsu_coalesce
   // Beat out
   // ==========================================================================
 
+  // An atomic pass takes the lowest remaining lane of each bank, so lanes on
+  // one word go one pass pair at a time in lane order. The write pass finds
+  // the same lanes because remain_m3_q changes only after it.
   always_comb begin
     unique case (instr_m3_q.path)
       LSU_PATH_GLOBAL: served_m3 = line_lanes_m3;
-      LSU_PATH_SHARED: served_m3 = pass_lanes_m3;
+      LSU_PATH_SHARED: served_m3 = instr_m3_q.atomic ? atom_lanes_m3 : pass_lanes_m3;
       default:         served_m3 = remain_m3_q;
     endcase
   end
@@ -153,7 +233,8 @@ module oc_lsu_coalesce
     co_l1q_m3.id          = instr_m3_q.id;
     co_l1q_m3.path        = instr_m3_q.path;
     co_l1q_m3.load        = instr_m3_q.load;
-    co_l1q_m3.store       = instr_m3_q.store;
+    co_l1q_m3.store       = instr_m3_q.store || (instr_m3_q.atomic && (atom_state_q == ATOM_WRITE));
+    co_l1q_m3.atomic      = instr_m3_q.atomic;
     co_l1q_m3.to_stack    = instr_m3_q.to_stack;
     co_l1q_m3.tag         = instr_m3_q.tag;
     co_l1q_m3.first       = first_m3_q;
@@ -167,9 +248,9 @@ module oc_lsu_coalesce
     co_l1q_m3.bank_en     = bank_en_m3;
     co_l1q_m3.bank_row    = bank_row_m3;
     co_l1q_m3.wofs        = instr_m3_q.wofs;
-    co_l1q_m3.data        = instr_m3_q.data;
+    co_l1q_m3.data        = instr_m3_q.atomic ? atom_new_q : instr_m3_q.data;
   end
 
-  assign co_l1q_valid_m3 = valid_m3_q;
+  assign co_l1q_valid_m3 = beat_valid_m3;
 
 endmodule

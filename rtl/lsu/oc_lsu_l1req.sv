@@ -138,6 +138,7 @@ module oc_lsu_l1req
       out_m5_q.path        <= beat_m4_q.path;
       out_m5_q.load        <= beat_m4_q.load;
       out_m5_q.store       <= beat_m4_q.store;
+      out_m5_q.atomic      <= beat_m4_q.atomic;
       out_m5_q.to_stack    <= beat_m4_q.to_stack;
       out_m5_q.tag         <= beat_m4_q.tag;
       out_m5_q.first       <= beat_m4_q.first;
@@ -181,14 +182,17 @@ module oc_lsu_l1req
   // ---- events ----
   // A shared store is done when its last pass is accepted; an instruction
   // without access is entered and, for a store, done at once.
-  assign l1q_ev_valid_m5 = retire_m5 && (out_m5_q.first || (out_m5_q.last && out_m5_q.store &&
-                                                           (out_m5_q.path != LSU_PATH_GLOBAL)));
+  logic stream_store_done_m5;
+
+  assign stream_store_done_m5 = out_m5_q.last && out_m5_q.store && !out_m5_q.atomic &&
+                                (out_m5_q.path != LSU_PATH_GLOBAL);
+  assign l1q_ev_valid_m5 = retire_m5 && (out_m5_q.first || stream_store_done_m5);
   assign l1q_ev_sc_m5 = out_m5_q.id.sc;
 
   always_comb begin
     l1q_ev_m5.entered    = out_m5_q.first;
     l1q_ev_m5.load_done  = 1'b0;
-    l1q_ev_m5.store_done = out_m5_q.last && out_m5_q.store && (out_m5_q.path != LSU_PATH_GLOBAL);
+    l1q_ev_m5.store_done = stream_store_done_m5;
     l1q_ev_m5.wslot      = out_m5_q.id.wslot;
   end
 

@@ -24,6 +24,8 @@ module oc_lsu_ldtable
     output logic                                  ldt_ret_last_m4,
     output logic                                  ldt_ret_err_first_m4,
     output oc_lsu_wofs_t                          ldt_ret_wofs_m5,
+    input  logic                                  ret_ldt_free_m5,
+    input  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5,
     // occupancy for the checker
     output logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q
 );
@@ -65,7 +67,9 @@ module oc_lsu_ldtable
 
   // ---- state update ----
   // Allocation takes a free entry and a response names a busy one, so the
-  // two never touch the same entry in a cycle.
+  // two never touch the same entry in a cycle. An entry is freed only when
+  // its last response leaves m5, so a reused index never meets an older
+  // response of the same index in the return stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q     <= '0;
@@ -80,8 +84,8 @@ module oc_lsu_ldtable
       if (ret_ldt_valid_m4) begin
         remain_q[ret_ldt_idx_m4] <= remain_next_m4;
         if (ret_ldt_err_m4) err_seen_q[ret_ldt_idx_m4] <= 1'b1;
-        if (ldt_ret_last_m4) busy_q[ret_ldt_idx_m4] <= 1'b0;
       end
+      if (ret_ldt_free_m5) busy_q[ret_ldt_free_idx_m5] <= 1'b0;
     end
   end
 

@@ -62,12 +62,13 @@ package oc_lsu_pkg;
   // Pipeline payloads
   // ==========================================================================
 
-  // Accepted request with its port; compare data is dropped while atomics
-  // perform no access
+  // Accepted request with its port
   typedef struct packed {
     oc_sc_t        sc;
     oc_mem_op_e    op;
     oc_space_e     space;
+    oc_atom_e      atom;
+    logic          atom_unsigned;
     oc_cta_t       cta;
     oc_wslot_t     wslot;
     oc_seq_t       seq;
@@ -76,6 +77,7 @@ package oc_lsu_pkg;
     logic [31:0]   offset;
     oc_warp_data_t addr;
     oc_warp_data_t data;
+    oc_warp_data_t cmp;
     oc_wb_tag_t    tag;
   } oc_lsu_acc_t;
 
@@ -83,16 +85,20 @@ package oc_lsu_pkg;
   typedef struct packed {
     oc_lsu_id_t    id;
     oc_lsu_path_e  path;
-    logic          load;         // returns data: load, fill, atomic
-    logic          store;        // store or spill
+    logic          load;           // returns data: load, fill, atomic
+    logic          store;          // store or spill
+    logic          atomic;         // shared atomic, read and write passes
+    oc_atom_e      atom;
+    logic          atom_unsigned;
     logic          to_stack;
     oc_cause_e     cause;
     oc_lane_mask_t fault_lanes;
     oc_lane_mask_t mask;
     oc_line_addr_t base_line;
-    oc_lsu_keys_t  key;          // line index (global) or array row (shared)
+    oc_lsu_keys_t  key;            // line index (global) or array row (shared)
     oc_lsu_wofs_t  wofs;
     oc_warp_data_t data;
+    oc_warp_data_t cmp;
     oc_wb_tag_t    tag;
   } oc_lsu_chk_t;
 
@@ -102,6 +108,7 @@ package oc_lsu_pkg;
     oc_lsu_path_e             path;
     logic                     load;
     logic                     store;
+    logic                     atomic;
     logic                     to_stack;
     oc_wb_tag_t               tag;
     logic                     first;
@@ -124,6 +131,7 @@ package oc_lsu_pkg;
     oc_lsu_path_e  path;
     logic          load;
     logic          store;
+    logic          atomic;
     logic          to_stack;
     oc_wb_tag_t    tag;
     logic          first;
@@ -150,6 +158,24 @@ package oc_lsu_pkg;
   // ==========================================================================
   // Helpers
   // ==========================================================================
+
+  // New word of a shared atomic
+  function automatic logic [OC_WORD_W-1:0] oc_lsu_atom_op(
+      oc_atom_e op, logic is_unsigned, logic [OC_WORD_W-1:0] old, logic [OC_WORD_W-1:0] value,
+      logic [OC_WORD_W-1:0] compare);
+    logic less;
+    less = is_unsigned ? (old < value) : ($signed(old) < $signed(value));
+    unique case (op)
+      OC_ATOM_ADD:  return old + value;
+      OC_ATOM_MIN:  return less ? old : value;
+      OC_ATOM_MAX:  return less ? value : old;
+      OC_ATOM_AND:  return old & value;
+      OC_ATOM_OR:   return old | value;
+      OC_ATOM_XOR:  return old ^ value;
+      OC_ATOM_EXCH: return value;
+      default:      return (old == compare) ? value : old;
+    endcase
+  endfunction
 
   // Lowest set bit as a one-hot vector, by a log-depth prefix OR
   function automatic oc_lane_mask_t oc_lsu_first_one(oc_lane_mask_t vec);

@@ -26,6 +26,16 @@ module oc_lsu_return
     input  logic                                ldt_ret_last_m4,
     input  logic                                ldt_ret_err_first_m4,
     input  oc_lsu_wofs_t                        ldt_ret_wofs_m5,
+    output logic                                ret_ldt_free_m5,
+    output logic             [    OC_LDT_W-1:0] ret_ldt_free_idx_m5,
+    // atomic read data and abort
+    output logic                                ret_co_valid_m5,
+    output logic             [    OC_LDT_W-1:0] ret_co_idx_m5,
+    output oc_warp_data_t                       ret_co_old_m5,
+    input  logic                                co_ret_abort_valid_m3,
+    input  logic             [    OC_LDT_W-1:0] co_ret_abort_idx_m3,
+    input  oc_lane_mask_t                       co_ret_abort_lanes_m3,
+    output logic                                ret_co_abort_ready_m3,
     // empty returns of instructions without access
     output logic                                ret_ok_m5,
     input  logic                                l1q_ret_fire_m5,
@@ -56,7 +66,14 @@ module oc_lsu_return
   logic                                decerr_m5_q;
   logic                                err_first_m5_q;
   logic                                last_m5_q;
+  logic                                abort_m5_q;
+  logic             [    OC_LDT_W-1:0] idx_m5_q;
   logic             [   OC_LINE_W-1:0] data_m5_q;
+
+  logic                                stage_ready_m4;
+  logic             [    OC_LDT_W-1:0] idx_m4;
+  oc_lane_mask_t                       lanes_m4;
+  logic                                err_m4;
 
   logic                                advance_m5;
   logic                                accept_m4;
@@ -77,29 +94,39 @@ module oc_lsu_return
     end
   end
 
-  assign advance_m5          = valid_m5_q && line_room_m5 && (!err_first_m5_q || !fault_busy_m5);
-  assign lsu_l1_rsp_ready_m4 = !valid_m5_q || advance_m5;
-  assign accept_m4           = l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4;
+  assign advance_m5 = valid_m5_q && line_room_m5 && (!err_first_m5_q || !fault_busy_m5);
 
-  assign ret_ldt_valid_m4    = accept_m4;
-  assign ret_ldt_idx_m4      = l1_lsu_rsp_m4.ldt_idx;
-  assign ret_ldt_lanes_m4    = l1_lsu_rsp_m4.lanes;
-  assign ret_ldt_err_m4      = l1_lsu_rsp_m4.err;
+  // An aborted atomic enters like a response that carries its remaining
+  // lanes without data, and it goes ahead of the L1.
+  assign stage_ready_m4 = !valid_m5_q || advance_m5;
+  assign ret_co_abort_ready_m3 = stage_ready_m4;
+  assign lsu_l1_rsp_ready_m4 = stage_ready_m4 && !co_ret_abort_valid_m3;
+  assign accept_m4 = stage_ready_m4 && (co_ret_abort_valid_m3 || l1_lsu_rsp_valid_m4);
+  assign idx_m4 = co_ret_abort_valid_m3 ? co_ret_abort_idx_m3 : l1_lsu_rsp_m4.ldt_idx;
+  assign lanes_m4 = co_ret_abort_valid_m3 ? co_ret_abort_lanes_m3 : l1_lsu_rsp_m4.lanes;
+  assign err_m4 = !co_ret_abort_valid_m3 && l1_lsu_rsp_m4.err;
+
+  assign ret_ldt_valid_m4 = accept_m4;
+  assign ret_ldt_idx_m4 = idx_m4;
+  assign ret_ldt_lanes_m4 = lanes_m4;
+  assign ret_ldt_err_m4 = err_m4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m5_q <= 1'b0;
-    else if (lsu_l1_rsp_ready_m4) valid_m5_q <= l1_lsu_rsp_valid_m4;
+    else if (stage_ready_m4) valid_m5_q <= co_ret_abort_valid_m3 || l1_lsu_rsp_valid_m4;
   end
 
   // Payload is read only while valid_m5_q is set.
   always_ff @(posedge clk) begin
     if (accept_m4) begin
       info_m5_q      <= ldt_ret_info_m4;
-      lanes_m5_q     <= l1_lsu_rsp_m4.lanes;
-      err_m5_q       <= l1_lsu_rsp_m4.err;
+      lanes_m5_q     <= lanes_m4;
+      err_m5_q       <= err_m4;
       decerr_m5_q    <= l1_lsu_rsp_m4.decerr;
       err_first_m5_q <= ldt_ret_err_first_m4;
       last_m5_q      <= ldt_ret_last_m4;
+      abort_m5_q     <= co_ret_abort_valid_m3;
+      idx_m5_q       <= idx_m4;
       data_m5_q      <= l1_lsu_rsp_m4.data;
     end
   end
@@ -118,14 +145,22 @@ module oc_lsu_return
       rsp_m5.data[lane] = words_m5[ldt_ret_wofs_m5[lane]];
     end
     // A line with a fill error writes no lane but still counts its lanes.
-    rsp_m5.mask     = err_m5_q ? '0 : lanes_m5_q;
+    rsp_m5.mask     = (err_m5_q || abort_m5_q) ? '0 : lanes_m5_q;
     rsp_m5.last     = last_m5_q;
     rsp_m5.to_stack = info_m5_q.to_stack;
     rsp_m5.tag      = info_m5_q.tag;
   end
 
+  assign ret_ldt_free_m5     = advance_m5 && last_m5_q;
+  assign ret_ldt_free_idx_m5 = idx_m5_q;
+
+  // ---- old words of an atomic pass ----
+  assign ret_co_valid_m5     = advance_m5 && !abort_m5_q;
+  assign ret_co_idx_m5       = idx_m5_q;
+  assign ret_co_old_m5       = rsp_m5.data;
+
   // ---- fill-error fault ----
-  assign ret_fault_fire_m5 = advance_m5 && err_first_m5_q;
+  assign ret_fault_fire_m5   = advance_m5 && err_first_m5_q;
 
   always_comb begin
     ret_fault_m5.cta   = info_m5_q.id.cta;

@@ -125,14 +125,14 @@ module oc_lsu_tb;
     int                 id;
     int                 sc;
     oc_lsu_req_t        req;
-    bit          [31:0] eff                                 [OC_LANES];
+    bit          [31:0] eff                                                [OC_LANES];
     bit                 faulted;
     oc_cause_e          cause;
     bit          [31:0] fault_lanes;
     bit                 returns;  // load, fill or atomic
     bit                 store;
     int                 path;  // 0 none, 1 global, 2 shared
-    bit          [31:0] exp_data                            [OC_LANES];
+    bit          [31:0] exp_data                                           [OC_LANES];
     // global lines still expected, line address -> lanes
     bit          [31:0] lines[longint unsigned];
     int                 line_count;
@@ -146,6 +146,9 @@ module oc_lsu_tb;
     bit                 err_seen;
     bit                 last_seen;
     bit                 entered_ok;
+    bit                 atomic;
+    bit                 killed;
+    bit          [31:0] pending_read;  // atomic lanes read, write pass due
   endclass
 
   instr_c recs[int];
@@ -172,6 +175,23 @@ module oc_lsu_tb;
   int n_wr_err = 0;
   longint first_pass_cycle = -1;
   longint last_pass_cycle = -1;
+
+  // Atomic result as the instruction set defines it
+  function automatic bit [31:0] model_atom(oc_atom_e op, bit is_unsigned, bit [31:0] old,
+                                           bit [31:0] b, bit [31:0] c);
+    bit old_less;
+    old_less = is_unsigned ? (old < b) : (int'(old) < int'(b));
+    case (op)
+      OC_ATOM_ADD:  return old + b;
+      OC_ATOM_MIN:  return old_less ? old : b;
+      OC_ATOM_MAX:  return old_less ? b : old;
+      OC_ATOM_AND:  return old & b;
+      OC_ATOM_OR:   return old | b;
+      OC_ATOM_XOR:  return old ^ b;
+      OC_ATOM_EXCH: return b;
+      default:      return (old == c) ? b : old;
+    endcase
+  endfunction
 
   // ==========================================================================
   // Reference model of one accepted instruction
@@ -249,11 +269,12 @@ module oc_lsu_tb;
     end
 
     // ---- path and effect ----
-    if (r.faulted || req.mask == 0 || req.op == OC_MEM_ATOM) begin
+    if (r.faulted || req.mask == 0 || (req.op == OC_MEM_ATOM && !shared_space)) begin
       r.path = 0;
       may_enter[sc][req.wslot]++;
     end else if (shared_space) begin
-      r.path = 2;
+      r.path   = 2;
+      r.atomic = req.op == OC_MEM_ATOM;
       for (int lane = 0; lane < OC_LANES; lane++) begin
         int unsigned row;
         int unsigned bank;
@@ -261,7 +282,12 @@ module oc_lsu_tb;
         row  = smem_row_base[req.cta] + (r.eff[lane] >> 7);
         bank = (r.eff[lane] >> 2) % 32;
         if (r.returns) r.exp_data[lane] = smem_ref[row][bank];
-        begin
+        if (r.atomic) begin
+          // lane order, each lane sees the previous lane's result
+          smem_ref[row][bank] = model_atom(req.atom, req.atom_unsigned, smem_ref[row][bank],
+                                           req.data[lane], req.cmp[lane]);
+          rows_per_bank[bank].push_back(row);
+        end else begin
           bit known = 1'b0;
           foreach (rows_per_bank[bank][i]) if (rows_per_bank[bank][i] == row) known = 1'b1;
           if (!known) rows_per_bank[bank].push_back(row);
@@ -271,6 +297,7 @@ module oc_lsu_tb;
       for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
         if (rows_per_bank[bank].size() > r.exp_passes) r.exp_passes = rows_per_bank[bank].size();
       end
+      if (r.atomic) r.exp_passes = 2 * r.exp_passes;
       if (r.store) begin
         for (int lane = 0; lane < OC_LANES; lane++) begin
           if (!req.mask[lane]) continue;
@@ -323,6 +350,16 @@ module oc_lsu_tb;
   longint first_req_cycle = -1;
   longint last_req_cycle = -1;
 
+  // Mostly window 0 and shared memory, where most accesses pass the checks
+  function automatic oc_space_e pick_space();
+    int roll = $urandom_range(0, 99);
+    if (roll < 40) return OC_SPACE_G0;
+    if (roll < 75) return OC_SPACE_SHARED;
+    if (roll < 83) return OC_SPACE_G1;
+    if (roll < 91) return OC_SPACE_G2;
+    return OC_SPACE_G3;
+  endfunction
+
   function automatic oc_lsu_req_t gen_req(int sc);
     oc_lsu_req_t req;
     int win;
@@ -346,10 +383,10 @@ module oc_lsu_tb;
       req.space = (stream_kind == 1) ? OC_SPACE_G0 : OC_SPACE_SHARED;
     end else if (roll < 45) begin
       req.op    = OC_MEM_LOAD;
-      req.space = oc_space_e'($urandom_range(0, 4));
+      req.space = pick_space();
     end else if (roll < 85) begin
       req.op    = OC_MEM_STORE;
-      req.space = oc_space_e'($urandom_range(0, 4));
+      req.space = pick_space();
     end else if (roll < 90) begin
       req.op    = OC_MEM_ATOM;
       req.space = ($urandom_range(0, 1) != 0) ? OC_SPACE_SHARED : OC_SPACE_G0;
@@ -360,10 +397,11 @@ module oc_lsu_tb;
       req.op    = OC_MEM_SPILL;
       req.space = OC_SPACE_LOCAL;
     end
-    req.atom = oc_atom_e'($urandom_range(0, 7));
+    req.atom          = oc_atom_e'($urandom_range(0, 7));
+    req.atom_unsigned = 1'($urandom_range(0, 1));
 
     // ---- lane mask ----
-    roll = $urandom_range(0, 99);
+    roll              = $urandom_range(0, 99);
     if (mode == "stream" || roll < 55) req.mask = '1;
     else if (roll < 90) req.mask = $urandom;
     else req.mask = 32'd1 << $urandom_range(0, 31);
@@ -404,8 +442,11 @@ module oc_lsu_tb;
     req.offset = imm;
     for (int lane = 0; lane < OC_LANES; lane++) begin
       req.addr[lane] = target[lane] - imm;
-      req.data[lane] = $urandom;
-      req.cmp[lane]  = $urandom;
+      // small atomic operands so compare-and-swap also hits
+      req.data[lane] = (req.op == OC_MEM_ATOM && $urandom_range(0, 1) != 0) ?
+          32'($urandom_range(0, 3)) : $urandom;
+      req.cmp[lane] = (req.op == OC_MEM_ATOM && $urandom_range(0, 1) != 0) ?
+          32'($urandom_range(0, 3)) : $urandom;
     end
 
     // unique tag names the instruction
@@ -501,11 +542,35 @@ module oc_lsu_tb;
       bit [31:0] lanes = req.lanes;
       n_passes_seen++;
       r.passes++;
-      if (req.kind != (r.store ? OC_L1_SMEM_WRITE : OC_L1_SMEM_READ))
-        fail($sformatf("id %0d: wrong pass kind", r.id));
-      if ((lanes & r.served) != 0) fail($sformatf("id %0d: lane served twice", r.id));
+      if (r.atomic) begin
+        // read pass, then a write pass of the same lanes, one lane per bank
+        if (req.kind == OC_L1_SMEM_READ) begin
+          if (r.pending_read != 0) fail($sformatf("id %0d: atomic read before the write", r.id));
+          if ((lanes & r.served) != 0) fail($sformatf("id %0d: atomic lane served twice", r.id));
+          r.pending_read = lanes;
+        end else if (req.kind == OC_L1_SMEM_WRITE) begin
+          if (lanes != r.pending_read)
+            fail($sformatf("id %0d: atomic write lanes %h", r.id, lanes));
+          r.served |= lanes;
+          r.pending_read = '0;
+        end else begin
+          fail($sformatf("id %0d: wrong atomic pass kind", r.id));
+        end
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          int in_bank = 0;
+          for (int lane = 0; lane < OC_LANES; lane++) begin
+            if (lanes[lane] && ((r.eff[lane] >> 2) % 32) == bank) in_bank++;
+          end
+          if (in_bank > 1)
+            fail($sformatf("id %0d: atomic pass with two lanes in bank %0d", r.id, bank));
+        end
+      end else begin
+        if (req.kind != (r.store ? OC_L1_SMEM_WRITE : OC_L1_SMEM_READ))
+          fail($sformatf("id %0d: wrong pass kind", r.id));
+        if ((lanes & r.served) != 0) fail($sformatf("id %0d: lane served twice", r.id));
+        r.served |= lanes;
+      end
       if ((lanes & ~r.req.mask) != 0) fail($sformatf("id %0d: pass serves inactive lane", r.id));
-      r.served |= lanes;
       for (int lane = 0; lane < OC_LANES; lane++) begin
         int unsigned row;
         int unsigned bank;
@@ -525,7 +590,7 @@ module oc_lsu_tb;
         if (req.bank_en[bank] != used)
           fail($sformatf("id %0d: bank %0d enable %0d", r.id, bank, req.bank_en[bank]));
       end
-      if (r.store) begin
+      if (req.kind == OC_L1_SMEM_WRITE) begin
         for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
           if (req.bank_en[bank]) smem_l1[req.bank_row[bank]][bank] = req.data[bank*32+:32];
         end
@@ -598,7 +663,9 @@ module oc_lsu_tb;
     if (rsp.last) begin
       r.last_seen = 1'b1;
       last_returns[sc][r.req.wslot]++;
-      if (r.path != 0 && ((r.returned | r.err_lanes) != r.req.mask)) begin
+      if (r.killed) begin
+        foreach (l1_order[i]) if (l1_order[i] == r) l1_order.delete(i);
+      end else if (r.path != 0 && ((r.returned | r.err_lanes) != r.req.mask)) begin
         fail($sformatf(
              "id %0d: last return with lanes %h missing",
              id,
@@ -862,6 +929,55 @@ module oc_lsu_tb;
     else $display("directed %s: %0d requests", name, seen);
   endtask
 
+  // A shared atomic from port 0 on one word or on distinct banks, optionally
+  // killed after a few passes.
+  task automatic directed_atomic(string name, oc_atom_e op, int stride_words, int kill_after,
+                                 int exp_passes);
+    oc_lsu_req_t req;
+    int count_before;
+    int seen;
+    int id;
+    count_before = n_passes_seen;
+    req          = '0;
+    req.op       = OC_MEM_ATOM;
+    req.atom     = op;
+    req.space    = OC_SPACE_SHARED;
+    req.cta      = 1;
+    req.wslot    = 3;
+    req.mask     = '1;
+    req.seq      = seq_q[0][3]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(512 + 4 * stride_words * lane);
+      req.data[lane] = 32'(lane + 1);
+      req.cmp[lane]  = 32'($urandom_range(0, 40));
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = 3;
+    directed_q.push_back(req);
+    if (kill_after > 0) begin
+      while (!recs.exists(id)) @(posedge clk);
+      recs[id].killed = 1'b1;
+      while (n_passes_seen - count_before < kill_after) @(posedge clk);
+      lc_all_kill_l[1] <= 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    while (!all_done()) @(posedge clk);
+    lc_all_kill_l <= '0;
+    seen = n_passes_seen - count_before;
+    if (kill_after > 0) begin
+      // the model applied every lane, the array only the passes before the kill
+      smem_ref = smem_l1;
+      if (seen >= exp_passes || seen < kill_after)
+        fail($sformatf("%s: %0d passes after a kill", name, seen));
+      else $display("directed %s: %0d of %0d passes before the abort", name, seen, exp_passes);
+    end else begin
+      if (seen != exp_passes)
+        fail($sformatf("%s: %0d passes, expected %0d", name, seen, exp_passes));
+      else $display("directed %s: %0d passes", name, seen);
+    end
+  endtask
+
   // Back-to-back conflict-free instructions from every port with the L1
   // always ready: one pass or line per cycle.
   task automatic stream_phase(int kind, int count);
@@ -892,6 +1008,86 @@ module oc_lsu_tb;
     if (span != longint'(requests))
       fail($sformatf("stream kind %0d: requests not back to back", kind));
     mode = "random";
+  endtask
+
+  // Drop every expectation of the traffic that a reset cut off. The L1
+  // stand-in keeps its memories, so the model continues from them.
+  function automatic void clear_state();
+    recs.delete();
+    l1_order.delete();
+    exp_faults.delete();
+    glob_pending.delete();
+    smem_pending.delete();
+    wr_pending.delete();
+    directed_q.delete();
+    rsp_hold = null;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
+        exp_entered[sc][w]    = 0;
+        exp_load_done[sc][w]  = 0;
+        exp_store_done[sc][w] = 0;
+        may_enter[sc][w]      = 0;
+        last_returns[sc][w]   = 0;
+        load_dones[sc][w]     = 0;
+      end
+    end
+    gmem_ref.delete();
+    foreach (gmem_l1[addr]) gmem_ref[addr] = gmem_l1[addr];
+    smem_ref = smem_l1;
+  endfunction
+
+  // Reset in the middle of traffic, then a request in the first cycle after
+  // reset, which finds every window unconfigured.
+  task automatic reset_phase(int count);
+    longint unsigned saved_size[NUM_CTAS][NUM_WIN];
+    int unsigned saved_smem[NUM_CTAS];
+    oc_lsu_req_t req;
+    mode       = "random";
+    p_issue    = 80;
+    p_l1_ready = 60;
+    p_sc_ready = 60;
+    p_err      = 2;
+    max_delay  = 30;
+    stim_left  = count;
+    stim_on    = 1'b1;
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    #2 rst_n = 1'b0;
+    stim_on   = 1'b0;
+    stim_left = 0;
+    repeat (3) @(posedge clk);
+    clear_state();
+    saved_size = win_size;
+    saved_smem = smem_bytes;
+    for (int cta = 0; cta < NUM_CTAS; cta++) begin
+      for (int win = 0; win < NUM_WIN; win++) win_size[cta][win] = 0;
+      smem_bytes[cta] = 0;
+    end
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.wslot = 2;
+    req.mask  = '1;
+    req.seq   = seq_q[0][2]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(4 * lane);
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    req.tag.wslot = 2;
+    directed_q.push_back(req);
+    @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      int accepted_before = n_accepted;
+      repeat (2) @(posedge clk);
+      #1;
+      if (n_accepted != accepted_before + 1)
+        fail("request in the first cycle after reset not accepted");
+    end
+    while (!all_done()) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (exp_faults.size() != 0) fail("fault of the first request after reset missing");
+    else $display("reset phase: first request after reset accepted and faulted");
+    win_size   = saved_size;
+    smem_bytes = saved_smem;
+    program_ctas();
   endtask
 
   initial begin
@@ -939,6 +1135,13 @@ module oc_lsu_tb;
     directed_single("global stride 2", OC_SPACE_G0, 2, 0, 2);
     directed_single("global stride 32", OC_SPACE_G0, 32, 0, 32);
 
+    // ---- shared atomics ----
+    directed_atomic("atomic add distinct banks", OC_ATOM_ADD, 1, 0, 2);
+    directed_atomic("atomic add one word", OC_ATOM_ADD, 0, 0, 64);
+    directed_atomic("atomic max stride 2", OC_ATOM_MAX, 2, 0, 4);
+    directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
+    directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
+
     // ---- throughput ----
     stream_phase(0, 64);
     stream_phase(1, 64);
@@ -961,6 +1164,16 @@ module oc_lsu_tb;
     p_sc_ready = 100;
     max_delay  = 8;
     run_phase("full rate", count / 2);
+
+    // ---- reset under traffic ----
+    reset_phase(2000);
+    reset_phase(2000);
+    p_issue    = 60;
+    p_l1_ready = 70;
+    p_sc_ready = 80;
+    p_err      = 2;
+    max_delay  = 30;
+    run_phase("after reset", count / 2);
 
     // ---- final memories ----
     foreach (gmem_ref[addr]) begin
@@ -987,6 +1200,32 @@ module oc_lsu_tb;
     if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
     else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
     $finish;
+  end
+
+  // ---- progress watchdog ----
+  longint last_progress = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (sc_lsu_req_valid_c & lsu_sc_req_ready_m0) != 0 || lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 ||
+        (sc_lsu_req_valid_c == 0 && l1_order.size() == 0)) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > 3000) begin
+      $display("FAIL oc_lsu_tb: no progress since cycle %0d, %0d instructions waiting for the L1",
+               last_progress, l1_order.size());
+      if (l1_order.size() > 0) begin
+        $display("  head id %0d path %0d atomic %0d served %h mask %h passes %0d", l1_order[0].id,
+                 l1_order[0].path, l1_order[0].atomic, l1_order[0].served, l1_order[0].req.mask,
+                 l1_order[0].passes);
+      end
+      $display(
+          "  m3 valid %0d path %0d atomic %0d state %0d remain %h | m4 %0d m5 %0d m5 path %0d | rsp v%0d r%0d",
+          u_dut.u_coalesce.valid_m3_q, u_dut.u_coalesce.instr_m3_q.path,
+          u_dut.u_coalesce.instr_m3_q.atomic, u_dut.u_coalesce.atom_state_q,
+          u_dut.u_coalesce.remain_m3_q, u_dut.u_l1req.valid_m4_q, u_dut.u_l1req.valid_m5_q,
+          u_dut.u_l1req.out_m5_q.path, l1_lsu_rsp_valid_m4, lsu_l1_rsp_ready_m4);
+      $display("  m2 valid %0d ready %0d ldt busy %h", u_dut.u_agu.valid_m2_q,
+               u_dut.co_agu_ready_m2, u_dut.ldt_busy_q);
+      $finish;
+    end
   end
 
   initial begin
