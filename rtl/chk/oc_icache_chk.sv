@@ -24,8 +24,11 @@ module oc_icache_chk
     input logic              [  NUM_PORTS-1:0]                 lk_valid_f1_q,
     input logic              [  NUM_PORTS-1:0][OC_IC_WAYS-1:0] hit_ways_f1,
     input logic              [  NUM_PORTS-1:0]                 hit_f1,
+    // lines and banks are compared only between two ports
+    /* verilator lint_off UNUSEDSIGNAL */
     input oc_line_addr_t     [  NUM_PORTS-1:0]                 lk_line_f1_q,
     input oc_ic_bank_t       [  NUM_PORTS-1:0]                 lk_bank_f1_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic              [OC_IC_BANKS-1:0]                 bank_rd_f1,
     input logic              [OC_IC_BANKS-1:0]                 bank_wr_a2,
     input logic              [ OC_IC_SETS-1:0][OC_IC_WAYS-1:0] line_valid_q,

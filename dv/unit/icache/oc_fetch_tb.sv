@@ -2,14 +2,16 @@
 // oc_fetch_tb.sv : front-end testbench, four fetch units on one cache
 // ============================================================================
 
-module oc_fetch_tb;
-
+module oc_fetch_tb
   import oc_pkg::*;
+#(
+    parameter int unsigned SUBCORES = OC_IC_PORTS,
+    parameter int unsigned WARPS    = 16
+);
 
-  localparam int unsigned SUBCORES = OC_IC_PORTS;
-  localparam int unsigned WARPS = 16;
   localparam int unsigned CTAS_PER_SC = 4;
   localparam int unsigned WARPS_PER_CTA = WARPS / CTAS_PER_SC;
+  localparam int unsigned CTAS = SUBCORES * CTAS_PER_SC;
   localparam int unsigned PROGRAMS = 4;
   localparam int unsigned PROG_LEN = 120;
   localparam int unsigned STACK_DEPTH = 4;
@@ -415,7 +417,7 @@ module oc_fetch_tb;
     end
 
     // ---- kill level and the drain of killed CTAs ----
-    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+    for (int c = 0; c < CTAS; c++) begin
       lc_all_kill_l[c] = ctas[c].killed;
       if (ctas[c].killed) begin
         int sc;
@@ -453,7 +455,7 @@ module oc_fetch_tb;
     // ---- occasional kill written through APB ----
     if ($urandom_range(2999) == 0) begin
       int c;
-      c = $urandom_range(OC_CTA_SLOTS - 1);
+      c = $urandom_range(CTAS - 1);
       if (ctas[c].live && !ctas[c].killed) kill_cta(c);
     end
 
@@ -606,7 +608,7 @@ module oc_fetch_tb;
     inval_active = 1'b0;
     inval_next   = 3000;
     make_programs();
-    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+    for (int c = 0; c < CTAS; c++) begin
       ctas[c].live       = 1'b1;
       ctas[c].killed     = 1'b0;
       ctas[c].prog_id    = c % PROGRAMS;
@@ -619,7 +621,8 @@ module oc_fetch_tb;
         free_prev[sc][w]    = 2'd2;
       end
     end
-    lc_all_kill_l          = '0;
+    lc_all_kill_l = '0;
+    for (int c = 0; c < OC_CTA_SLOTS; c++) ctas[c].killed = 1'b0;
     lc_ic_inval_req_l      = 1'b0;
     is_fe_redirect_valid_i = '0;
     rst_n                  = 1'b0;

@@ -2,11 +2,12 @@
 // oc_icache_tb.sv : four-port instruction-cache random testbench
 // ============================================================================
 
-module oc_icache_tb;
-
+module oc_icache_tb
   import oc_pkg::*;
+#(
+    parameter int unsigned PORTS = OC_IC_PORTS
+);
 
-  localparam int unsigned PORTS = OC_IC_PORTS;
   localparam int unsigned VWARPS = 4;
   localparam int unsigned HOT_SETS = 4;
   localparam int unsigned HOT_TAGS = 8;
@@ -628,7 +629,7 @@ module oc_icache_tb;
              n_hit, n_miss, n_hit_under_miss, n_shared, n_wait_cycles);
     $display("refills %0d error fills %0d wakeups %0d invalidates %0d refills without a way %0d",
              n_refill, n_fill_err, n_merge_wake, n_inval, n_no_way);
-    if ((n_hit_under_miss == 0) || (n_shared == 0) || (n_fill_err == 0) || (n_inval < 3) ||
+    if ((n_hit_under_miss == 0) || ((PORTS > 1) && (n_shared == 0)) || (n_fill_err == 0) || (n_inval < 3) ||
         (n_miss <= n_refill)) begin
       fail("a required case was not reached");
     end

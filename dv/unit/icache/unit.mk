@@ -24,8 +24,18 @@ $(ICACHE_BUILD)/fetch/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.
 	verilator $(ICACHE_VFLAGS) --top-module oc_fetch_tb --Mdir $(ICACHE_BUILD)/fetch \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
+# reduced configuration: one fetch port, eight warp slots
+$(ICACHE_BUILD)/cache1/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+	verilator $(ICACHE_VFLAGS) --top-module oc_icache_tb -GPORTS=1 --Mdir $(ICACHE_BUILD)/cache1 \
+	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
+
+$(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+	verilator $(ICACHE_VFLAGS) --top-module oc_fetch_tb -GSUBCORES=1 -GWARPS=8 \
+	  --Mdir $(ICACHE_BUILD)/fetch1 $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
+
 .PHONY: test-icache
-test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch_tb
+test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch_tb \
+             $(ICACHE_BUILD)/cache1/Voc_icache_tb $(ICACHE_BUILD)/fetch1/Voc_fetch_tb
 	for seed in $(ICACHE_SEEDS); do \
 	  $(ICACHE_BUILD)/cache/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +cycles=$(ICACHE_CYCLES) || exit 1; \
@@ -33,6 +43,10 @@ test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch
 	    $(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      +cycles=$(FETCH_CYCLES) +free_lag=$$lag || exit 1; \
 	  done; \
+	  $(ICACHE_BUILD)/cache1/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +cycles=$(ICACHE_CYCLES) || exit 1; \
+	  $(ICACHE_BUILD)/fetch1/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +cycles=$(FETCH_CYCLES) +free_lag=1 || exit 1; \
 	done
 
 UNIT_TESTS += test-icache
