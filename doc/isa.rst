@@ -235,9 +235,11 @@ bits [31:0] and the next register bits [63:32] of the binary64 value.
 
 MUFU results are approximations. The reciprocal, reciprocal square root and
 square root are within 1 ulp, log2 and exp2 within 2 ulp, and sine and cosine
-within an absolute error of 2^-21 for arguments in [-pi, pi]. Subnormal
-inputs are read as zero of the same sign, and results below 2^-126 are
-flushed to zero of the same sign. The special inputs give the results in the
+within an absolute error of 2^-21 for arguments in [-pi, pi]. Outside that
+range sine and cosine only lie in [-1, 1]. Subnormal inputs are read as zero
+of the same sign before any other rule applies, and a result whose magnitude
+is below 2^-126 before the final rounding is flushed to zero of the same
+sign. The special inputs give the results in the
 following table, where every NaN is the canonical NaN.
 
 ======== =========================================================================
@@ -245,8 +247,9 @@ Function Special inputs and results
 ======== =========================================================================
 RCP      +-0 gives +-inf, +-inf gives +-0
 RSQ      +-0 gives +-inf, +inf gives +0, a negative value or -inf gives NaN
-SQRT     +-0 gives +-0, +inf gives +inf, a negative value gives NaN
-LG2      +-0 gives -inf, +inf gives +inf, a negative value gives NaN, 1 gives +0
+SQRT     +-0 gives +-0, +inf gives +inf, a negative value or -inf gives NaN
+LG2      +-0 gives -inf, +inf gives +inf, a negative value or -inf gives NaN,
+         1 gives +0
 EX2      +-0 gives 1, +inf or a value of 128 or more gives +inf, -inf or a value
          of -128 or less gives +0
 SIN      NaN or +-inf gives NaN, a magnitude below 2^-12 gives the input
@@ -281,8 +284,11 @@ one therefore needs no more entries than its first divergence.
 When a warp's next PC equals the reconvergence PC of its top entry, that
 entry is popped and the warp continues with the entry below it. The stack
 holds eight entries per warp, the bottom entry included. A push that would
-make a ninth entry is a stack overflow fault (cause STACK_OVF) until spilling
-to local memory is built.
+make a ninth entry, counted after any replacement, is a stack overflow fault
+(cause STACK_OVF) until spilling to local memory is built. Its record holds
+the branch's PC and the lanes active at the branch. When both pushed entries
+are left out, the warp continues at the reconvergence PC. The bottom entry
+has no reconvergence PC and is never popped.
 
 4.2 EXIT
 --------
@@ -340,7 +346,9 @@ memory has both permissions.
 An AXI error on a data read or a write faults the instruction after all its
 lines have been answered. The cause is DECERR when any line was answered with
 DECERR, otherwise SLVERR, and the lane mask holds every lane whose line was
-answered with an error. The data of a load that faults is not written.
+answered with an error. The data of a load that faults is not written. The
+lines of a faulting store that were answered without error are written, and
+the lines answered with an error hold whatever the memory kept.
 
 Lanes of one instruction that access the same word behave as follows. Loads
 all read the same value. For stores, the highest-numbered lane's value is

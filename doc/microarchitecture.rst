@@ -151,8 +151,11 @@ responses have not all returned.
 
 Each warp has a stack of eight entries holding target PC, reconvergence PC
 and active mask. A diverging branch turns the top entry into the
-reconvergence entry and pushes the not-taken and then the taken entry. The
-two masks are disjoint and their union is the parent mask. When a warp's next
+reconvergence entry and pushes the not-taken and then the taken entry, with
+the two exceptions of the instruction set's branch rules: an entry that would
+start at its own reconvergence PC is left out, and a top entry that already
+reconverges at the branch's reconvergence PC is replaced. The pushed masks
+are disjoint and their union is the parent mask. When a warp's next
 PC equals the top entry's reconvergence PC, the entry is popped. EXIT removes
 its lanes from the live mask, which is applied to each entry as it reaches the
 top, and the warp retires when its live mask is empty. EXIT issues only when
@@ -290,7 +293,7 @@ mask, granule map and epoch.
 7.2 Barriers
 ------------
 
-Each CTA has eight named barriers. An arrival adds its thread count, and the
+Each CTA has eight named barriers. An arrival adds its executing lanes, and the
 barrier releases its waiting warps when the count is reached. A barrier-count
 mismatch faults the CTA. A CTA with a warp waiting at a barrier and no
 barrier progress for the watchdog limit faults with BAR_TIMEOUT, naming the
