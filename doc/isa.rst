@@ -313,8 +313,7 @@ end with the watchdog. A BAR whose guard is false on every active lane does not
 arrive. The mismatch record names the arriving warp, its BAR PC and its
 executing lanes. The timeout record names the waiting warp with the lowest
 index in the CTA, its BAR PC and the lanes it arrived with. A warp's arrival
-counts only
-after its earlier memory instructions have entered the memory pipeline, so
+counts only after its earlier memory instructions have entered the memory pipeline, so
 their results are visible to every warp that passes the barrier.
 
 FENCE waits until the warp's earlier memory instructions have entered the
