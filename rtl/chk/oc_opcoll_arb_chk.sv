@@ -27,9 +27,10 @@ module oc_opcoll_arb_chk #(
     input logic [ UNITS-1:0]             reads_done_c
 );
 
-  // Last read granted at most READS_PER_BANK * UNITS cycles after the
-  // allocation cycle, its data lands one cycle later.
-  localparam int unsigned LAND_BOUND = READS_PER_BANK * UNITS + 1;
+  // Each bank arbiter passes a waiting unit over at most UNITS - 1 times per
+  // read, so the last read of a unit lands at most READS_PER_BANK * UNITS
+  // cycles after its allocation cycle.
+  localparam int unsigned LAND_BOUND = READS_PER_BANK * UNITS;
   localparam int unsigned AGE_W = $clog2(LAND_BOUND + 2);
 
   logic [BANKS-1:0]            rd_en_q;

@@ -10,7 +10,7 @@ module oc_opcoll_fv #(
     parameter  int unsigned ROW_W      = 1,
     localparam int unsigned UNIT_W     = $clog2(UNITS),
     // every slot of a unit may name one bank
-    localparam int unsigned LAND_BOUND = SLOTS * UNITS + 1,
+    localparam int unsigned LAND_BOUND = SLOTS * UNITS,
     localparam int unsigned AGE_W      = $clog2(LAND_BOUND + 2)
 ) (
     input logic                          clk,
@@ -58,8 +58,7 @@ module oc_opcoll_fv #(
 
   // ---- environment: a unit is allocated only while it has no reads ----
   always_comb begin
-    if (rst_n && alloc_valid_i)
-      assume ((alloc_unit_i < UNIT_W'(UNITS)) && !reads_busy_c[alloc_unit_i]);
+    if (rst_n && alloc_valid_i) assume ((32'(alloc_unit_i) < UNITS) && !reads_busy_c[alloc_unit_i]);
   end
 
   // ---- reference bookkeeping ----
@@ -113,6 +112,8 @@ module oc_opcoll_fv #(
         assert (reads_busy_c[unit] || (got_q == need_q));
         // within the bound
         assert (!reads_busy_c[unit] || (age_q <= AGE_W'(LAND_BOUND)));
+        // the bound is reached
+        cover (reads_busy_c[unit] && (age_q == AGE_W'(LAND_BOUND)));
         // one completion per instruction
         assert (!reads_done_c[unit] || alloc_hit || ((need_q & ~got_q & ~land_c[unit]) != '0));
       end

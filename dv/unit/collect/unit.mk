@@ -1,0 +1,35 @@
+# ============================================================================
+# unit.mk : operand collector and write-back random test
+# ============================================================================
+
+COLLECT_DV    := dv/unit/collect
+COLLECT_BUILD := $(BUILD)/unit/collect
+COLLECT_SEEDS := 1 2 3
+COLLECT_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
+                 -F rtl/collect/oc_collect.f \
+                 rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
+                 -F rtl/chk/oc_collect_chk.f
+COLLECT_VLT   := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                 --x-assign unique --x-initial unique
+
+UNIT_TESTS += test-collect
+
+.PHONY: test-collect
+test-collect:
+	@mkdir -p $(COLLECT_BUILD)
+	$(VERILATOR) $(COLLECT_VLT) --top-module oc_collect_tb -Mdir $(COLLECT_BUILD)/obj \
+	  $(COLLECT_RTL) $(COLLECT_DV)/oc_collect_tb.sv
+	set -e; for seed in $(COLLECT_SEEDS); do \
+	  $(COLLECT_BUILD)/obj/Voc_collect_tb +seed=$$seed +cycles=20000 +mode=0 \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/seed$$seed.log; \
+	  grep -q '^PASS' $(COLLECT_BUILD)/seed$$seed.log; \
+	done
+	$(COLLECT_BUILD)/obj/Voc_collect_tb +seed=5 +cycles=10000 +mode=2 \
+	  +verilator+seed+5 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/conflict.log
+	grep -q '^PASS' $(COLLECT_BUILD)/conflict.log
+	$(COLLECT_BUILD)/obj/Voc_collect_tb +seed=6 +cycles=10000 +mode=3 \
+	  +verilator+seed+6 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/reset.log
+	grep -q '^PASS' $(COLLECT_BUILD)/reset.log
+	$(COLLECT_BUILD)/obj/Voc_collect_tb +seed=7 +cycles=5000 +mode=1 \
+	  +verilator+seed+7 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/fma.log
+	grep -q '^PASS' $(COLLECT_BUILD)/fma.log
