@@ -215,10 +215,14 @@ module oc_fetch
   oc_fetch_bundle_t                     bundle_d;
   oc_cta_t                              bundle_cta_q;
 
-  assign rsp_idx       = slot_f2_q.wslot[IDX_W-1:0];
-  assign rsp_drop      = warp_drop_q[rsp_idx] || warp_killed[rsp_idx];
+  assign rsp_idx = slot_f2_q.wslot[IDX_W-1:0];
   assign rsp_instr_idx = slot_f2_q.offset[INSTR_OFS+:INSTR_IDX_W];
-  assign rsp_sector    = ic_fe_rsp_f1.sector;
+  assign rsp_sector = ic_fe_rsp_f1.sector;
+
+  // A slot freed or started again in the response cycle drops the response.
+  assign rsp_drop = warp_drop_q[rsp_idx] || warp_killed[rsp_idx] ||
+      (lc_sc_warp_free_valid_l && (lc_sc_warp_free_wslot_l == slot_f2_q.wslot)) ||
+      (lc_sc_warp_init_valid_l && (lc_sc_warp_init_l.wslot == slot_f2_q.wslot));
 
   // Fetch reads a few fields of the launch broadcasts; the response's warp
   // slot is compared with the slot pipeline by the bound checker only.
