@@ -103,13 +103,24 @@ def main():
     parser.add_argument("--out", default=default_out)
     args = parser.parse_args()
 
-    rows = []
+    words = [0] * (len(TABLE_IDS) * SEGMENTS)
     for name, table_id in TABLE_IDS.items():
         entries, worst = build(name)
         print(f"{name:5s} worst interpolation error 2^{math.log2(worst):.2f}")
         for seg, (c0, c1, c2) in enumerate(entries):
             word = (to_field(c0, C0_W) << (C1_W + C2_W)) | (to_field(c1, C1_W) << C2_W) | to_field(c2, C2_W)
-            rows.append(f"      11'h{(table_id << 8) | seg:03x}: entry = {ENTRY_W}'h{word:0{(ENTRY_W + 3) // 4}x};")
+            words[table_id * SEGMENTS + seg] = word
+
+    # One constant per entry bit, indexed by address. Synthesis reads each
+    # as a one-bit ROM well under the flow's memory limit and maps it to logic.
+    rows_n = len(words)
+    columns = []
+    for bit in range(ENTRY_W):
+        column = 0
+        for address, word in enumerate(words):
+            column |= ((word >> bit) & 1) << address
+        sep = "," if bit < ENTRY_W - 1 else ""
+        columns.append(f"      {rows_n}'h{column:0{(rows_n + 3) // 4}x}{sep}")
 
     lines = [
         "// ============================================================================",
@@ -125,17 +136,21 @@ def main():
         f"    output logic [{C2_W - 1}:0] c2",
         ");",
         "",
+        f"  localparam int unsigned ROWS = {rows_n};",
+        "",
+        "  // Entry bit b of every row, row 0 in the least significant place",
+        f"  localparam logic [ROWS-1:0] COLUMN[{ENTRY_W}] = '{{",
+    ] + columns + [
+        "  };",
+        "",
         "  logic [10:0] address;",
         f"  logic [{ENTRY_W - 1}:0] entry;",
         "",
         "  assign address      = {table_id, segment};",
         "  assign {c0, c1, c2} = entry;",
         "",
-        "  always_comb begin",
-        "    case (address)",
-    ] + rows + [
-        "      default: entry = '0;",
-        "    endcase",
+        f"  for (genvar b = 0; b < {ENTRY_W}; b++) begin : g_bit",
+        "    assign entry[b] = (address < 11'(ROWS)) ? COLUMN[b][address] : 1'b0;",
         "  end",
         "",
         "endmodule",
