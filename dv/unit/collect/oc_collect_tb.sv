@@ -23,6 +23,7 @@ module oc_collect_tb;
   localparam int unsigned READS_DONE_BOUND = 31;
   localparam int unsigned STALE_GUARD = 40;
   localparam int unsigned ZERO_GUARD = 40;
+  localparam bit INT8 = (OC_BUILD_VARIANT == OC_VARIANT_INFERENCE);
 
   int unsigned seed;
   int unsigned run_cycles;
@@ -298,7 +299,7 @@ module oc_collect_tb;
     else cls = OC_CLASS_VAR;
     if (!co_is_free_c[cls[1:0]]) return 0;
 
-    pair = (cls == OC_CLASS_VAR);
+    pair = (cls == OC_CLASS_VAR) && !INT8;
     if (mode == 1) begin
       // dependent chain: r(k+1) = r(k) * r20 + r21
       ra = chain_reg[w];
@@ -365,7 +366,7 @@ module oc_collect_tb;
         pkt.instr.modifier = 4'($urandom_range(6));
       end
       OC_CLASS_VAR: begin
-        pkt.instr.opcode = OC_OP_DFMA;
+        pkt.instr.opcode = INT8 ? OC_OP_IDP4A : OC_OP_DFMA;
         {pkt.instr.ra_rd, pkt.instr.rb_rd, pkt.instr.rc_rd} = 3'b111;
       end
       default: begin
@@ -609,11 +610,17 @@ module oc_collect_tb;
     end
     pkt   = inst_pkt[id];
     chunk = inst_sent[id];
-    if (int'(co_var_req_c.chunk) != chunk || co_var_req_c.last != (chunk == 7))
+    if (int'(co_var_req_c.chunk) != chunk || co_var_req_c.last != (chunk == (INT8 ? 1 : 7)))
       fail("variant chunk out of order");
     if (co_var_req_c.opcode != pkt.instr.opcode) fail("variant opcode differs");
     check_tag(id, co_var_req_c.tag, "VAR");
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < OC_VAR_SLOTS && INT8; i++) begin
+      if (co_var_req_c.mask[i] != pkt.exec_mask[chunk*16+i]) fail("variant mask differs");
+      check_word(id, 0, chunk * 16 + i, co_var_req_c.a[i], "VAR a");
+      check_word(id, 1, chunk * 16 + i, co_var_req_c.b[i], "VAR b");
+      check_word(id, 2, chunk * 16 + i, co_var_req_c.c[i], "VAR c");
+    end
+    for (int i = 0; i < 4 && !INT8; i++) begin
       if (co_var_req_c.mask[2*i] != pkt.exec_mask[chunk*4+i] || co_var_req_c.mask[2*i+1] != pkt.exec_mask[chunk*4+i])
         fail("variant mask differs");
       check_word(id, 0, chunk * 4 + i, co_var_req_c.a[2*i], "VAR a");
@@ -623,7 +630,7 @@ module oc_collect_tb;
       check_word(id, 2, chunk * 4 + i, co_var_req_c.c[2*i], "VAR c");
       check_word(id, 5, chunk * 4 + i, co_var_req_c.c[2*i+1], "VAR c hi");
     end
-    if (co_var_req_c.mask[15:8] != '0) fail("variant mask beyond four lanes");
+    if (!INT8 && co_var_req_c.mask[15:8] != '0) fail("variant mask beyond four lanes");
     item.due       = cycle + 2 + $urandom_range(12);
     item.rsp       = '0;
     item.rsp.chunk = co_var_req_c.chunk;
@@ -741,7 +748,9 @@ module oc_collect_tb;
   task automatic hand_var(oc_var_rsp_t rsp);
     int id;
     id = find_id(rsp.tag);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < OC_VAR_SLOTS && INT8; i++)
+      if (rsp.mask[i]) model_write(id, rsp.tag.rd_loc, int'(rsp.chunk) * 16 + i, rsp.data[i]);
+    for (int i = 0; i < 4 && !INT8; i++) begin
       if (rsp.mask[2*i]) begin
         model_write(id, rsp.tag.rd_loc, int'(rsp.chunk) * 4 + i, rsp.data[2*i]);
         model_write(id, rsp.tag.rd_hi_loc, int'(rsp.chunk) * 4 + i, rsp.data[2*i+1]);

@@ -33,3 +33,8 @@ test-collect:
 	$(COLLECT_BUILD)/obj/Voc_collect_tb +seed=7 +cycles=5000 +mode=1 \
 	  +verilator+seed+7 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/fma.log
 	grep -q '^PASS' $(COLLECT_BUILD)/fma.log
+	$(VERILATOR) $(COLLECT_VLT) +define+OC_BUILD_INFERENCE --top-module oc_collect_tb \
+	  -Mdir $(COLLECT_BUILD)/obj_inference $(COLLECT_RTL) $(COLLECT_DV)/oc_collect_tb.sv
+	$(COLLECT_BUILD)/obj_inference/Voc_collect_tb +seed=4 +cycles=10000 +mode=0 \
+	  +verilator+seed+4 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/inference.log
+	grep -q '^PASS' $(COLLECT_BUILD)/inference.log
