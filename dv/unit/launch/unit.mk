@@ -1,0 +1,39 @@
+# ============================================================================
+# unit.mk : launch and containment unit test
+# ============================================================================
+
+LAUNCH_TB_DIR  := dv/unit/launch
+LAUNCH_BUILD   ?= $(BUILD)/unit/launch
+LAUNCH_SEEDS   ?= 1 2 3
+LAUNCH_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                  --x-assign unique --x-initial unique -CFLAGS -O1
+LAUNCH_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/launch/oc_launch.f \
+                  rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
+                  -F rtl/chk/oc_launch_chk.f
+LAUNCH_DEPS    := $(LAUNCH_TB_DIR)/oc_launch_tb.sv $(LAUNCH_TB_DIR)/oc_launch_tb_tests.svh \
+                  rtl/launch/*.sv rtl/chk/oc_launch*.sv
+
+# full configuration and the reduced layout configuration
+$(LAUNCH_BUILD)/full/Voc_launch_tb: $(LAUNCH_DEPS)
+	@mkdir -p $(LAUNCH_BUILD)/full
+	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_tb --Mdir $(LAUNCH_BUILD)/full \
+	  -I$(LAUNCH_TB_DIR) $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_tb.sv
+
+$(LAUNCH_BUILD)/pnr/Voc_launch_tb: $(LAUNCH_DEPS)
+	@mkdir -p $(LAUNCH_BUILD)/pnr
+	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_tb --Mdir $(LAUNCH_BUILD)/pnr \
+	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
+	  -I$(LAUNCH_TB_DIR) $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_tb.sv
+
+.PHONY: test-launch
+test-launch: $(LAUNCH_BUILD)/full/Voc_launch_tb $(LAUNCH_BUILD)/pnr/Voc_launch_tb
+	for config in full pnr; do \
+	  for seed in $(LAUNCH_SEEDS); do \
+	    $(LAUNCH_BUILD)/$$config/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +seed=$$seed >$(LAUNCH_BUILD)/$$config/seed$$seed.log; \
+	    grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/$$config/seed$$seed.log | tail -5; \
+	    grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/$$config/seed$$seed.log || exit 1; \
+	  done; \
+	done
+
+UNIT_TESTS += test-launch

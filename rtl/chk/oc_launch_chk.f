@@ -1,0 +1,2 @@
+oc_launch_chk.sv
+oc_launch_bind.sv

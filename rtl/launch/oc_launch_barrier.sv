@@ -1,0 +1,279 @@
+// ============================================================================
+// oc_launch_barrier.sv : named barriers and the barrier watchdog
+// ============================================================================
+
+module oc_launch_barrier
+  import oc_pkg::*;
+  import oc_launch_pkg::*;
+#(
+    parameter  int unsigned NUM_SUBCORES = 4,
+    parameter  int unsigned WARP_SLOTS   = 16,
+    localparam int unsigned NUM_WARPS    = NUM_SUBCORES * WARP_SLOTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // arrivals and releases
+    input  logic           [NUM_SUBCORES-1:0]                 sc_lc_bar_valid_i,
+    input  oc_bar_arrive_t [NUM_SUBCORES-1:0]                 sc_lc_bar_i,
+    output logic           [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] lc_sc_bar_release_l,
+
+    // CTA and warp state
+    input oc_cta_state_e [OC_CTA_SLOTS-1:0]                   al_all_state_l,
+    input logic          [OC_CTA_SLOTS-1:0][OC_THREADS_W-1:0] al_all_threads_l,
+    input logic          [OC_CTA_SLOTS-1:0]                   al_all_admit_l,
+    input logic          [OC_CTA_SLOTS-1:0]                   lc_all_kill_l,
+    input logic          [OC_CTA_SLOTS-1:0][   NUM_WARPS-1:0] cta_member_l,
+    input logic          [   NUM_WARPS-1:0]                   wp_all_owned_l,
+    input oc_cta_t       [   NUM_WARPS-1:0]                   wp_all_cta_l,
+    input oc_cta_warp_t  [   NUM_WARPS-1:0]                   wp_all_cta_warp_l,
+    input logic          [            31:0]                   ap_bw_watchdog_l,
+
+    // faults
+    output logic         [NUM_SUBCORES-1:0] bw_ct_mismatch_valid_l,
+    output oc_lc_fault_t [NUM_SUBCORES-1:0] bw_ct_mismatch_l,
+    output logic                            bw_ct_timeout_valid_l,
+    output oc_lc_fault_t                    bw_ct_timeout_l
+);
+
+  localparam int unsigned NUM_ENTRIES = OC_CTA_SLOTS * OC_NUM_BARRIERS;
+  localparam int unsigned KEY_W = OC_CTA_W + OC_BAR_W;
+  localparam int unsigned CNT_W = OC_BAR_COUNT_W + 1;
+
+  // ---- barrier table ----
+  logic           [ NUM_ENTRIES-1:0]                     active_q;
+  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0] sum_q;
+  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0] count_q;
+
+  // ---- arrival stage ----
+  logic           [NUM_SUBCORES-1:0]                     arr_valid_q;
+  oc_bar_arrive_t [NUM_SUBCORES-1:0]                     arr_q;
+  logic           [NUM_SUBCORES-1:0]                     arr_live;
+  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0] arr_key;
+  logic           [NUM_SUBCORES-1:0][OC_BAR_COUNT_W-1:0] arr_target;
+  logic           [NUM_SUBCORES-1:0]                     leader;
+  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0] group_sum;
+  logic           [NUM_SUBCORES-1:0]                     group_differs;
+  logic           [NUM_SUBCORES-1:0]                     mismatch;
+  logic           [NUM_SUBCORES-1:0]                     reached;
+  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0] new_sum;
+  logic           [OC_CTA_SLOTS-1:0]                     progress;
+
+  // ---- release stage ----
+  logic           [NUM_SUBCORES-1:0]                     rel_valid_q;
+  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0] rel_key_q;
+  logic           [   NUM_WARPS-1:0]                     wait_q;
+  logic           [   NUM_WARPS-1:0][      OC_BAR_W-1:0] wait_bar_q;
+  logic           [   NUM_WARPS-1:0]                     wait_set;
+  logic           [   NUM_WARPS-1:0]                     release_now;
+
+  // ---- watchdog ----
+  logic           [OC_CTA_SLOTS-1:0][              31:0] idle_q;
+  logic           [OC_CTA_SLOTS-1:0]                     waiting;
+  logic           [OC_CTA_SLOTS-1:0]                     expired;
+  logic           [OC_CTA_SLOTS-1:0]                     expired_onehot;
+  oc_cta_t                                               expired_pick;
+  logic                                                  to_pick_valid_q;
+  oc_cta_t                                               to_cta_q;
+  logic                                                  to_valid_q;
+  oc_lc_fault_t                                          to_fault_q;
+
+  function automatic int unsigned warp_index(oc_sc_t sc, oc_wslot_t wslot);
+    return int'(sc) * WARP_SLOTS + int'(wslot);
+  endfunction
+
+  // ---- arrival capture ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arr_valid_q <= '0;
+    else arr_valid_q <= sc_lc_bar_valid_i;
+  end
+
+  // Payloads are read only with their valid bit.
+  always_ff @(posedge clk) begin
+    arr_q <= sc_lc_bar_i;
+  end
+
+  // ---- group arrivals of one cycle by barrier ----
+  always_comb begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      arr_live[j]   = arr_valid_q[j] && (al_all_state_l[arr_q[j].cta] == OC_CTA_RUN)
+          && !lc_all_kill_l[arr_q[j].cta];
+      arr_key[j] = {arr_q[j].cta, arr_q[j].bar_id};
+      arr_target[j] = (arr_q[j].count == '0) ? al_all_threads_l[arr_q[j].cta] : arr_q[j].count;
+    end
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      leader[j]        = arr_live[j];
+      group_sum[j]     = '0;
+      group_differs[j] = 1'b0;
+      for (int k = 0; k < NUM_SUBCORES; k++) begin
+        if (arr_live[k] && (arr_key[k] == arr_key[j])) begin
+          if (k < j) leader[j] = 1'b0;
+          group_sum[j] = group_sum[j] + CNT_W'(arr_q[k].threads);
+          if (arr_q[k].count != arr_q[j].count) group_differs[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---- barrier table update ----
+  always_comb begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      logic [CNT_W-1:0] base;
+      base = active_q[arr_key[j]] ? CNT_W'(sum_q[arr_key[j]]) : '0;
+      new_sum[j] = base + group_sum[j];
+      mismatch[j] = leader[j] && (group_differs[j]
+          || (active_q[arr_key[j]] && (count_q[arr_key[j]] != arr_q[j].count))
+          || (new_sum[j] > CNT_W'(arr_target[j])));
+      reached[j] = leader[j] && !mismatch[j] && (new_sum[j] == CNT_W'(arr_target[j]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      sum_q    <= '0;
+      count_q <= '0;
+    end else begin
+      for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+        if (al_all_admit_l[c]) active_q[c*OC_NUM_BARRIERS+:OC_NUM_BARRIERS] <= '0;
+      end
+      for (int j = 0; j < NUM_SUBCORES; j++) begin
+        if (leader[j] && !mismatch[j]) begin
+          active_q[arr_key[j]] <= !reached[j];
+          sum_q[arr_key[j]]    <= OC_BAR_COUNT_W'(new_sum[j]);
+          count_q[arr_key[j]] <= arr_q[j].count;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      bw_ct_mismatch_valid_l[j]       = mismatch[j];
+      bw_ct_mismatch_l[j]             = '0;
+      bw_ct_mismatch_l[j].mode        = OC_REC_ANY;
+      bw_ct_mismatch_l[j].fault.cta   = arr_q[j].cta;
+      bw_ct_mismatch_l[j].fault.sc    = arr_q[j].sc;
+      bw_ct_mismatch_l[j].fault.wslot = arr_q[j].wslot;
+      bw_ct_mismatch_l[j].fault.cause = OC_CAUSE_BAR_MISMATCH;
+    end
+  end
+
+  // ---- waiting warps and release ----
+  always_comb begin
+    wait_set = '0;
+    progress = '0;
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      if (arr_live[j]) begin
+        wait_set[warp_index(arr_q[j].sc, arr_q[j].wslot)] = 1'b1;
+        progress[arr_q[j].cta] = 1'b1;
+      end
+    end
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      release_now[w] = wait_q[w] && lc_all_kill_l[wp_all_cta_l[w]];
+      for (int j = 0; j < NUM_SUBCORES; j++) begin
+        if (rel_valid_q[j] && (rel_key_q[j] == {wp_all_cta_l[w], wait_bar_q[w]})) begin
+          release_now[w] = release_now[w] || wait_q[w];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= '0;
+      rel_key_q   <= '0;
+      wait_q      <= '0;
+      wait_bar_q  <= '0;
+    end else begin
+      rel_valid_q <= reached;
+      rel_key_q   <= arr_key;
+      wait_q      <= ((wait_q & ~release_now) | wait_set) & wp_all_owned_l;
+      for (int j = 0; j < NUM_SUBCORES; j++) begin
+        if (arr_live[j]) wait_bar_q[warp_index(arr_q[j].sc, arr_q[j].wslot)] <= arr_q[j].bar_id;
+      end
+    end
+  end
+
+  assign lc_sc_bar_release_l = release_now;
+
+  // ---- watchdog ----
+  always_comb begin
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      waiting[c] = ((cta_member_l[c] & wait_q) != '0) && (al_all_state_l[c] == OC_CTA_RUN)
+          && !lc_all_kill_l[c];
+      expired[c] = waiting[c] && (ap_bw_watchdog_l != '0) && (idle_q[c] >= ap_bw_watchdog_l);
+    end
+  end
+
+  assign expired_onehot = expired & (~expired + 1'b1);
+
+  always_comb begin
+    expired_pick = '0;
+    for (int c = 0; c < OC_CTA_SLOTS; c++) if (expired_onehot[c]) expired_pick = OC_CTA_W'(c);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else begin
+      for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+        if (!waiting[c] || progress[c] || (expired_onehot[c] && !to_pick_valid_q)) idle_q[c] <= '0;
+        else if (idle_q[c] != '1) idle_q[c] <= idle_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // Timeout names the lowest waiting warp in the CTA. Warps of one CTA take
+  // ascending slots in a sub-core, so the lowest waiting slot per sub-core
+  // holds that sub-core's lowest warp index.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_pick_valid_q <= 1'b0;
+      to_cta_q        <= '0;
+      to_valid_q      <= 1'b0;
+    end else begin
+      to_pick_valid_q <= (expired != '0) && !to_pick_valid_q;
+      if ((expired != '0) && !to_pick_valid_q) to_cta_q <= expired_pick;
+      to_valid_q <= to_pick_valid_q && ((cta_member_l[to_cta_q] & wait_q) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (to_pick_valid_q) to_fault_q <= timeout_fault(to_cta_q);
+  end
+
+  function automatic oc_lc_fault_t timeout_fault(oc_cta_t cta);
+    oc_lc_fault_t fault;
+    logic         found;
+    oc_cta_warp_t best;
+    fault             = '0;
+    fault.mode        = OC_REC_ANY;
+    fault.fault.cta   = cta;
+    fault.fault.cause = OC_CAUSE_BAR_TIMEOUT;
+    found             = 1'b0;
+    best              = '0;
+    for (int s = 0; s < NUM_SUBCORES; s++) begin
+      logic slot_found;
+      slot_found = 1'b0;
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        int unsigned idx;
+        idx = s * WARP_SLOTS + w;
+        if (!slot_found && cta_member_l[cta][idx] && wait_q[idx]) begin
+          slot_found = 1'b1;
+          if (!found || (wp_all_cta_warp_l[idx] < best)) begin
+            found             = 1'b1;
+            best              = wp_all_cta_warp_l[idx];
+            fault.fault.sc    = OC_SC_W'(s);
+            fault.fault.wslot = OC_WSLOT_W'(w);
+          end
+        end
+      end
+    end
+    return fault;
+  endfunction
+
+  assign bw_ct_timeout_valid_l = to_valid_q;
+  assign bw_ct_timeout_l       = to_fault_q;
+
+endmodule
