@@ -48,14 +48,14 @@ module oc_lsu_cfg
 
   always_comb begin
     for (int win = 0; win < OC_NUM_GWIN; win++) begin
-      limit_d[win]    = lc_all_cta_cfg_l.desc.gwin[win].size - OC_WIN_SIZE_W'(4);
-      limit_ok_d[win] = lc_all_cta_cfg_l.desc.gwin[win].size >= OC_WIN_SIZE_W'(4);
+      limit_d[win]    = lc_all_cta_cfg_l.desc.gwin[win].size - LSU_WORD_BYTES;
+      limit_ok_d[win] = lc_all_cta_cfg_l.desc.gwin[win].size >= LSU_WORD_BYTES;
       read_d[win]     = lc_all_cta_cfg_l.desc.gwin[win].read;
       write_d[win]    = lc_all_cta_cfg_l.desc.gwin[win].write;
       base_d[win]     = lc_all_cta_cfg_l.desc.gwin[win].base[OC_ADDR_W-1:OC_LINE_OFS_W];
     end
-    limit_d[LSU_NUM_WIN-1]    = stack_size - OC_WIN_SIZE_W'(4);
-    limit_ok_d[LSU_NUM_WIN-1] = stack_size >= OC_WIN_SIZE_W'(4);
+    limit_d[LSU_NUM_WIN-1]    = stack_size - LSU_WORD_BYTES;
+    limit_ok_d[LSU_NUM_WIN-1] = stack_size >= LSU_WORD_BYTES;
     read_d[LSU_NUM_WIN-1]     = 1'b1;
     write_d[LSU_NUM_WIN-1]    = 1'b1;
     base_d[LSU_NUM_WIN-1]     = lc_all_cta_cfg_l.desc.stack_base[OC_ADDR_W-1:OC_LINE_OFS_W];

@@ -127,7 +127,7 @@ module oc_lsu_coalesce
     end else if (load_m3) begin
       atom_state_q <= ATOM_READ;
     end else if (valid_m3_q && instr_m3_q.atomic) begin
-      unique case (atom_state_q)
+      case (atom_state_q)
         ATOM_READ: if (beat_m3) atom_state_q <= ATOM_WAIT;
         ATOM_WAIT: if (atom_data_m3) atom_state_q <= ATOM_WRITE;
         default:   if (beat_m3) atom_state_q <= ATOM_READ;
@@ -222,7 +222,7 @@ module oc_lsu_coalesce
   // one word go one pass pair at a time in lane order. The write pass finds
   // the same lanes because remain_m3_q changes only after it.
   always_comb begin
-    unique case (instr_m3_q.path)
+    case (instr_m3_q.path)
       LSU_PATH_GLOBAL: served_m3 = line_lanes_m3;
       LSU_PATH_SHARED: served_m3 = instr_m3_q.atomic ? atom_lanes_m3 : pass_lanes_m3;
       default:         served_m3 = remain_m3_q;

@@ -14,12 +14,13 @@ package oc_lsu_pkg;
   localparam int unsigned LSU_WOFS_W = 5;  // word inside a line, bank of a shared row
   localparam int unsigned LSU_NUM_WIN = OC_NUM_GWIN + 1;  // global windows and the stack
   localparam int unsigned LSU_WIN_W = 3;
-  localparam int unsigned LSU_STORE_CREDITS = 8;  // global stores per sub-core in flight
-  localparam int unsigned LSU_WRTRACK_DEPTH = 32;  // store lines awaiting a response
+  localparam int unsigned LSU_STORE_CREDITS = 16;  // global stores per sub-core in flight
+  localparam int unsigned LSU_WRTRACK_DEPTH = 60;  // store lines awaiting a response
   localparam int unsigned LSU_RET_DEPTH = 2;  // load returns queued per sub-core
   localparam int unsigned LSU_SMEM_LIMIT_W = OC_SMEM_BYTES_W;
 
   localparam logic [LSU_WIN_W-1:0] LSU_WIN_STACK = LSU_WIN_W'(OC_NUM_GWIN);
+  localparam logic [OC_WIN_SIZE_W-1:0] LSU_WORD_BYTES = 4;
 
   typedef logic [OC_LANES-1:0][LSU_KEY_W-1:0] oc_lsu_keys_t;
   typedef logic [OC_LANES-1:0][LSU_WOFS_W-1:0] oc_lsu_wofs_t;
@@ -165,7 +166,7 @@ package oc_lsu_pkg;
       logic [OC_WORD_W-1:0] compare);
     logic less;
     less = is_unsigned ? (old < value) : ($signed(old) < $signed(value));
-    unique case (op)
+    case (op)
       OC_ATOM_ADD:  return old + value;
       OC_ATOM_MIN:  return less ? old : value;
       OC_ATOM_MAX:  return less ? value : old;
