@@ -587,6 +587,46 @@ module oc_fetch_tb
     end
   endtask
 
+  // Reset in the middle of traffic, then launch every CTA again in the first
+  // cycle after the reset.
+  task automatic reset_phase(int cycles);
+    rst_n = 1'b0;
+    for (int sc = 0; sc < SUBCORES; sc++) begin
+      redirects[sc].delete();
+      free_q[sc].delete();
+      init_q[sc].delete();
+      for (int w = 0; w < WARPS; w++) begin
+        warps[sc][w].active = 1'b0;
+        warps[sc][w].ibuf.delete();
+        warps[sc][w].stack.delete();
+        free_prev[sc][w] = 2'd2;
+      end
+    end
+    refills.delete();
+    launch_q.delete();
+    inval_active            = 1'b0;
+    lc_ic_inval_req_l       = 1'b0;
+    lc_all_cta_cfg_valid_l  = 1'b0;
+    lc_sc_warp_init_valid_l = '0;
+    lc_sc_warp_free_valid_l = '0;
+    is_fe_redirect_valid_i  = '0;
+    l1_ic_beat_valid_a      = 1'b0;
+    lc_all_kill_l           = '0;
+    for (int c = 0; c < CTAS; c++) begin
+      ctas[c].killed = 1'b0;
+      launch_q.push_back(c);
+    end
+    repeat (cycles) begin
+      #1;
+      if ((fe_ic_req_valid_f0 != '0) || (fe_de_bundle_valid_f1 != '0) || (ic_fe_req_ready_f0 != '0)) begin
+        fail("fetch active in reset");
+      end
+      @(negedge clk);
+      cycle++;
+    end
+    rst_n = 1'b1;
+  endtask
+
   task automatic step();
     drive();
     #1;
@@ -628,7 +668,9 @@ module oc_fetch_tb
     rst_n                  = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (run_cycles) step();
+    repeat (run_cycles / 2) step();
+    reset_phase(3);
+    repeat (run_cycles / 2) step();
 
     $display("bundles %0d pairs %0d issued %0d pops %0d exits %0d", n_bundle, n_pair, n_issue,
              n_pop, n_exit);
