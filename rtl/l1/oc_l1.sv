@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_l1.sv : interface stub, body not written yet
+// oc_l1.sv : shared memory, L1 data cache and AXI master
 // ============================================================================
 
 module oc_l1
@@ -23,13 +23,19 @@ module oc_l1
     output logic l1_ic_beat_valid_a,
     output oc_ic_refill_beat_t l1_ic_beat_a,
     input logic lc_l1_zero_valid_l,
+    // Rows above the array's own are never named by the launch unit.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [OC_SMEM_ROW_W-1:0] lc_l1_zero_row_l,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic l1_lc_zero_ready_m,
     input logic [1:0] lc_l1_split_l,
     input logic lc_l1_inval_req_l,
     output logic l1_lc_inval_done_m,
     output logic l1_lc_idle_m,
+    // The retry limit belongs to global atomics, which are not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] lc_l1_atom_retry_l,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic l1_lc_hit_m,
     output logic l1_lc_miss_m,
     output logic m_axi_awvalid,
@@ -69,42 +75,591 @@ module oc_l1
     input logic m_axi_rlast
 );
 
-  assign l1_lsu_req_ready_m1 = '0;
-  assign l1_lsu_rsp_valid_m4 = '0;
-  assign l1_lsu_rsp_m4 = '0;
-  assign l1_lsu_wr_rsp_valid_a = '0;
-  assign l1_lsu_wr_rsp_a = '0;
-  assign l1_ic_refill_ready_a = '0;
-  assign l1_ic_beat_valid_a = '0;
-  assign l1_ic_beat_a = '0;
-  assign l1_lc_zero_ready_m = '0;
-  assign l1_lc_inval_done_m = '0;
-  assign l1_lc_idle_m = '0;
-  assign l1_lc_hit_m = '0;
-  assign l1_lc_miss_m = '0;
-  assign m_axi_awvalid = '0;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = '0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_wvalid = '0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = '0;
-  assign m_axi_bready = '0;
-  assign m_axi_arvalid = '0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = '0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_rready = '0;
+  // ---- array geometry ----
+  // A line is one row across the 32 banks. A quarter of the array holds S
+  // four-way sets, S = rows / 16, and the L1 has one slice per free quarter.
+  localparam int unsigned ROWS = ARRAY_KB * 1024 / (OC_SMEM_BANKS * 4);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned SETS_Q = ROWS / 16;
+  localparam int unsigned SET_LO_W = $clog2(SETS_Q);
+  localparam int unsigned SET_W = SET_LO_W + 2;
+  localparam int unsigned TAG_W = OC_LINE_ADDR_W - SET_LO_W;
+  localparam int unsigned DIGITS = (TAG_W + 1) / 2;
+  localparam int unsigned TARGETS = 4;
+  localparam int unsigned TGT_W = OC_LDT_W + OC_LANES;
+  localparam int unsigned RSP_DEPTH = 2;
+  localparam int unsigned BEAT_WORDS = OC_AXI_DATA_W / OC_WORD_W;
+
+  typedef enum logic [2:0] {
+    ACC_NONE       = 3'd0,
+    ACC_L1_READ    = 3'd1,
+    ACC_L1_WRITE   = 3'd2,
+    ACC_SMEM_READ  = 3'd3,
+    ACC_SMEM_WRITE = 3'd4,
+    ACC_ERROR      = 3'd5
+  } access_e;
+
+  typedef logic [OC_SMEM_BANKS-1:0][ROW_W-1:0] bank_rows_t;
+  typedef logic [OC_SMEM_BANKS-1:0][OC_WORD_W-1:0] bank_words_t;
+
+  // ---- set and row mapping ----
+  // Three slices select by the line address above the set bits modulo 3,
+  // computed as a sum of base-4 digits because 4 is 1 modulo 3.
+  function automatic logic [1:0] mod3(logic [TAG_W-1:0] value);
+    logic [2*DIGITS-1:0] padded;
+    logic [7:0] sum;
+    logic [3:0] folded;
+    padded = '0;
+    padded[TAG_W-1:0] = value;
+    sum = '0;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      sum = sum + 8'(padded[2*digit+:2]);
+    end
+    folded = 4'(sum[1:0]) + 4'(sum[3:2]) + 4'(sum[5:4]) + 4'(sum[7:6]);
+    case (folded)
+      4'd0, 4'd3, 4'd6, 4'd9, 4'd12: mod3 = 2'd0;
+      4'd1, 4'd4, 4'd7, 4'd10, 4'd13: mod3 = 2'd1;
+      default: mod3 = 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [SET_W-1:0] set_of(oc_line_addr_t line, logic [1:0] split);
+    logic [TAG_W-1:0] upper;
+    logic [1:0] slice;
+    upper = line[OC_LINE_ADDR_W-1:SET_LO_W];
+    case (split)
+      2'd3: slice = 2'd0;
+      2'd2: slice = {1'b0, upper[0]};
+      default: slice = mod3(upper);
+    endcase
+    return {slice, line[SET_LO_W-1:0]};
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(logic [SET_W-1:0] set, logic [1:0] way,
+                                              logic [1:0] split);
+    return {split + set[SET_W-1-:2], set[SET_LO_W-1:0], way};
+  endfunction
+
+  // ---- signals ----
+  logic                                               m2_valid_q;
+  // The CTA field travels with the request but the L1 never needs it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  oc_l1_req_t                                         m2_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [              SET_W-1:0]            m2_set_q;
+  logic          [              TAG_W-1:0]            m2_tag_q;
+  logic                                               m2_ok;
+  logic                                               m2_go;
+  logic                                               m2_hit;
+  logic          [                    1:0]            m2_hit_way;
+  logic                                               m2_reserved;
+  logic          [                    3:0]            m2_tag_eq;
+  logic                                               m2_merge;
+  logic                                               m2_alloc;
+  logic                                               m2_store;
+  access_e                                            m2_access;
+  logic          [              SET_W-1:0]            set_m1;
+  logic          [              SET_W-1:0]            tag_rd_set;
+
+  logic          [                    3:0][TAG_W-1:0] tags_m2;
+  logic          [                    3:0]            valid_m2;
+  logic          [                    3:0]            reserved_m2;
+  logic          [                    1:0]            victim_m2;
+  logic                                               victim_ok_m2;
+
+  logic                                               mshr_hit_m2;
+  logic                                               mshr_full_m2;
+  logic                                               mshr_free_m2;
+  logic                                               mshr_busy;
+  logic                                               wr_ready_m2;
+  logic                                               wr_pending_m2;
+  logic                                               wr_busy;
+  logic                                               wr_inv;
+  logic          [              SET_W-1:0]            wr_inv_set;
+  logic          [                    1:0]            wr_inv_way;
+
+  logic                                               fill_valid;
+  logic          [              SET_W-1:0]            fill_set;
+  logic          [                    1:0]            fill_way;
+  logic          [                    1:0]            fill_beat;
+  logic          [      OC_AXI_DATA_W-1:0]            fill_data;
+
+  logic                                               sv_ready;
+  logic                                               sv_push;
+  logic          [          OC_MSHR_W-1:0]            sv_idx;
+  logic          [  $clog2(TARGETS+1)-1:0]            sv_count;
+  logic          [              SET_W-1:0]            sv_set_in;
+  logic          [                    1:0]            sv_way_in;
+  logic                                               sv_err_in;
+  logic                                               sv_decerr_in;
+  logic                                               sv_drop_in;
+  logic                                               sv_rd_req;
+  logic          [              SET_W-1:0]            sv_set;
+  logic          [                    1:0]            sv_way;
+  logic                                               sv_rd_gnt;
+  logic                                               sv_upd;
+  logic                                               sv_install;
+  logic                                               sv_tgt_rd;
+  logic          [          OC_MSHR_W-1:0]            sv_tgt_idx;
+  logic          [    $clog2(TARGETS)-1:0]            sv_tgt_slot;
+  logic          [              TGT_W-1:0]            sv_tgt;
+  logic                                               sv_release;
+  logic          [          OC_MSHR_W-1:0]            sv_release_idx;
+  logic                                               sv_rsp_valid;
+  oc_l1_rsp_t                                         sv_rsp;
+  logic                                               sv_busy;
+
+  logic                                               m3_valid_q;
+  access_e                                            m3_access_q;
+  bank_rows_t                                         m3_rows_q;
+  logic          [      OC_SMEM_BANKS-1:0]            m3_banks_q;
+  logic          [          OC_LINE_W-1:0]            m3_data_q;
+  logic          [           OC_LDT_W-1:0]            m3_ldt_q;
+  oc_lane_mask_t                                      m3_lanes_q;
+  logic                                               m3_array;
+  logic                                               m3_rsp;
+  logic                                               m3_gnt;
+  logic                                               m3_go;
+  logic                                               rsp_credit;
+
+  logic                                               m4_valid_q;
+  logic                                               m4_array_q;
+  oc_l1_rsp_t                                         m4_rsp;
+  logic          [           OC_LDT_W-1:0]            m4_ldt_q;
+  oc_lane_mask_t                                      m4_lanes_q;
+  logic                                               m4_smem_q;
+  logic                                               m4_err_q;
+  logic                                               rsp_valid;
+  // Credit counting keeps the response FIFO from overflowing; the checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                               rsp_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               rsp_pop;
+  logic                                               rsp_pick_fifo;
+  logic                                               rsp_hold_fifo_q;
+  oc_l1_rsp_t                                         rsp_head;
+  logic          [$clog2(RSP_DEPTH+1)-1:0]            rsp_count;
+
+  logic          [      OC_SMEM_BANKS-1:0]            bank_en;
+  logic          [      OC_SMEM_BANKS-1:0]            bank_wr;
+  bank_rows_t                                         bank_row;
+  bank_words_t                                        bank_wdata;
+  bank_words_t                                        bank_rdata;
+  logic                                               zero_gnt;
+  logic                                               inval_done_q;
+  logic                                               hit_q;
+  logic                                               miss_q;
+
+  // ==========================================================================
+  // m1: request port and tag read
+  // ==========================================================================
+
+  assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
+  assign l1_lsu_req_ready_m1 = !m2_valid_q || m2_go;
+
+  // A waiting request reads its tags again every cycle, so it never decides on
+  // a tag that m2 rewrote in the cycle it was read.
+  assign tag_rd_set = (m2_valid_q && !m2_go) ? m2_set_q : set_m1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m2_valid_q <= 1'b0;
+    else if (l1_lsu_req_ready_m1) m2_valid_q <= lsu_l1_req_valid_m1;
+  end
+
+  // Request fields are read only while m2_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (l1_lsu_req_ready_m1 && lsu_l1_req_valid_m1) begin
+      m2_req_q <= lsu_l1_req_m1;
+      m2_set_q <= set_m1;
+      m2_tag_q <= lsu_l1_req_m1.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end
+  end
+
+  // ==========================================================================
+  // m2: lookup and decision
+  // ==========================================================================
+
+  oc_l1_tags #(
+      .SET_W(SET_W),
+      .TAG_W(TAG_W)
+  ) u_tags (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .l1_tag_rd_set_m1   (tag_rd_set),
+      .tag_l1_tags_m2     (tags_m2),
+      .l1_tag_set_m2      (m2_set_q),
+      .tag_l1_valid_m2    (valid_m2),
+      .tag_l1_reserved_m2 (reserved_m2),
+      .tag_l1_victim_m2   (victim_m2),
+      .tag_l1_victim_ok_m2(victim_ok_m2),
+      .l1_tag_alloc_m2    (m2_go && m2_alloc),
+      .l1_tag_touch_m2    (m2_go && m2_hit && (m2_access != ACC_NONE)),
+      .l1_tag_way_m2      (m2_alloc ? victim_m2 : m2_hit_way),
+      .l1_tag_tag_m2      (m2_tag_q),
+      .sv_tag_upd_m       (sv_upd),
+      .sv_tag_set_m       (sv_set),
+      .sv_tag_way_m       (sv_way),
+      .sv_tag_install_m   (sv_install),
+      .wr_tag_inv_a       (wr_inv),
+      .wr_tag_set_a       (wr_inv_set),
+      .wr_tag_way_a       (wr_inv_way),
+      .l1_tag_inval_m     (lc_l1_inval_req_l)
+  );
+
+  always_comb begin
+    m2_hit_way = '0;
+    for (int way = 0; way < 4; way++) begin
+      m2_tag_eq[way] = (tags_m2[way] == m2_tag_q);
+      if (m2_tag_eq[way] && valid_m2[way]) m2_hit_way = 2'(way);
+    end
+  end
+
+  assign m2_hit = |(m2_tag_eq & valid_m2);
+  assign m2_reserved = |(m2_tag_eq & reserved_m2);
+
+  always_comb begin
+    m2_ok     = 1'b0;
+    m2_merge  = 1'b0;
+    m2_alloc  = 1'b0;
+    m2_store  = 1'b0;
+    m2_access = ACC_NONE;
+    case (m2_req_q.kind)
+      OC_L1_LOAD: begin
+        if (m2_hit) begin
+          m2_ok     = 1'b1;
+          m2_access = ACC_L1_READ;
+        end else if (mshr_hit_m2) begin
+          m2_ok    = !mshr_full_m2;
+          m2_merge = !mshr_full_m2;
+        end else if (!m2_reserved && !wr_pending_m2 && mshr_free_m2 && victim_ok_m2) begin
+          m2_ok    = 1'b1;
+          m2_alloc = 1'b1;
+        end
+      end
+      // A store waits for a fill or serve of its line, then looks the tag up again.
+      OC_L1_STORE: begin
+        if (!mshr_hit_m2 && !m2_reserved && wr_ready_m2) begin
+          m2_ok     = 1'b1;
+          m2_store  = 1'b1;
+          m2_access = m2_hit ? ACC_L1_WRITE : ACC_NONE;
+        end
+      end
+      OC_L1_SMEM_READ: begin
+        m2_ok     = 1'b1;
+        m2_access = ACC_SMEM_READ;
+      end
+      OC_L1_SMEM_WRITE: begin
+        m2_ok     = 1'b1;
+        m2_access = ACC_SMEM_WRITE;
+      end
+      // Global atomics are not built; they return an error response.
+      default: begin
+        m2_ok     = 1'b1;
+        m2_access = ACC_ERROR;
+      end
+    endcase
+  end
+
+  assign m2_go = m2_valid_q && m2_ok && (!m3_valid_q || m3_go);
+
+  oc_l1_mshr #(
+      .SET_W  (SET_W),
+      .TARGETS(TARGETS)
+  ) u_mshr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .l1_mshr_line_m2      (m2_req_q.line),
+      .mshr_l1_hit_m2       (mshr_hit_m2),
+      .mshr_l1_full_m2      (mshr_full_m2),
+      .mshr_l1_free_m2      (mshr_free_m2),
+      .l1_mshr_alloc_m2     (m2_go && m2_alloc),
+      .l1_mshr_merge_m2     (m2_go && m2_merge),
+      .l1_mshr_set_m2       (m2_set_q),
+      .l1_mshr_way_m2       (victim_m2),
+      .l1_mshr_target_m2    ({m2_req_q.ldt_idx, m2_req_q.lanes}),
+      .l1_mshr_inval_m      (lc_l1_inval_req_l),
+      .mshr_l1_busy_m       (mshr_busy),
+      .ic_l1_refill_valid_f1(ic_l1_refill_valid_f1),
+      .ic_l1_refill_f1      (ic_l1_refill_f1),
+      .l1_ic_refill_ready_a (l1_ic_refill_ready_a),
+      .l1_ic_beat_valid_a   (l1_ic_beat_valid_a),
+      .l1_ic_beat_a         (l1_ic_beat_a),
+      .mshr_l1_fill_valid_a (fill_valid),
+      .mshr_l1_fill_set_a   (fill_set),
+      .mshr_l1_fill_way_a   (fill_way),
+      .mshr_l1_fill_beat_a  (fill_beat),
+      .mshr_l1_fill_data_a  (fill_data),
+      .sv_mshr_ready_a      (sv_ready),
+      .mshr_sv_push_a       (sv_push),
+      .mshr_sv_idx_a        (sv_idx),
+      .mshr_sv_count_a      (sv_count),
+      .mshr_sv_set_a        (sv_set_in),
+      .mshr_sv_way_a        (sv_way_in),
+      .mshr_sv_err_a        (sv_err_in),
+      .mshr_sv_decerr_a     (sv_decerr_in),
+      .mshr_sv_drop_a       (sv_drop_in),
+      .sv_mshr_tgt_rd_m     (sv_tgt_rd),
+      .sv_mshr_tgt_idx_m    (sv_tgt_idx),
+      .sv_mshr_tgt_slot_m   (sv_tgt_slot),
+      .mshr_sv_tgt_m        (sv_tgt),
+      .sv_mshr_release_m    (sv_release),
+      .sv_mshr_release_idx_m(sv_release_idx),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arlock         (m_axi_arlock),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast)
+  );
+
+  oc_l1_wr #(
+      .SET_W(SET_W)
+  ) u_wr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .l1_wr_push_m2        (m2_go && m2_store),
+      .l1_wr_line_m2        (m2_req_q.line),
+      .l1_wr_strb_m2        (m2_req_q.byte_en),
+      .l1_wr_data_m2        (m2_req_q.data),
+      .l1_wr_hit_m2         (m2_hit),
+      .l1_wr_set_m2         (m2_set_q),
+      .l1_wr_way_m2         (m2_hit_way),
+      .wr_l1_ready_m2       (wr_ready_m2),
+      .wr_l1_pending_m2     (wr_pending_m2),
+      .wr_l1_busy_m         (wr_busy),
+      .wr_l1_inv_a          (wr_inv),
+      .wr_l1_inv_set_a      (wr_inv_set),
+      .wr_l1_inv_way_a      (wr_inv_way),
+      .l1_lsu_wr_rsp_valid_a(l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a      (l1_lsu_wr_rsp_a),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awlock         (m_axi_awlock),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp)
+  );
+
+  oc_l1_serve #(
+      .SET_W  (SET_W),
+      .TARGETS(TARGETS)
+  ) u_serve (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sv_mshr_ready_a      (sv_ready),
+      .mshr_sv_push_a       (sv_push),
+      .mshr_sv_idx_a        (sv_idx),
+      .mshr_sv_count_a      (sv_count),
+      .mshr_sv_set_a        (sv_set_in),
+      .mshr_sv_way_a        (sv_way_in),
+      .mshr_sv_err_a        (sv_err_in),
+      .mshr_sv_decerr_a     (sv_decerr_in),
+      .mshr_sv_drop_a       (sv_drop_in),
+      .l1_sv_inval_m        (lc_l1_inval_req_l),
+      .sv_l1_rd_req_m       (sv_rd_req),
+      .sv_l1_set_m          (sv_set),
+      .sv_l1_way_m          (sv_way),
+      .l1_sv_rd_gnt_m       (sv_rd_gnt),
+      .l1_sv_rdata_m        (bank_rdata),
+      .sv_l1_upd_m          (sv_upd),
+      .sv_l1_install_m      (sv_install),
+      .sv_mshr_tgt_rd_m     (sv_tgt_rd),
+      .sv_mshr_tgt_idx_m    (sv_tgt_idx),
+      .sv_mshr_tgt_slot_m   (sv_tgt_slot),
+      .mshr_sv_tgt_m        (sv_tgt),
+      .sv_mshr_release_m    (sv_release),
+      .sv_mshr_release_idx_m(sv_release_idx),
+      .sv_rsp_valid_m       (sv_rsp_valid),
+      .sv_rsp_m             (sv_rsp),
+      .sv_rsp_ready_m       (lsu_l1_rsp_ready_m4 && !rsp_pick_fifo),
+      .sv_busy_m            (sv_busy)
+  );
+
+  // ==========================================================================
+  // m3: array access
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m3_valid_q  <= 1'b0;
+      m3_access_q <= ACC_NONE;
+    end else if (!m3_valid_q || m3_go) begin
+      m3_valid_q  <= m2_go && (m2_access != ACC_NONE);
+      m3_access_q <= m2_access;
+    end
+  end
+
+  // Access fields are read only while m3_valid_q is set.
+  always_ff @(posedge clk) begin
+    if ((!m3_valid_q || m3_go) && m2_go) begin
+      m3_data_q  <= m2_req_q.data;
+      m3_ldt_q   <= m2_req_q.ldt_idx;
+      m3_lanes_q <= m2_req_q.lanes;
+      if (m2_access == ACC_SMEM_READ || m2_access == ACC_SMEM_WRITE) begin
+        m3_banks_q <= m2_req_q.bank_en;
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          m3_rows_q[bank] <= m2_req_q.bank_row[bank][ROW_W-1:0];
+        end
+      end else begin
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          m3_banks_q[bank] <= (m2_access == ACC_L1_READ) || (|m2_req_q.byte_en[bank*4+:4]);
+          m3_rows_q[bank]  <= row_of(m2_set_q, m2_hit_way, lc_l1_split_l);
+        end
+      end
+    end
+  end
+
+  assign m3_array = m3_access_q != ACC_ERROR;
+  assign m3_rsp = (m3_access_q == ACC_L1_READ) || (m3_access_q == ACC_SMEM_READ)
+               || (m3_access_q == ACC_ERROR);
+  assign rsp_credit = (32'(rsp_count) + 32'(m4_valid_q)) < RSP_DEPTH;
+
+  // Fill beats first, then the serve read, then m3, then zeroing rows.
+  assign sv_rd_gnt = sv_rd_req && !fill_valid;
+  assign m3_gnt = m3_valid_q && m3_array && !fill_valid && !sv_rd_req && (!m3_rsp || rsp_credit);
+  assign m3_go = m3_valid_q && (m3_array ? m3_gnt : rsp_credit);
+  assign zero_gnt = lc_l1_zero_valid_l && !fill_valid && !sv_rd_req && !(m3_valid_q && m3_array);
+  assign l1_lc_zero_ready_m = zero_gnt;
+
+  always_comb begin
+    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+      bank_en[bank]    = 1'b0;
+      bank_wr[bank]    = 1'b0;
+      bank_row[bank]   = ROW_W'(lc_l1_zero_row_l);
+      bank_wdata[bank] = '0;
+      if (fill_valid) begin
+        bank_en[bank]    = (bank / BEAT_WORDS) == 32'(fill_beat);
+        bank_wr[bank]    = 1'b1;
+        bank_row[bank]   = row_of(fill_set, fill_way, lc_l1_split_l);
+        bank_wdata[bank] = fill_data[(bank%BEAT_WORDS)*OC_WORD_W+:OC_WORD_W];
+      end else if (sv_rd_req) begin
+        bank_en[bank]  = 1'b1;
+        bank_row[bank] = row_of(sv_set, sv_way, lc_l1_split_l);
+      end else if (m3_gnt) begin
+        bank_en[bank]    = m3_banks_q[bank];
+        bank_wr[bank]    = (m3_access_q == ACC_L1_WRITE) || (m3_access_q == ACC_SMEM_WRITE);
+        bank_row[bank]   = m3_rows_q[bank];
+        bank_wdata[bank] = m3_data_q[bank*OC_WORD_W+:OC_WORD_W];
+      end else if (zero_gnt) begin
+        bank_en[bank] = 1'b1;
+        bank_wr[bank] = 1'b1;
+      end
+    end
+  end
+
+  oc_smem_array #(
+      .ROWS(ROWS)
+  ) u_array (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .l1_bank_en_m3   (bank_en),
+      .l1_bank_wr_m3   (bank_wr),
+      .l1_bank_row_m3  (bank_row),
+      .l1_bank_wdata_m3(bank_wdata),
+      .l1_bank_rdata_m4(bank_rdata)
+  );
+
+  // ==========================================================================
+  // m4: responses
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m4_valid_q <= 1'b0;
+      m4_array_q <= 1'b0;
+      m4_smem_q  <= 1'b0;
+      m4_err_q   <= 1'b0;
+      m4_ldt_q   <= '0;
+      m4_lanes_q <= '0;
+    end else begin
+      m4_valid_q <= m3_go && m3_rsp;
+      if (m3_go && m3_rsp) begin
+        m4_array_q <= m3_array;
+        m4_smem_q  <= (m3_access_q == ACC_SMEM_READ);
+        m4_err_q   <= (m3_access_q == ACC_ERROR);
+        m4_ldt_q   <= m3_ldt_q;
+        m4_lanes_q <= m3_lanes_q;
+      end
+    end
+  end
+
+  assign m4_rsp.ldt_idx = m4_ldt_q;
+  assign m4_rsp.lanes   = m4_lanes_q;
+  assign m4_rsp.smem    = m4_smem_q;
+  assign m4_rsp.err     = m4_err_q;
+  assign m4_rsp.decerr  = 1'b0;
+  assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(bank_rdata) : '0;
+
+  oc_fifo #(
+      .T    (oc_l1_rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m4_valid_q),
+      .in_ready (rsp_in_ready),
+      .in_data  (m4_rsp),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_pop),
+      .out_data (rsp_head),
+      .count    (rsp_count)
+  );
+
+  // Served fills go first, so the serve queue drains and rready stays high.
+  // A pipeline response that was offered keeps the port until it is taken.
+  assign rsp_pick_fifo = rsp_valid && (rsp_hold_fifo_q || !sv_rsp_valid);
+  assign l1_lsu_rsp_valid_m4 = sv_rsp_valid || rsp_valid;
+  assign l1_lsu_rsp_m4 = rsp_pick_fifo ? rsp_head : sv_rsp;
+  assign rsp_pop = rsp_pick_fifo && lsu_l1_rsp_ready_m4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_hold_fifo_q <= 1'b0;
+    else rsp_hold_fifo_q <= rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
+  end
+
+  // ==========================================================================
+  // Maintenance and status
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_done_q <= 1'b0;
+      hit_q        <= 1'b0;
+      miss_q       <= 1'b0;
+    end else begin
+      inval_done_q <= lc_l1_inval_req_l;
+      hit_q        <= m2_go && m2_req_q.kind == OC_L1_LOAD && m2_hit;
+      miss_q       <= m2_go && m2_req_q.kind == OC_L1_LOAD && !m2_hit;
+    end
+  end
+
+  assign l1_lc_inval_done_m = inval_done_q;
+  assign l1_lc_hit_m = hit_q;
+  assign l1_lc_miss_m = miss_q;
+  assign l1_lc_idle_m = !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_valid && !mshr_busy
+                      && !sv_busy && !wr_busy;
 
 endmodule

@@ -1,0 +1,822 @@
+// ============================================================================
+// oc_l1_tb.sv : L1 testbench with AXI memory and reference memory
+// ============================================================================
+
+module oc_l1_tb;
+
+  import oc_pkg::*;
+
+  parameter int unsigned ARRAY_KB = 128;
+
+  localparam int unsigned ROWS = ARRAY_KB * 1024 / OC_LINE_BYTES;
+  localparam int unsigned QUARTER_ROWS = ROWS / 4;
+  localparam int unsigned SETS_Q = ROWS / 16;
+  localparam int unsigned WORDS = OC_LINE_WORDS;
+  localparam int unsigned IC_ENTRIES = 1 << OC_IC_MISS_W;
+  localparam int unsigned TIMEOUT = 200000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic                                   lsu_l1_req_valid_m1;
+  oc_l1_req_t                             lsu_l1_req_m1;
+  logic                                   l1_lsu_req_ready_m1;
+  logic                                   l1_lsu_rsp_valid_m4;
+  oc_l1_rsp_t                             l1_lsu_rsp_m4;
+  logic                                   lsu_l1_rsp_ready_m4;
+  logic                                   l1_lsu_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                          l1_lsu_wr_rsp_a;
+  logic                                   ic_l1_refill_valid_f1;
+  oc_ic_refill_req_t                      ic_l1_refill_f1;
+  logic                                   l1_ic_refill_ready_a;
+  logic                                   l1_ic_beat_valid_a;
+  oc_ic_refill_beat_t                     l1_ic_beat_a;
+  logic                                   lc_l1_zero_valid_l;
+  logic               [OC_SMEM_ROW_W-1:0] lc_l1_zero_row_l;
+  logic                                   l1_lc_zero_ready_m;
+  logic               [              1:0] lc_l1_split_l;
+  logic                                   lc_l1_inval_req_l;
+  logic                                   l1_lc_inval_done_m;
+  logic                                   l1_lc_idle_m;
+  logic                                   l1_lc_hit_m;
+  logic                                   l1_lc_miss_m;
+  logic                                   m_axi_awvalid;
+  logic                                   m_axi_awready;
+  logic               [  OC_AXI_ID_W-1:0] m_axi_awid;
+  logic               [OC_AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic               [              7:0] m_axi_awlen;
+  logic               [              2:0] m_axi_awsize;
+  logic               [              1:0] m_axi_awburst;
+  logic                                   m_axi_awlock;
+  logic               [              3:0] m_axi_awcache;
+  logic               [              2:0] m_axi_awprot;
+  logic                                   m_axi_wvalid;
+  logic                                   m_axi_wready;
+  logic               [OC_AXI_DATA_W-1:0] m_axi_wdata;
+  logic               [OC_AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                                   m_axi_wlast;
+  logic                                   m_axi_bvalid;
+  logic                                   m_axi_bready;
+  logic               [  OC_AXI_ID_W-1:0] m_axi_bid;
+  logic               [              1:0] m_axi_bresp;
+  logic                                   m_axi_arvalid;
+  logic                                   m_axi_arready;
+  logic               [  OC_AXI_ID_W-1:0] m_axi_arid;
+  logic               [OC_AXI_ADDR_W-1:0] m_axi_araddr;
+  logic               [              7:0] m_axi_arlen;
+  logic               [              2:0] m_axi_arsize;
+  logic               [              1:0] m_axi_arburst;
+  logic                                   m_axi_arlock;
+  logic               [              3:0] m_axi_arcache;
+  logic               [              2:0] m_axi_arprot;
+  logic                                   m_axi_rvalid;
+  logic                                   m_axi_rready;
+  logic               [  OC_AXI_ID_W-1:0] m_axi_rid;
+  logic               [OC_AXI_DATA_W-1:0] m_axi_rdata;
+  logic               [              1:0] m_axi_rresp;
+  logic                                   m_axi_rlast;
+
+  oc_l1 #(
+      .ARRAY_KB(ARRAY_KB)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lsu_l1_req_valid_m1  (lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1        (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1  (l1_lsu_req_ready_m1),
+      .l1_lsu_rsp_valid_m4  (l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4        (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4  (lsu_l1_rsp_ready_m4),
+      .l1_lsu_wr_rsp_valid_a(l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a      (l1_lsu_wr_rsp_a),
+      .ic_l1_refill_valid_f1(ic_l1_refill_valid_f1),
+      .ic_l1_refill_f1      (ic_l1_refill_f1),
+      .l1_ic_refill_ready_a (l1_ic_refill_ready_a),
+      .l1_ic_beat_valid_a   (l1_ic_beat_valid_a),
+      .l1_ic_beat_a         (l1_ic_beat_a),
+      .lc_l1_zero_valid_l   (lc_l1_zero_valid_l),
+      .lc_l1_zero_row_l     (lc_l1_zero_row_l),
+      .l1_lc_zero_ready_m   (l1_lc_zero_ready_m),
+      .lc_l1_split_l        (lc_l1_split_l),
+      .lc_l1_inval_req_l    (lc_l1_inval_req_l),
+      .l1_lc_inval_done_m   (l1_lc_inval_done_m),
+      .l1_lc_idle_m         (l1_lc_idle_m),
+      .lc_l1_atom_retry_l   (8'd16),
+      .l1_lc_hit_m          (l1_lc_hit_m),
+      .l1_lc_miss_m         (l1_lc_miss_m),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awlock         (m_axi_awlock),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arlock         (m_axi_arlock),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  int     errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  // ---- knobs, in percent or cycles ----
+  int p_arready = 80;
+  int p_rvalid = 80;
+  int p_awready = 80;
+  int p_wready = 80;
+  int p_bvalid = 80;
+  int p_rsp_ready = 90;
+  int p_rerr = 0;
+  int p_berr = 0;
+  int lat_min = 2;
+  int lat_max = 40;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  // ---- memory image ----
+  // Words never written hold a hash of their address.
+  bit [31:0] mem[longint unsigned];
+
+  function automatic bit [31:0] seed_word(longint unsigned word_addr);
+    return 32'(word_addr * 64'h9E37_79B9) ^ 32'h5A5A_0F0F;
+  endfunction
+
+  function automatic bit [31:0] mem_read(longint unsigned word_addr);
+    if (mem.exists(word_addr)) return mem[word_addr];
+    return seed_word(word_addr);
+  endfunction
+
+  // Reference memory in L1 pipeline order, and the store that last wrote each word.
+  bit [31:0] ref_mem[longint unsigned];
+  longint    ref_writer[longint unsigned];
+
+  function automatic bit [31:0] ref_read(longint unsigned word_addr);
+    if (ref_mem.exists(word_addr)) return ref_mem[word_addr];
+    return seed_word(word_addr);
+  endfunction
+
+  bit [31:0] smem_ref  [ROWS] [OC_SMEM_BANKS];
+  bit        smem_known[ROWS];
+
+  // ==========================================================================
+  // AXI memory model
+  // ==========================================================================
+
+  typedef struct {
+    bit [7:0]        id;
+    longint unsigned line;
+    int              beat;
+    longint          due;
+    bit [1:0]        resp;
+  } read_t;
+
+  typedef struct {
+    longint unsigned line;
+    bit [31:0]       words[WORDS];
+    bit [3:0]        strb[WORDS];
+  } write_t;
+
+  typedef struct {
+    longint due;
+    bit [1:0] resp;
+    longint unsigned line;
+    longint store;
+  } bresp_t;
+
+  read_t           reads            [  $];
+  bit              id_busy          [256];
+  int              ar_out = 0;
+  int              ar_max = 0;
+  int              r_stall = 0;
+  longint unsigned aw_lines         [  $];
+  write_t          w_bursts         [  $];
+  write_t          w_cur;
+  int              w_beat = 0;
+  bresp_t          bresps           [  $];
+  bresp_t          wr_expect        [  $];
+  longint          store_seq_out    [  $];
+  longint unsigned error_lines      [longint unsigned];
+  longint unsigned write_error_lines[longint unsigned];
+  int              pick;
+  bit              r_drive;
+
+  // ---- outstanding requests ----
+  typedef struct {
+    longint unsigned        line;
+    bit                     smem;
+    bit [31:0]              words[WORDS];
+    bit [OC_SMEM_BANKS-1:0] banks;
+    bit                     may_err;
+    bit                     relaxed;
+  } expect_t;
+
+  expect_t           expects           [int unsigned];
+  int unsigned       next_id = 1;
+  longint            next_store = 1;
+  oc_l1_req_t        send_q            [         $];
+  int                n_loads = 0;
+  int                n_load_rsp = 0;
+  int                n_errors_seen = 0;
+  int                n_stores = 0;
+  int                n_hits = 0;
+  int                n_misses = 0;
+
+  // ---- instruction-cache refills ----
+  bit                ic_busy           [IC_ENTRIES];
+  longint unsigned   ic_line           [IC_ENTRIES];
+  int                ic_beat           [IC_ENTRIES];
+  oc_ic_refill_req_t ic_send_q         [         $];
+  int                ic_requests = 0;
+  int                ic_done = 0;
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  function automatic oc_l1_req_t load_req(longint unsigned line);
+    oc_l1_req_t req;
+    req         = '0;
+    req.kind    = OC_L1_LOAD;
+    req.line    = OC_LINE_ADDR_W'(line);
+    req.ldt_idx = OC_LDT_W'($urandom);
+    req.lanes   = next_id;
+    next_id++;
+    return req;
+  endfunction
+
+  function automatic oc_l1_req_t store_req(longint unsigned line);
+    oc_l1_req_t req;
+    req      = '0;
+    req.kind = OC_L1_STORE;
+    req.line = OC_LINE_ADDR_W'(line);
+    for (int word = 0; word < WORDS; word++) begin
+      if (chance(50)) req.byte_en[word*4+:4] = 4'hF;
+      req.data[word*32+:32] = $urandom;
+    end
+    if (req.byte_en == '0) req.byte_en[3:0] = 4'hF;
+    return req;
+  endfunction
+
+  function automatic oc_l1_req_t smem_req(bit write, int unsigned split);
+    oc_l1_req_t req;
+    req       = '0;
+    req.kind  = write ? OC_L1_SMEM_WRITE : OC_L1_SMEM_READ;
+    req.lanes = next_id;
+    next_id++;
+    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+      req.bank_en[bank] = chance(60);
+      req.bank_row[bank] = OC_ARRAY_ROW_W'($urandom_range(0, split * QUARTER_ROWS - 1));
+      req.data[bank*32+:32] = $urandom;
+    end
+    return req;
+  endfunction
+
+  // Lines that share one set in every split: same low bits, and upper bits
+  // apart by multiples of 6 keep both the parity and the value modulo 3.
+  function automatic longint unsigned set_line(int unsigned set_low, int unsigned k,
+                                               int unsigned base);
+    return longint'(set_low) + longint'(SETS_Q) * (longint'(base) + 6 * longint'(k));
+  endfunction
+
+  // ---- acceptance into the L1: the reference advances in pipeline order ----
+  function automatic void accept(oc_l1_req_t req);
+    expect_t e;
+    longint unsigned line = longint'(req.line);
+    case (req.kind)
+      OC_L1_LOAD: begin
+        e.line = line;
+        e.smem = 1'b0;
+        e.banks = '0;
+        e.may_err = 1'b0;
+        e.relaxed = 1'b0;
+        for (int word = 0; word < WORDS; word++) e.words[word] = ref_read((line << 5) + word);
+        expects[req.lanes] = e;
+        n_loads++;
+      end
+      OC_L1_STORE: begin
+        for (int word = 0; word < WORDS; word++) begin
+          bit [3:0] be = req.byte_en[word*4+:4];
+          if (be == 4'hF) begin
+            ref_mem[(line<<5)+word]    = req.data[word*32+:32];
+            ref_writer[(line<<5)+word] = next_store;
+          end
+        end
+        store_seq_out.push_back(next_store);
+        next_store++;
+        n_stores++;
+      end
+      OC_L1_SMEM_WRITE: begin
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          if (req.bank_en[bank]) smem_ref[req.bank_row[bank]][bank] = req.data[bank*32+:32];
+        end
+      end
+      OC_L1_SMEM_READ: begin
+        e.line = 0;
+        e.smem = 1'b1;
+        e.banks = req.bank_en;
+        e.may_err = 1'b0;
+        e.relaxed = 1'b0;
+        for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+          e.words[bank] = smem_ref[req.bank_row[bank]][bank];
+        end
+        expects[req.lanes] = e;
+      end
+      default: fail("unexpected request kind sent");
+    endcase
+  endfunction
+
+  // ---- checks on responses ----
+  function automatic void check_rsp(oc_l1_rsp_t rsp);
+    int unsigned id = rsp.lanes;
+    expect_t e;
+    if (!expects.exists(id)) begin
+      fail($sformatf("response for unknown request %0d", id));
+      return;
+    end
+    e = expects[id];
+    expects.delete(id);
+    if (rsp.smem != e.smem) fail($sformatf("request %0d: smem flag %0d", id, rsp.smem));
+    if (rsp.err) begin
+      n_errors_seen++;
+      if (!e.may_err)
+        fail($sformatf("request %0d line %h: error without a failed fill", id, e.line));
+      return;
+    end
+    if (e.smem) begin
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        if (e.banks[bank] && rsp.data[bank*32+:32] != e.words[bank])
+          fail($sformatf(
+               "shared read %0d bank %0d: %h, expected %h",
+               id,
+               bank,
+               rsp.data[bank*32+:32],
+               e.words[bank]
+               ));
+      end
+      return;
+    end
+    n_load_rsp++;
+    if (e.relaxed) return;
+    for (int word = 0; word < WORDS; word++) begin
+      if (rsp.data[word*32+:32] != e.words[word]) begin
+        fail($sformatf(
+             "load %0d line %h word %0d: %h, expected %h",
+             id,
+             e.line,
+             word,
+             rsp.data[word*32+:32],
+             e.words[word]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // A failed fill may answer every load of its line that is still waiting.
+  function automatic void mark_line(longint unsigned line, bit err, bit relax);
+    foreach (expects[id]) begin
+      if (!expects[id].smem && expects[id].line == line) begin
+        if (err) expects[id].may_err = 1'b1;
+        if (relax) expects[id].relaxed = 1'b1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle process
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      lsu_l1_req_valid_m1   <= 1'b0;
+      lsu_l1_rsp_ready_m4   <= 1'b0;
+      ic_l1_refill_valid_f1 <= 1'b0;
+      m_axi_arready         <= 1'b0;
+      m_axi_rvalid          <= 1'b0;
+      m_axi_awready         <= 1'b0;
+      m_axi_wready          <= 1'b0;
+      m_axi_bvalid          <= 1'b0;
+    end else begin
+      // ---- request port ----
+      if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
+        accept(lsu_l1_req_m1);
+        void'(send_q.pop_front());
+      end
+      if (send_q.size() > 0) begin
+        lsu_l1_req_valid_m1 <= 1'b1;
+        lsu_l1_req_m1       <= send_q[0];
+      end else begin
+        lsu_l1_req_valid_m1 <= 1'b0;
+      end
+
+      // ---- responses ----
+      if (l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4) check_rsp(l1_lsu_rsp_m4);
+      lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
+      if (l1_lc_hit_m) n_hits++;
+      if (l1_lc_miss_m) n_misses++;
+
+      if (l1_lsu_wr_rsp_valid_a) begin
+        if (wr_expect.size() == 0) begin
+          fail("write response with no write outstanding");
+        end else begin
+          automatic bresp_t b = wr_expect.pop_front();
+          automatic bit bad = (b.resp == OC_AXI_SLVERR) || (b.resp == OC_AXI_DECERR);
+          if (l1_lsu_wr_rsp_a.err != bad || l1_lsu_wr_rsp_a.decerr != (b.resp == OC_AXI_DECERR))
+            fail($sformatf(
+                 "write response %0d/%0d, bus said %0d",
+                 l1_lsu_wr_rsp_a.err,
+                 l1_lsu_wr_rsp_a.decerr,
+                 b.resp
+                 ));
+        end
+      end
+
+      // ---- AR ----
+      if (m_axi_arvalid && m_axi_arready) begin
+        automatic read_t rd;
+        rd.id   = m_axi_arid;
+        rd.line = longint'(m_axi_araddr) >> 7;
+        rd.beat = 0;
+        rd.due  = cycle + $urandom_range(lat_min, lat_max);
+        rd.resp = OC_AXI_OKAY;
+        if (m_axi_araddr[6:0] != 0) fail("AR address not line aligned");
+        if (m_axi_arlen != 8'd3 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01)
+          fail("AR burst is not four INCR beats of 32 bytes");
+        if (id_busy[m_axi_arid]) fail($sformatf("AR ID %0d reused while in flight", m_axi_arid));
+        id_busy[m_axi_arid] = 1'b1;
+        if (!m_axi_arid[7]) begin
+          if (error_lines.exists(rd.line) || chance(p_rerr))
+            rd.resp = chance(50) ? OC_AXI_SLVERR : OC_AXI_DECERR;
+          ar_out++;
+          if (ar_out > ar_max) ar_max = ar_out;
+        end
+        reads.push_back(rd);
+      end
+      m_axi_arready <= chance(p_arready);
+
+      // ---- R: any due burst, so IDs reorder and interleave ----
+      if (m_axi_rvalid && m_axi_rready) begin
+        automatic read_t rd = reads[pick];
+        if (rd.id[7] && !l1_ic_beat_valid_a)
+          fail("refill beat not passed to the instruction cache");
+        rd.beat++;
+        if (rd.beat == OC_AXI_BEATS) begin
+          id_busy[rd.id] = 1'b0;
+          if (!rd.id[7]) begin
+            ar_out--;
+            if (rd.resp != OC_AXI_OKAY) mark_line(rd.line, 1'b1, 1'b0);
+          end
+          reads.delete(pick);
+        end else begin
+          reads[pick] = rd;
+        end
+      end
+      if (!m_axi_rvalid || m_axi_rready) begin
+        automatic int due[$];
+        foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+        r_drive = (due.size() > 0) && chance(p_rvalid);
+        m_axi_rvalid <= r_drive;
+        if (r_drive) begin
+          automatic read_t rd;
+          pick = due[$urandom_range(0, due.size()-1)];
+          rd   = reads[pick];
+          m_axi_rid   <= rd.id;
+          m_axi_rlast <= (rd.beat == OC_AXI_BEATS - 1);
+          // Error beats carry junk, so a fill that installs them shows up in the data.
+          m_axi_rresp <= (rd.beat == 1) ? rd.resp : OC_AXI_OKAY;
+          for (int word = 0; word < 8; word++) begin
+            m_axi_rdata[word*32+:32] <= (rd.resp != OC_AXI_OKAY) ? $urandom :
+                mem_read((rd.line << 5) + rd.beat * 8 + word);
+          end
+        end
+      end else begin
+        r_stall++;
+      end
+
+      // ---- AW and W ----
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (m_axi_awid != 0) fail("write with an ID other than 0");
+        if (m_axi_awlen != 8'd3 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01)
+          fail("AW burst is not four INCR beats of 32 bytes");
+        aw_lines.push_back(longint'(m_axi_awaddr) >> 7);
+      end
+      m_axi_awready <= chance(p_awready);
+      if (m_axi_wvalid && m_axi_wready) begin
+        for (int word = 0; word < 8; word++) begin
+          w_cur.words[w_beat*8+word] = m_axi_wdata[word*32+:32];
+          w_cur.strb[w_beat*8+word]  = m_axi_wstrb[word*4+:4];
+        end
+        if (m_axi_wlast != (w_beat == 3)) fail("WLAST on the wrong beat");
+        w_beat = (w_beat + 1) % 4;
+        if (w_beat == 0) w_bursts.push_back(w_cur);
+      end
+      m_axi_wready <= chance(p_wready);
+      while (aw_lines.size() > 0 && w_bursts.size() > 0) begin
+        automatic write_t w = w_bursts.pop_front();
+        automatic bresp_t b;
+        b.line = aw_lines.pop_front();
+        b.due = cycle + $urandom_range(lat_min, lat_max);
+        b.resp = (write_error_lines.exists(b.line) || chance(p_berr)) ?
+            (chance(50) ? OC_AXI_SLVERR : OC_AXI_DECERR) : OC_AXI_OKAY;
+        if (bresps.size() > 0 && b.due < bresps[$].due) b.due = bresps[$].due;
+        b.store = store_seq_out.pop_front();
+        if (b.resp == OC_AXI_OKAY) begin
+          for (int word = 0; word < WORDS; word++) begin
+            if (w.strb[word] == 4'hF) mem[(b.line<<5)+word] = w.words[word];
+            else if (w.strb[word] != 4'h0) fail("partial word strobe");
+          end
+        end
+        bresps.push_back(b);
+      end
+
+      // ---- B ----
+      // A rejected write leaves memory as it was, so words whose last store it
+      // was fall back to memory, and loads already waiting on the line may see
+      // either value.
+      if (m_axi_bvalid && m_axi_bready) begin
+        automatic bresp_t b = bresps.pop_front();
+        if (b.resp != OC_AXI_OKAY) begin
+          for (int word = 0; word < WORDS; word++) begin
+            automatic longint unsigned a = (b.line << 5) + word;
+            if (ref_writer.exists(a) && ref_writer[a] == b.store) ref_mem[a] = mem_read(a);
+          end
+          mark_line(b.line, 1'b0, 1'b1);
+        end
+        wr_expect.push_back(b);
+      end
+      if (!m_axi_bvalid || m_axi_bready) begin
+        automatic bit drive_b = bresps.size() > 0 && bresps[0].due <= cycle && chance(p_bvalid);
+        m_axi_bvalid <= drive_b;
+        if (drive_b) begin
+          m_axi_bid   <= '0;
+          m_axi_bresp <= bresps[0].resp;
+        end
+      end
+
+      // ---- instruction-cache refills ----
+      if (ic_l1_refill_valid_f1 && l1_ic_refill_ready_a) begin
+        ic_line[ic_l1_refill_f1.entry] = longint'(ic_l1_refill_f1.line);
+        ic_beat[ic_l1_refill_f1.entry] = 0;
+        void'(ic_send_q.pop_front());
+        ic_requests++;
+      end
+      ic_l1_refill_valid_f1 <= (ic_send_q.size() > 0);
+      if (ic_send_q.size() > 0) ic_l1_refill_f1 <= ic_send_q[0];
+      if (l1_ic_beat_valid_a) begin
+        automatic int unsigned entry = l1_ic_beat_a.entry;
+        if (!ic_busy[entry]) begin
+          fail($sformatf("refill beat for idle entry %0d", entry));
+        end else begin
+          if (l1_ic_beat_a.data != m_axi_rdata || l1_ic_beat_a.resp != m_axi_rresp
+              || m_axi_rid != {1'b1, 7'(entry)})
+            fail($sformatf("refill entry %0d beat %0d not passed through", entry, ic_beat[entry]));
+          ic_beat[entry]++;
+          if (l1_ic_beat_a.last) begin
+            ic_busy[entry] = 1'b0;
+            ic_done++;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(string what);
+    int waited = 0;
+    while ((send_q.size() > 0 || expects.num() > 0 || !l1_lc_idle_m || reads.size() > 0
+            || bresps.size() > 0 || wr_expect.size() > 0 || ic_send_q.size() > 0)
+           && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    if (waited >= TIMEOUT) begin
+      fail($sformatf(
+           "%s: no drain after %0d cycles (%0d requests, %0d answers outstanding)",
+           what,
+           TIMEOUT,
+           send_q.size(),
+           expects.num()
+           ));
+    end
+  endtask
+
+  task automatic invalidate();
+    lc_l1_inval_req_l <= 1'b1;
+    do @(posedge clk); while (!l1_lc_inval_done_m);
+    lc_l1_inval_req_l <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic set_split(int unsigned split);
+    drain("before split change");
+    lc_l1_split_l <= 2'(split);
+    invalidate();
+  endtask
+
+  function automatic void ic_refill(longint unsigned line);
+    oc_ic_refill_req_t req;
+    for (int e = 0; e < IC_ENTRIES; e++) begin
+      if (!ic_busy[e]) begin
+        ic_busy[e] = 1'b1;
+        req.entry  = OC_IC_MISS_W'(e);
+        req.line   = OC_LINE_ADDR_W'(line);
+        ic_send_q.push_back(req);
+        return;
+      end
+    end
+  endfunction
+
+  task automatic zero_rows(int unsigned first, int unsigned count);
+    for (int unsigned row = first; row < first + count; row++) begin
+      lc_l1_zero_row_l   <= OC_SMEM_ROW_W'(row);
+      lc_l1_zero_valid_l <= 1'b1;
+      do @(posedge clk); while (!l1_lc_zero_ready_m);
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) smem_ref[row][bank] = '0;
+      smem_known[row] = 1'b1;
+    end
+    lc_l1_zero_valid_l <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // ---- directed: store behind a pending fill, and the same after a failed fill ----
+  task automatic directed(int unsigned split);
+    longint unsigned a = set_line(5, 1, 7);
+    longint unsigned b = set_line(6, 2, 9);
+    longint unsigned c = set_line(7, 3, 11);
+    lat_min = 60;
+    lat_max = 80;
+    // load miss, store to the line while its fill is pending, load again
+    send_q.push_back(load_req(a));
+    send_q.push_back(store_req(a));
+    send_q.push_back(load_req(a));
+    drain("store behind a pending fill");
+    send_q.push_back(load_req(a));
+    drain("load after the store");
+    // failed fill with a store and a load waiting behind it
+    error_lines[b] = 1;
+    send_q.push_back(load_req(b));
+    send_q.push_back(load_req(b));
+    send_q.push_back(store_req(b));
+    send_q.push_back(load_req(b));
+    drain("store behind a failed fill");
+    error_lines.delete(b);
+    send_q.push_back(load_req(b));
+    drain("load after the failed fill");
+    // store hit, write error, then a load must miss and see memory
+    send_q.push_back(load_req(c));
+    drain("fill before a rejected write");
+    write_error_lines[c] = 1;
+    send_q.push_back(store_req(c));
+    drain("rejected write");
+    write_error_lines.delete(c);
+    send_q.push_back(load_req(c));
+    drain("load after a rejected write");
+    lat_min = 2;
+    lat_max = 40;
+  endtask
+
+  // ---- 64 lines in flight, four targets each ----
+  task automatic flight(int unsigned split);
+    int unsigned base = 1000 + split * 100;
+    int saved_rvalid = p_rvalid;
+    ar_max = 0;
+    lat_min = 300;
+    lat_max = 300;
+    p_arready = 100;
+    for (int k = 0; k < 4; k++) begin
+      for (int line = 0; line < OC_MSHRS; line++) begin
+        send_q.push_back(load_req(longint'(base) * 64 + line));
+      end
+    end
+    drain("64 misses in flight");
+    if (ar_max < OC_MSHRS) fail($sformatf("only %0d misses in flight", ar_max));
+    $display("split %0d: %0d line misses in flight", split, ar_max);
+    lat_min   = 2;
+    lat_max   = 40;
+    p_arready = 80;
+    p_rvalid  = saved_rvalid;
+  endtask
+
+  // ---- random traffic on colliding lines, shared passes and refills ----
+  task automatic random_traffic(int unsigned split, int count);
+    longint unsigned pool[$];
+    for (int k = 0; k < 8; k++) pool.push_back(set_line(3, k, 21));
+    for (int k = 0; k < 6; k++) pool.push_back(set_line(4, k, 40));
+    for (int k = 0; k < 6; k++) pool.push_back(longint'($urandom_range(0, 1 << 20)));
+    for (int n = 0; n < count; n++) begin
+      int kind = $urandom_range(0, 99);
+      if (kind < 50) send_q.push_back(load_req(pool[$urandom_range(0, pool.size()-1)]));
+      else if (kind < 75) send_q.push_back(store_req(pool[$urandom_range(0, pool.size()-1)]));
+      else if (kind < 83) send_q.push_back(smem_req(1'b1, split));
+      else if (kind < 91) send_q.push_back(smem_req(1'b0, split));
+      else if (kind < 93) ic_refill(pool[$urandom_range(0, pool.size()-1)]);
+      else if (kind == 93) invalidate();
+      if (send_q.size() > 8) wait_cycles($urandom_range(0, 4));
+    end
+    drain("random traffic");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    lsu_l1_req_valid_m1   = 1'b0;
+    lsu_l1_req_m1         = '0;
+    lsu_l1_rsp_ready_m4   = 1'b0;
+    ic_l1_refill_valid_f1 = 1'b0;
+    ic_l1_refill_f1       = '0;
+    lc_l1_zero_valid_l    = 1'b0;
+    lc_l1_zero_row_l      = '0;
+    lc_l1_split_l         = 2'd1;
+    lc_l1_inval_req_l     = 1'b0;
+    m_axi_arready         = 1'b0;
+    m_axi_rvalid          = 1'b0;
+    m_axi_rid             = '0;
+    m_axi_rdata           = '0;
+    m_axi_rresp           = '0;
+    m_axi_rlast           = 1'b0;
+    m_axi_awready         = 1'b0;
+    m_axi_wready          = 1'b0;
+    m_axi_bvalid          = 1'b0;
+    m_axi_bid             = '0;
+    m_axi_bresp           = '0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    for (int unsigned split = 1; split <= 3; split++) begin
+      set_split(split);
+      zero_rows(0, split * QUARTER_ROWS);
+      directed(split);
+      flight(split);
+      p_rerr = 2;
+      p_berr = 2;
+      random_traffic(split, 1500);
+      p_rerr = 0;
+      p_berr = 0;
+      $display("split %0d done: %0d loads, %0d stores, %0d hits, %0d misses, %0d error answers",
+               split, n_loads, n_stores, n_hits, n_misses, n_errors_seen);
+    end
+
+    if (ic_requests != ic_done) fail("refills left unanswered");
+    if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
+    else $display("FAIL oc_l1_tb ARRAY_KB=%0d seed=%0d: %0d errors", ARRAY_KB, seed, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# ============================================================================
+# unit.mk : L1 and shared-memory array testbench
+# ============================================================================
+
+L1_DV    := dv/unit/l1
+L1_BUILD := $(BUILD)/unit/l1
+L1_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
+            -F rtl/l1/oc_l1.f -F rtl/chk/oc_chk.f -F rtl/chk/oc_l1_chk.f
+L1_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
+            -x-assign unique -x-initial unique
+L1_SEEDS := 1 2
+L1_SIZES := 128 64
+
+UNIT_TESTS += test-l1
+
+# ---- both array sizes, every split, fixed seeds ----
+test-l1: $(addprefix test-l1-kb,$(L1_SIZES))
+
+.PHONY: test-l1 $(addprefix test-l1-kb,$(L1_SIZES))
+$(addprefix test-l1-kb,$(L1_SIZES)): test-l1-kb%:
+	@mkdir -p $(L1_BUILD)/kb$*
+	$(VERILATOR) $(L1_VLT) --top-module oc_l1_tb -GARRAY_KB=$* -Mdir $(L1_BUILD)/kb$*/obj \
+	  $(L1_RTL) $(L1_DV)/oc_l1_tb.sv
+	@for seed in $(L1_SEEDS); do \
+	  $(L1_BUILD)/kb$*/obj/Voc_l1_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    | tee $(L1_BUILD)/kb$*/seed$$seed.log; \
+	  grep -q "^PASS oc_l1_tb" $(L1_BUILD)/kb$*/seed$$seed.log || exit 1; \
+	done
