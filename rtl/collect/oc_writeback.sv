@@ -229,23 +229,30 @@ module oc_writeback
   // Bank grant: ALU first, then the queues in rotating order
   // ==========================================================================
 
-  logic [$clog2(SOURCES)-1:0] rotate_q;
-  logic [        SOURCES-1:0] head_go_w;
+  localparam int unsigned SRC_W = $clog2(SOURCES);
 
-  always_comb begin
-    logic [OC_RF_BANKS-1:0] used;
-    used      = alu_banks_w;
-    head_go_w = '0;
-    for (int step = 0; step < SOURCES; step++) begin
-      for (int src = 0; src < SOURCES; src++) begin
-        if ((rotate_q + $clog2(SOURCES)'(step)) == $clog2(SOURCES)'(src)) begin
-          if (head_valid_w[src] && ((head_banks_w[src] & used) == '0)) begin
-            head_go_w[src] = 1'b1;
-            used           = used | head_banks_w[src];
-          end
-        end
-      end
+  logic [  SRC_W-1:0]                  rotate_q;
+  logic [SOURCES-1:0]                  head_go_w;
+  logic [SOURCES-1:0]                  step_valid_w;
+  logic [SOURCES-1:0]                  step_go_w;
+  logic [SOURCES-1:0][OC_RF_BANKS-1:0] step_banks_w;
+  logic [SOURCES-1:0][OC_RF_BANKS-1:0] step_used_w;
+
+  // Rotate the sources into priority order, grant down a four-step chain,
+  // then rotate the grants back.
+  assign step_used_w[0] = alu_banks_w;
+
+  for (genvar step = 0; step < SOURCES; step++) begin : g_step
+    assign step_valid_w[step] = head_valid_w[rotate_q+SRC_W'(step)];
+    assign step_banks_w[step] = head_banks_w[rotate_q+SRC_W'(step)];
+    assign step_go_w[step] = step_valid_w[step] && ((step_banks_w[step] & step_used_w[step]) == '0);
+    if (step < SOURCES - 1) begin : g_used
+      assign step_used_w[step+1] = step_used_w[step] | (step_go_w[step] ? step_banks_w[step] : '0);
     end
+  end
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_src
+    assign head_go_w[src] = step_go_w[SRC_W'(src)-rotate_q];
   end
 
   assign head_pop_w = head_go_w;
