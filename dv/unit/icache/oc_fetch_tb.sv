@@ -16,6 +16,10 @@ module oc_fetch_tb
   localparam int unsigned PROG_LEN = 120;
   localparam int unsigned STACK_DEPTH = 4;
   localparam int unsigned HANG_LIMIT = 4000;
+  localparam int unsigned LOOP_LEN = 7;
+  localparam int unsigned PERF_WARPS = 8;
+  localparam int unsigned PERF_START = 2000;
+  localparam real PERF_MIN_RATE = 0.9;
   localparam logic [OC_ADDR_W-1:0] PROG_REGION = 48'h0000_4000_0000;
   localparam logic [OC_ADDR_W-1:0] PROG_STRIDE = 48'h0000_0000_1000;
 
@@ -177,6 +181,16 @@ module oc_fetch_tb
         else if (r < 100) f.opcode = OC_OP_FENCE;
         else if (r < 112) f.opcode = OC_OP_EXIT;
         else f.opcode = alu_ops[$urandom_range(alu_ops.size()-1)];
+        // loop mode: six independent FMAs and a branch back, the kernel of the
+        // dependent-FMA occupancy target
+        if (perf) begin
+          f        = oc_instr_fields_t'({$urandom(), $urandom()});
+          f.opcode = OC_OP_FFMA;
+          if (i % LOOP_LEN == LOOP_LEN - 1) begin
+            f.opcode = OC_OP_BRA;
+            f.imm    = {16'd0, 16'(i - (LOOP_LEN - 1))};
+          end
+        end
         prog[k][i] = f;
       end
     end
@@ -226,6 +240,8 @@ module oc_fetch_tb
   longint cycle;
   int errors;
   int unsigned free_lag;
+  int unsigned perf;
+  longint n_perf_issue;
   warp_t warps[SUBCORES][WARPS];
   logic [1:0] free_prev[SUBCORES][WARPS];
   cta_t ctas[OC_CTA_SLOTS];
@@ -269,7 +285,7 @@ module oc_fetch_tb
 
   task automatic send_redirect(int sc, int w, oc_pc_t pc);
     redirect_t r;
-    r.due   = cycle + $urandom_range(8, 1);
+    r.due   = perf ? cycle + 1 : cycle + $urandom_range(8, 1);
     r.wslot = OC_WSLOT_W'(w);
     r.pc    = pc;
     redirects[sc].push_back(r);
@@ -400,16 +416,18 @@ module oc_fetch_tb
       end else if ((init_q[sc].size() != 0) && !lc_all_cta_cfg_valid_l) begin
         int w;
         w = init_q[sc].pop_front();
-        if (ctas[cta_of(sc, w)].killed) continue;
+        if (ctas[cta_of(sc, w)].killed || (perf && (w >= PERF_WARPS))) continue;
         lc_sc_warp_init_valid_l[sc] = 1'b1;
         lc_sc_warp_init_l[sc]       = '0;
         lc_sc_warp_init_l[sc].wslot = OC_WSLOT_W'(w);
         lc_sc_warp_init_l[sc].cta   = cta_of(sc, w);
         lc_sc_warp_init_l[sc].pc    = oc_pc_t'($urandom_range(PROG_LEN - 1));
-        warps[sc][w].active         = 1'b1;
-        warps[sc][w].exited         = 1'b0;
-        warps[sc][w].wait_redirect  = 1'b0;
-        warps[sc][w].pc             = lc_sc_warp_init_l[sc].pc;
+        if (perf)
+          lc_sc_warp_init_l[sc].pc = oc_pc_t'(LOOP_LEN * $urandom_range(PROG_LEN / LOOP_LEN - 1));
+        warps[sc][w].active        = 1'b1;
+        warps[sc][w].exited        = 1'b0;
+        warps[sc][w].wait_redirect = 1'b0;
+        warps[sc][w].pc            = lc_sc_warp_init_l[sc].pc;
         warps[sc][w].stack.delete();
         warps[sc][w].ibuf.delete();
         warps[sc][w].progress = cycle;
@@ -453,7 +471,7 @@ module oc_fetch_tb
     end
 
     // ---- occasional kill written through APB ----
-    if ($urandom_range(2999) == 0) begin
+    if (!perf && ($urandom_range(2999) == 0)) begin
       int c;
       c = $urandom_range(CTAS - 1);
       if (ctas[c].live && !ctas[c].killed) kill_cta(c);
@@ -461,7 +479,7 @@ module oc_fetch_tb
 
     // ---- issue stand-in ----
     for (int sc = 0; sc < SUBCORES; sc++) begin
-      if ($urandom_range(99) < 60) begin
+      if (perf || ($urandom_range(99) < 60)) begin
         int start;
         start = $urandom_range(WARPS - 1);
         for (int k = 0; k < WARPS; k++) begin
@@ -471,6 +489,7 @@ module oc_fetch_tb
                   sc, w
               )].killed && (warps[sc][w].ibuf.size() != 0)) begin
             issue_one(sc, w);
+            if (cycle >= PERF_START) n_perf_issue++;
             break;
           end
         end
@@ -522,7 +541,7 @@ module oc_fetch_tb
     end
 
     // ---- invalidate ----
-    if (!inval_active && (cycle >= inval_next)) begin
+    if (!inval_active && !perf && (cycle >= inval_next)) begin
       inval_active      = 1'b1;
       inval_done_seen   = 1'b0;
       lc_ic_inval_req_l = 1'b1;
@@ -643,6 +662,8 @@ module oc_fetch_tb
     longint run_cycles;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 40000;
     if (!$value$plusargs("free_lag=%d", free_lag)) free_lag = 0;
+    if (!$value$plusargs("perf=%d", perf)) perf = 0;
+    n_perf_issue = 0;
     cycle        = 0;
     errors       = 0;
     inval_active = 1'b0;
@@ -669,14 +690,20 @@ module oc_fetch_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (run_cycles / 2) step();
-    reset_phase(3);
+    if (!perf) reset_phase(3);
     repeat (run_cycles / 2) step();
 
     $display("bundles %0d pairs %0d issued %0d pops %0d exits %0d", n_bundle, n_pair, n_issue,
              n_pop, n_exit);
     $display("range faults %0d refill faults %0d kills %0d invalidates %0d", n_range, n_refill_err,
              n_kill, n_inval);
-    if ((n_pair == 0) || (n_pop == 0) || (n_range == 0) || (n_refill_err == 0) || (n_exit == 0) ||
+    if (perf) begin
+      real rate;
+      rate = real'(n_perf_issue) / real'(SUBCORES) / real'(cycle - PERF_START);
+      $display("loop of %0d with %0d warps per sub-core: %0.3f instructions issued per cycle",
+               LOOP_LEN, PERF_WARPS, rate);
+      if (rate < PERF_MIN_RATE) fail("fetch does not keep up with issue");
+    end else if ((n_pair == 0) || (n_pop == 0) || (n_range == 0) || (n_refill_err == 0) || (n_exit == 0) ||
         (n_inval == 0)) begin
       fail("a required case was not reached");
     end

@@ -48,5 +48,7 @@ test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch
 	  $(ICACHE_BUILD)/fetch1/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +cycles=$(FETCH_CYCLES) +free_lag=1 || exit 1; \
 	done
+	$(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+1 \
+	  +cycles=20000 +perf=1 +free_lag=1
 
 UNIT_TESTS += test-icache
