@@ -5,7 +5,8 @@
 ISSUE_DV    := dv/unit/issue
 ISSUE_BUILD := $(BUILD)/unit/issue
 ISSUE_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/issue/oc_issue.f \
-               -F rtl/oc_sim_models.f -F rtl/chk/oc_chk.f -F rtl/chk/oc_issue_chk.f
+               -F rtl/oc_sim_models.f -F rtl/chk/oc_issue_chk.f \
+               rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv
 ISSUE_VLT   := --binary --timing --assert -j 2 -O1 -Wno-fatal -Wno-lint -Wno-style \
                -x-assign unique -x-initial unique
 ISSUE_RUN   := +verilator+seed+1 +verilator+rand+reset+2 +seed=1
@@ -13,8 +14,9 @@ ISSUE_RUN   := +verilator+seed+1 +verilator+rand+reset+2 +seed=1
 UNIT_TESTS += test-issue
 
 .PHONY: test-issue test-issue-decode test-issue-decode-inference test-issue-scoreboard \
-        test-issue-simt
-test-issue: test-issue-decode test-issue-decode-inference test-issue-scoreboard test-issue-simt
+        test-issue-simt test-issue-top
+test-issue: test-issue-decode test-issue-decode-inference test-issue-scoreboard test-issue-simt \
+            test-issue-top
 
 # ---- decoder, both builds ----
 test-issue-decode:
@@ -42,3 +44,10 @@ test-issue-simt:
 	$(VERILATOR) $(ISSUE_VLT) --top-module oc_simt_stack_tb -Mdir $(ISSUE_BUILD)/simt/obj \
 	  $(ISSUE_RTL) $(ISSUE_DV)/oc_simt_stack_tb.sv
 	$(ISSUE_BUILD)/simt/obj/Voc_simt_stack_tb $(ISSUE_RUN)
+
+# ---- whole issue unit, directed hazards and scheduling ----
+test-issue-top:
+	@mkdir -p $(ISSUE_BUILD)/top
+	$(VERILATOR) $(ISSUE_VLT) --top-module oc_issue_tb -Mdir $(ISSUE_BUILD)/top/obj \
+	  $(ISSUE_RTL) $(ISSUE_DV)/oc_issue_tb.sv
+	$(ISSUE_BUILD)/top/obj/Voc_issue_tb $(ISSUE_RUN)

@@ -1,0 +1,208 @@
+// ============================================================================
+// oc_simt_stack_fv.sv : formal harness, split masks and stored entries
+// ============================================================================
+
+module oc_simt_stack_fv
+  import oc_pkg::*;
+  import oc_issue_pkg::*;
+#(
+    parameter int unsigned WARPS = 2
+) (
+    input logic                      clk,
+    input logic                      init_valid_i,
+    input oc_wslot_t                 init_wslot_i,
+    input oc_lane_mask_t             init_live_i,
+    input logic          [WARPS-1:0] flush_i,
+    input logic                      op_valid_i,
+    input oc_wslot_t                 op_wslot_i,
+    input oc_ss_op_e                 op_i,
+    input oc_pc_t                    op_pc_i,
+    input oc_lane_mask_t             op_mask_i,
+    input oc_pc_t                    op_target_i,
+    input oc_pc_t                    op_rpc_i,
+    input logic          [WARPS-1:0] bar_release_i
+);
+
+  localparam int unsigned DEPTH = 8;
+
+  // ---- reset in the first cycle ----
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // ---- design ----
+  oc_lane_mask_t [WARPS-1:0] active;
+  logic          [WARPS-1:0] busy;
+  logic          [WARPS-1:0] full;
+  logic                      op_valid;
+
+  oc_simt_stack #(
+      .WARP_SLOTS(WARPS)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lc_ss_init_valid_l    (init_valid_i),
+      .lc_ss_init_wslot_l    (init_wslot_i),
+      .lc_ss_init_live_l     (init_live_i),
+      .is_ss_flush_i         (flush_i),
+      .is_ss_op_valid_i      (op_valid),
+      .is_ss_op_wslot_i      (op_wslot_i),
+      .is_ss_op_i            (op_i),
+      .is_ss_op_pc_i         (op_pc_i),
+      .is_ss_op_mask_i       (op_mask_i),
+      .is_ss_op_target_i     (op_target_i),
+      .is_ss_op_rpc_i        (op_rpc_i),
+      .lc_sc_bar_release_l   (bar_release_i),
+      .ss_is_active_i        (active),
+      .ss_is_busy_i          (busy),
+      .ss_is_bar_wait_i      (),
+      .ss_is_full_i          (full),
+      .ss_is_retire_valid_i  (),
+      .ss_is_retire_wslot_i  (),
+      .is_fe_redirect_valid_i(),
+      .is_fe_redirect_i      (),
+      .ss_fe_rpc_valid_i     (),
+      .ss_fe_rpc_i           ()
+  );
+
+  // ---- environment: the issue stage rules ----
+  logic          [WARPS-1:0] alive_q;
+  oc_lane_mask_t             op_active;
+  oc_lane_mask_t             op_taken;
+  logic                      op_split;
+
+  assign op_active = active[op_wslot_i[0]];
+  assign op_taken = op_active & op_mask_i;
+  assign op_split = (op_i == SS_OP_BRA) && (op_taken != '0) && (op_taken != op_active);
+  // A warp issues only when it is alive, settled, and a split fits the stack.
+  assign op_valid  = op_valid_i && alive_q[op_wslot_i[0]] && !busy[op_wslot_i[0]] &&
+                     !init_valid_i && !flush_i[op_wslot_i[0]] && !(op_split && full[op_wslot_i[0]]);
+
+  always_comb begin
+    assume (init_wslot_i < oc_wslot_t'(WARPS));
+    assume (op_wslot_i < oc_wslot_t'(WARPS));
+    assume (op_i inside {SS_OP_SEQ, SS_OP_NEXT, SS_OP_BRA, SS_OP_EXIT, SS_OP_BAR});
+    // Lanes are independent bit positions, so eight of them show every case.
+    if (init_valid_i) assume ((init_live_i != '0) && (init_live_i[OC_LANES-1:8] == '0));
+    // EXIT names executing lanes, a subset of the active mask
+    if (op_i == SS_OP_EXIT) assume ((op_mask_i & ~op_active) == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alive_q <= '0;
+    else begin
+      for (int w = 0; w < WARPS; w++) begin
+        if (init_valid_i && (init_wslot_i == oc_wslot_t'(w))) alive_q[w] <= 1'b1;
+        else if (flush_i[w]) alive_q[w] <= 1'b0;
+        else if (op_valid && (op_wslot_i == oc_wslot_t'(w)) && (op_i == SS_OP_EXIT) &&
+                 ((u_dut.live_q[w] & ~op_mask_i) == '0))
+          alive_q[w] <= 1'b0;
+      end
+    end
+  end
+
+  // ---- reference: masks and parent level per stack level ----
+  // Level d of warp w holds the mask that the design must return when it
+  // pops back to d, and the level that contains it. A split writes the
+  // parent at the top level and the not-taken child above it; the taken
+  // child becomes the new top.
+  localparam int unsigned LVL_W = 3;
+
+  oc_lane_mask_t [WARPS-1:0][DEPTH-1:0]            level_q;
+  logic          [WARPS-1:0][DEPTH-1:0][LVL_W-1:0] parent_q;
+  logic          [WARPS-1:0][LVL_W-1:0]            top_parent_q;
+  logic          [WARPS-1:0][      3:0]            depth_q;  // entries below the top
+  logic                                            split_q;
+  logic          [      0:0]                       split_w_q;
+  oc_lane_mask_t                                   split_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_q       <= '0;
+      parent_q      <= '0;
+      top_parent_q  <= '0;
+      depth_q       <= '0;
+      split_q       <= 1'b0;
+      split_w_q     <= '0;
+      split_taken_q <= '0;
+    end else begin
+      split_q       <= op_valid && op_split;
+      split_w_q     <= op_wslot_i[0];
+      split_taken_q <= op_taken;
+      for (int w = 0; w < WARPS; w++) begin
+        logic [LVL_W-1:0] top;
+        top = depth_q[w][LVL_W-1:0];
+        // A flushed warp keeps its stack until the slot is set up again.
+        if (init_valid_i && (init_wslot_i == oc_wslot_t'(w))) begin
+          depth_q[w]      <= '0;
+          top_parent_q[w] <= '0;
+        end else if (op_valid && op_split && (op_wslot_i == oc_wslot_t'(w))) begin
+          level_q[w][top]       <= op_active;
+          parent_q[w][top]      <= top_parent_q[w];
+          level_q[w][top+1'b1]  <= op_active & ~op_taken;
+          parent_q[w][top+1'b1] <= top;
+          top_parent_q[w]       <= top;
+          depth_q[w]            <= depth_q[w] + 4'd2;
+        end else if (u_dut.rd_apply && (u_dut.rd_wslot_q == oc_wslot_t'(w))) begin
+          depth_q[w]      <= depth_q[w] - 4'd1;
+          top_parent_q[w] <= parent_q[w][top-1'b1];
+        end
+      end
+    end
+  end
+
+  // ---- properties ----
+  always_comb begin
+    if (rst_n) begin
+      // children of a split are disjoint and together form the parent
+      if (op_valid && op_split) begin
+        a_split_disjoint : assert ((u_dut.op_taken & u_dut.op_not_taken) == '0);
+        a_split_union : assert ((u_dut.op_taken | u_dut.op_not_taken) == op_active);
+        a_split_stored :
+        assert (u_dut.ram_wr_en == 2'b11 &&
+                (((u_dut.ram_wr_data[0].mask == op_active) &&
+                  (u_dut.ram_wr_data[1].mask == (op_active & ~op_taken))) ||
+                 ((u_dut.ram_wr_data[1].mask == op_active) &&
+                  (u_dut.ram_wr_data[0].mask == (op_active & ~op_taken)))));
+      end
+
+      // the taken child is the new top
+      if (split_q) begin
+        a_split_top : assert (u_dut.tos_mask_q[split_w_q] == split_taken_q);
+      end
+
+      // a pop returns the stored child or parent, less the exited lanes
+      if (u_dut.rd_apply) begin
+        a_pop_level :
+        assert (u_dut.rd_mask ==
+                (level_q[u_dut.rd_wslot_q[0]][depth_q[u_dut.rd_wslot_q[0]][LVL_W-1:0]-1'b1] &
+                 u_dut.live_q[u_dut.rd_wslot_q[0]]));
+      end
+
+      for (int w = 0; w < WARPS; w++) begin
+        assert (depth_q[w] == 4'(u_dut.sp_q[w]));
+        assert (depth_q[w] < 4'(DEPTH));
+        assert ((u_dut.tos_mask_q[w] & ~u_dut.live_q[w]) == '0);
+
+        // stored levels and the top: inside their parent, disjoint from siblings
+        if (depth_q[w] != '0) begin
+          assert ((u_dut.tos_mask_q[w] & ~level_q[w][top_parent_q[w]]) == '0);
+        end
+        for (int d = 1; d < DEPTH; d++) begin
+          if (d < 32'(depth_q[w])) begin
+            assert ((level_q[w][d] & ~level_q[w][parent_q[w][d]]) == '0);
+            if ((depth_q[w] != '0) && (parent_q[w][d] == top_parent_q[w])) begin
+              assert ((u_dut.tos_mask_q[w] & level_q[w][d]) == '0);
+            end
+            for (int e = 1; e < d; e++) begin
+              if (parent_q[w][e] == parent_q[w][d]) begin
+                assert ((level_q[w][e] & level_q[w][d]) == '0);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+# The SIMT stack keeps child masks disjoint with their union equal to the
+# parent, stores both on a split, and returns them on a pop: two warps, the
+# full eight-entry stacks in the RAM banks. Bounded model check to depth 14,
+# enough for one warp to fill its stack and pop back.
+[options]
+mode bmc
+depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top oc_simt_stack_fv oc_pkg.sv oc_issue_pkg.sv oc_rr_arb.sv fakeregfile_64x64.sv fakeregfile_128x64.sv oc_ram_1r1w.sv oc_simt_stack.sv oc_simt_stack_fv.sv
+prep -top oc_simt_stack_fv
+
+[files]
+../../../rtl/pkg/oc_pkg.sv
+../../../rtl/issue/oc_issue_pkg.sv
+../../../rtl/common/oc_rr_arb.sv
+../../../rtl/macros/fakeregfile_64x64.sv
+../../../rtl/macros/fakeregfile_128x64.sv
+../../../rtl/common/oc_ram_1r1w.sv
+../../../rtl/issue/oc_simt_stack.sv
+oc_simt_stack_fv.sv
