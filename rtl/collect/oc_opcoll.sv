@@ -6,7 +6,7 @@ module oc_opcoll
   import oc_pkg::*;
   import oc_collect_pkg::*;
 #(
-    // The collector holds no per-slot state; the parameter keeps the common port list.
+    // The collector keeps no per-warp state; the parameter keeps the common port list.
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned WARP_SLOTS = 16
     /* verilator lint_on UNUSEDPARAM */

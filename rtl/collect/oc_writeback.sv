@@ -104,8 +104,8 @@ module oc_writeback
   // ==========================================================================
 
   logic        [SOURCES-1:0] head_valid_w;
-  logic        [SOURCES-1:0] head_pop_w;
-  logic        [SOURCES-1:0] queue_ready_w;
+  logic        [   SRC_LD:0] queue_ready_w;
+  logic        [SOURCES-1:0] head_go_w;
   oc_sfu_rsp_t               sfu_head_w;
   oc_var_rsp_t               var_head_w;
   oc_ld_rsp_t                ld_head_w;
@@ -123,7 +123,7 @@ module oc_writeback
       .in_ready (queue_ready_w[SRC_SFU]),
       .in_data  (sfu_wb_rsp_e8),
       .out_valid(head_valid_w[SRC_SFU]),
-      .out_ready(head_pop_w[SRC_SFU]),
+      .out_ready(head_go_w[SRC_SFU]),
       .out_data (sfu_head_w),
       .count    ()
   );
@@ -138,7 +138,7 @@ module oc_writeback
       .in_ready (queue_ready_w[SRC_VAR]),
       .in_data  (var_wb_rsp_e8),
       .out_valid(head_valid_w[SRC_VAR]),
-      .out_ready(head_pop_w[SRC_VAR]),
+      .out_ready(head_go_w[SRC_VAR]),
       .out_data (var_head_w),
       .count    ()
   );
@@ -153,32 +153,22 @@ module oc_writeback
       .in_ready (queue_ready_w[SRC_LD]),
       .in_data  (lsu_sc_ld_rsp_m7),
       .out_valid(head_valid_w[SRC_LD]),
-      .out_ready(head_pop_w[SRC_LD]),
+      .out_ready(head_go_w[SRC_LD]),
       .out_data (ld_head_w),
       .count    ()
   );
 
-  oc_fifo #(
-      .T    (oc_rf_zero_t),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_zero_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (lc_sc_rf_zero_valid_l && run_q),
-      .in_ready (queue_ready_w[SRC_ZERO]),
-      .in_data  (lc_sc_rf_zero_l),
-      .out_valid(head_valid_w[SRC_ZERO]),
-      .out_ready(head_pop_w[SRC_ZERO]),
-      .out_data (zero_head_w),
-      .count    ()
-  );
+  // A zero row is taken only in the cycle it is written, so launch can start
+  // the warp as soon as its last row is accepted.
+  assign head_valid_w[SRC_ZERO] = lc_sc_rf_zero_valid_l && run_q;
+  assign zero_head_w            = lc_sc_rf_zero_l;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign wb_sfu_rsp_ready_w    = queue_ready_w[SRC_SFU] && run_q;
-  assign wb_var_rsp_ready_w    = queue_ready_w[SRC_VAR] && run_q;
-  assign sc_lsu_ld_rsp_ready_w = queue_ready_w[SRC_LD] && run_q;
-  assign sc_lc_rf_zero_ready_w = queue_ready_w[SRC_ZERO] && run_q;
+  assign wb_sfu_rsp_ready_w     = queue_ready_w[SRC_SFU] && run_q;
+  assign wb_var_rsp_ready_w     = queue_ready_w[SRC_VAR] && run_q;
+  assign sc_lsu_ld_rsp_ready_w  = queue_ready_w[SRC_LD] && run_q;
+  assign sc_lc_rf_zero_ready_w  = head_go_w[SRC_ZERO];
 
   // ==========================================================================
   // Bank demand
@@ -232,7 +222,6 @@ module oc_writeback
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   logic [  SRC_W-1:0]                  rotate_q;
-  logic [SOURCES-1:0]                  head_go_w;
   logic [SOURCES-1:0]                  step_valid_w;
   logic [SOURCES-1:0]                  step_go_w;
   logic [SOURCES-1:0][OC_RF_BANKS-1:0] step_banks_w;
@@ -254,8 +243,6 @@ module oc_writeback
   for (genvar src = 0; src < SOURCES; src++) begin : g_src
     assign head_go_w[src] = step_go_w[SRC_W'(src)-rotate_q];
   end
-
-  assign head_pop_w = head_go_w;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rotate_q <= '0;

@@ -22,7 +22,7 @@ module oc_collect_tb;
   // at most seven more behind other units.
   localparam int unsigned READS_DONE_BOUND = 31;
   localparam int unsigned STALE_GUARD = 40;
-  localparam int unsigned ZERO_GUARD = 40;
+  localparam int unsigned ZERO_GUARD = 1;  // a row is written in the cycle its zero is taken
   localparam bit INT8 = (OC_BUILD_VARIANT == OC_VARIANT_INFERENCE);
 
   int unsigned seed;
@@ -1001,8 +1001,9 @@ module oc_collect_tb;
   // Reset in mid-traffic: everything in flight is lost, launch zeroes the
   // registers again and sets the warps up anew.
   task automatic queue_launch();
-    for (int bank = 0; bank < OC_RF_BANKS; bank++) begin
-      for (int row = 0; row < OC_RF_ROWS; row++) begin
+    // rows of warp 0 last, so its first reads follow their zeroing closely
+    for (int row = OC_RF_ROWS - 1; row >= 0; row--) begin
+      for (int bank = 0; bank < OC_RF_BANKS; bank++) begin
         oc_rf_zero_t zero;
         zero.loc.bank = 2'(bank);
         zero.loc.row  = 7'(row);
