@@ -77,6 +77,14 @@ module oc_launch_barrier
   oc_cta_t                                               to_cta_q;
   logic                                                  to_valid_q;
   oc_lc_fault_t                                          to_fault_q;
+  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0] to_wait;
+  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0] to_onehot;
+  oc_wslot_t      [NUM_SUBCORES-1:0]                     to_slot;
+  oc_cta_warp_t   [NUM_SUBCORES-1:0]                     to_warp;
+  logic                                                  to_found;
+  oc_cta_warp_t                                          to_best;
+  oc_sc_t                                                to_best_sc;
+  oc_wslot_t                                             to_best_slot;
 
   function automatic int unsigned warp_index(oc_sc_t sc, oc_wslot_t wslot);
     return int'(sc) * WARP_SLOTS + int'(wslot);
@@ -235,43 +243,49 @@ module oc_launch_barrier
     end else begin
       to_pick_valid_q <= (expired != '0) && !to_pick_valid_q;
       if ((expired != '0) && !to_pick_valid_q) to_cta_q <= expired_pick;
-      to_valid_q <= to_pick_valid_q && ((cta_member_l[to_cta_q] & wait_q) != '0);
+      to_valid_q <= to_pick_valid_q && to_found;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (to_pick_valid_q) to_fault_q <= timeout_fault(to_cta_q);
-  end
-
-  function automatic oc_lc_fault_t timeout_fault(oc_cta_t cta);
-    oc_lc_fault_t fault;
-    logic         found;
-    oc_cta_warp_t best;
-    fault             = '0;
-    fault.mode        = OC_REC_ANY;
-    fault.fault.cta   = cta;
-    fault.fault.cause = OC_CAUSE_BAR_TIMEOUT;
-    found             = 1'b0;
-    best              = '0;
+  // ---- lowest waiting warp of the timed-out CTA ----
+  always_comb begin
     for (int s = 0; s < NUM_SUBCORES; s++) begin
-      logic slot_found;
-      slot_found = 1'b0;
+      to_wait[s]   = cta_member_l[to_cta_q][s*WARP_SLOTS+:WARP_SLOTS] & wait_q[s*WARP_SLOTS+:WARP_SLOTS];
+      to_onehot[s] = to_wait[s] & (~to_wait[s] + 1'b1);
+      to_slot[s] = '0;
+      to_warp[s] = '0;
       for (int w = 0; w < WARP_SLOTS; w++) begin
-        int unsigned idx;
-        idx = s * WARP_SLOTS + w;
-        if (!slot_found && cta_member_l[cta][idx] && wait_q[idx]) begin
-          slot_found = 1'b1;
-          if (!found || (wp_all_cta_warp_l[idx] < best)) begin
-            found             = 1'b1;
-            best              = wp_all_cta_warp_l[idx];
-            fault.fault.sc    = OC_SC_W'(s);
-            fault.fault.wslot = OC_WSLOT_W'(w);
-          end
+        if (to_onehot[s][w]) begin
+          to_slot[s] = OC_WSLOT_W'(w);
+          to_warp[s] = wp_all_cta_warp_l[s*WARP_SLOTS+w];
         end
       end
     end
-    return fault;
-  endfunction
+    to_found     = 1'b0;
+    to_best      = '0;
+    to_best_sc   = '0;
+    to_best_slot = '0;
+    for (int s = 0; s < NUM_SUBCORES; s++) begin
+      if ((to_wait[s] != '0) && (!to_found || (to_warp[s] < to_best))) begin
+        to_found     = 1'b1;
+        to_best      = to_warp[s];
+        to_best_sc   = OC_SC_W'(s);
+        to_best_slot = to_slot[s];
+      end
+    end
+  end
+
+  // Payload is read only with its valid bit.
+  always_ff @(posedge clk) begin
+    if (to_pick_valid_q) begin
+      to_fault_q             <= '0;
+      to_fault_q.mode        <= OC_REC_ANY;
+      to_fault_q.fault.cta   <= to_cta_q;
+      to_fault_q.fault.sc    <= to_best_sc;
+      to_fault_q.fault.wslot <= to_best_slot;
+      to_fault_q.fault.cause <= OC_CAUSE_BAR_TIMEOUT;
+    end
+  end
 
   assign bw_ct_timeout_valid_l = to_valid_q;
   assign bw_ct_timeout_l       = to_fault_q;
