@@ -3,7 +3,7 @@
 # ============================================================================
 
 ICACHE_TB_DIR  := dv/unit/icache
-ICACHE_BUILD   ?= build/unit/icache
+ICACHE_BUILD   ?= $(or $(BUILD),build)/unit/icache
 ICACHE_SEEDS   ?= 1 2 3
 ICACHE_CYCLES  ?= 20000
 FETCH_CYCLES   ?= 40000
@@ -17,20 +17,24 @@ ICACHE_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f \
                   -F rtl/chk/oc_fetch_chk.f
 
 $(ICACHE_BUILD)/cache/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
-	verilator $(ICACHE_VFLAGS) --top-module oc_icache_tb --Mdir $(ICACHE_BUILD)/cache \
+	@mkdir -p $(dir $@)
+	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_icache_tb --Mdir $(ICACHE_BUILD)/cache \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
 
 $(ICACHE_BUILD)/fetch/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
-	verilator $(ICACHE_VFLAGS) --top-module oc_fetch_tb --Mdir $(ICACHE_BUILD)/fetch \
+	@mkdir -p $(dir $@)
+	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_fetch_tb --Mdir $(ICACHE_BUILD)/fetch \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
 # reduced configuration: one fetch port, eight warp slots
 $(ICACHE_BUILD)/cache1/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
-	verilator $(ICACHE_VFLAGS) --top-module oc_icache_tb -GPORTS=1 --Mdir $(ICACHE_BUILD)/cache1 \
+	@mkdir -p $(dir $@)
+	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_icache_tb -GPORTS=1 --Mdir $(ICACHE_BUILD)/cache1 \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
 
 $(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
-	verilator $(ICACHE_VFLAGS) --top-module oc_fetch_tb -GSUBCORES=1 -GWARPS=8 \
+	@mkdir -p $(dir $@)
+	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_fetch_tb -GSUBCORES=1 -GWARPS=8 \
 	  --Mdir $(ICACHE_BUILD)/fetch1 $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
 .PHONY: test-icache
