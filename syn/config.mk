@@ -1,0 +1,50 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for Ocotea-SM on ASAP7
+# ============================================================================
+
+# Set by the Makefile beside this file
+#   SYN_TOP       top module (oc_sm or one unit)
+#   SYN_SOURCES   expanded RTL file list
+#   SYN_DEFINES   build defines (inference build)
+#   SYN_PARAMS    top-level parameter overrides, name and value pairs
+#   SYN_DIR       this folder
+
+# ---- design ----
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(SYN_TOP)
+export DESIGN_NICKNAME    = ocotea
+export VERILOG_FILES      = $(SYN_SOURCES)
+export VERILOG_DEFINES    = $(SYN_DEFINES)
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE           = $(SYN_DIR)/constraint.sdc
+
+# ---- synthesis ----
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+# Keep the lanes and units as modules, so each is mapped once and the
+# timing report names the unit a path runs through.
+export SYNTH_HIERARCHICAL = 1
+
+# ---- RAM macros ----
+MACRO_NAMES = fakeram7_256x32 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ---- corners ----
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---- floorplan and placement ----
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# ---- timing repair ----
+export HOLD_SLACK_MARGIN = 20

@@ -1,0 +1,35 @@
+# ============================================================================
+# constraint.sdc : one 400 MHz clock and port budgets
+# ============================================================================
+
+# ---- clock ----
+set clk_period 2500
+set clk_port   [get_ports clk]
+
+create_clock -name clk -period $clk_period $clk_port
+set_clock_uncertainty 50 [get_clocks clk]
+
+# ---- port budgets ----
+# Units are picoseconds. A unit boundary gets a fifth of the cycle on each
+# side, which leaves the sending and receiving unit a registered handoff.
+set in_delay_max  500
+set in_delay_min  50
+set out_delay_max 500
+set out_delay_min 0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $in_delay_max  -clock clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_output_delay -max $out_delay_max -clock clk [all_outputs]
+set_output_delay -min $out_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# ---- exceptions ----
+# The block reset asserts asynchronously and is released through the reset
+# synchronizer inside oc_sm, so the raw port has no cycle relation to clk.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "oc_sm"} {
+  set_false_path -from [get_ports rst_n]
+}
