@@ -42,20 +42,6 @@ module oc_fma #(
 
   // Operand class and fields that travel with the significand data
   typedef struct packed {
-    logic               force_nan;
-    logic               force_inf;
-    logic               inf_sign;
-    logic               zero_sign;
-    logic               sign_p;
-    logic               sign_c;
-    logic               subtract;
-    xexp_t              exp_base;
-    logic [SHIFT_W-1:0] shift;
-    logic [PREC_W-1:0]  sig_c;
-  } side_t;
-
-  // Fields still needed after alignment
-  typedef struct packed {
     logic  force_nan;
     logic  force_inf;
     logic  inf_sign;
@@ -64,7 +50,7 @@ module oc_fma #(
     logic  sign_c;
     logic  subtract;
     xexp_t exp_base;
-  } add_side_t;
+  } side_t;
 
   typedef logic [PROD_W-1:0] rows_t[MUL_SLICES];
 
@@ -72,22 +58,26 @@ module oc_fma #(
   // Functions
   // --------------------------------------------------------------------------
 
+  // Smear the leading one down, mark it, then encode its position. Depth
+  // grows with log2 of the width, unlike a priority scan.
   function automatic logic [LZC_W-1:0] count_leading_zeros(logic [WIN_W-1:0] value);
+    logic [WIN_W-1:0] smear;
+    logic [WIN_W-1:0] lead;
     logic [LZC_W-1:0] count;
-    logic             found;
-    count = LZC_W'(WIN_W);
-    found = 1'b0;
-    for (int i = WIN_W - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = LZC_W'(WIN_W - 1 - i);
-        found = 1'b1;
-      end
+    smear = value;
+    for (int step = 1; step < WIN_W; step = step * 2) begin
+      smear = smear | (smear >> step);
+    end
+    lead  = smear & ~(smear >> 1);
+    count = (value == '0) ? LZC_W'(WIN_W) : '0;
+    for (int i = 0; i < WIN_W; i++) begin
+      count = count | ({LZC_W{lead[i]}} & LZC_W'(WIN_W - 1 - i));
     end
     return count;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Stage 1: unpack, classify, slice products, alignment distance
+  // Stage 1: unpack, classify, slice products, align the addend
   // --------------------------------------------------------------------------
 
   logic sign_a;
@@ -133,10 +123,11 @@ module oc_fma #(
   assign eff_exp_c = (exp_c == '0) ? xexp_t'(1) : xexp_t'(exp_c);
 
   // ---- special results ----
-  logic  sign_p;
-  logic  prod_zero;
-  logic  prod_inf;
-  side_t side_s1;
+  logic                sign_p;
+  logic                prod_zero;
+  logic                prod_inf;
+  side_t               side_s1;
+  logic  [SHIFT_W-1:0] shift_s1;
 
   assign sign_p    = sign_a ^ sign_b;
   assign prod_zero = zero_a || zero_b;
@@ -161,19 +152,30 @@ module oc_fma #(
     side_s1.sign_p = sign_p;
     side_s1.sign_c = sign_c;
     side_s1.subtract = sign_p ^ sign_c;
-    side_s1.sig_c = sig_c;
     if (clamp_top) begin
       side_s1.exp_base = eff_exp_c - xexp_t'(3 * MAN_W + 6);
     end else begin
       side_s1.exp_base = eff_exp_a + eff_exp_b - xexp_t'(BIAS) - xexp_t'(2 * MAN_W + 2);
     end
     if (shift_raw < 0 || prod_zero) begin
-      side_s1.shift = '0;
+      shift_s1 = '0;
     end else if (shift_raw > xexp_t'(WIN_W)) begin
-      side_s1.shift = SHIFT_W'(WIN_W);
+      shift_s1 = SHIFT_W'(WIN_W);
     end else begin
-      side_s1.shift = SHIFT_W'(shift_raw);
+      shift_s1 = SHIFT_W'(shift_raw);
     end
+  end
+
+  // ---- addend alignment, beside the multiplier ----
+  logic [WIN_W-1:0] addend_s1;
+
+  always_comb begin
+    logic [WIN_W-1:0] addend_top;
+    logic [WIN_W-1:0] addend_lost;
+    addend_top   = {sig_c, {(WIN_W - PREC_W) {1'b0}}};
+    addend_s1    = addend_top >> shift_s1;
+    addend_lost  = addend_top & ~({WIN_W{1'b1}} << shift_s1);
+    addend_s1[0] = addend_s1[0] | (addend_lost != '0);
   end
 
   // ---- slice products ----
@@ -205,13 +207,15 @@ module oc_fma #(
   assign out_valid = valid_q[LATENCY-1];
 
   // Datapath registers need no reset: each is enabled only by its own valid.
-  rows_t rows_q[TREE_LEVELS+1];
-  side_t side_q[TREE_LEVELS+1];
+  rows_t             rows_q  [TREE_LEVELS+1];
+  side_t             side_q  [TREE_LEVELS+1];
+  logic  [WIN_W-1:0] addend_q[TREE_LEVELS+1];
 
   always_ff @(posedge clk) begin
     if (advance && in_valid) begin
-      rows_q[0] <= rows_s1;
-      side_q[0] <= side_s1;
+      rows_q[0]   <= rows_s1;
+      side_q[0]   <= side_s1;
+      addend_q[0] <= addend_s1;
     end
   end
 
@@ -231,90 +235,55 @@ module oc_fma #(
 
     always_ff @(posedge clk) begin
       if (advance && valid_q[level-1]) begin
-        rows_q[level] <= rows_sum;
-        side_q[level] <= side_q[level-1];
+        rows_q[level]   <= rows_sum;
+        side_q[level]   <= side_q[level-1];
+        addend_q[level] <= addend_q[level-1];
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Alignment and compression
+  // Compress and add
   // --------------------------------------------------------------------------
 
-  localparam int unsigned ALIGN_IDX = TREE_LEVELS;
+  localparam int unsigned ADD_IDX = TREE_LEVELS;
 
-  side_t             side_al;
-  logic  [WIN_W-1:0] addend_al;
-  logic  [WIN_W-1:0] addend_lost;
-  logic  [  WIN_W:0] row_lo_al;
-  logic  [  WIN_W:0] row_hi_al;
-  logic  [  WIN_W:0] row_c_al;
-  logic  [  WIN_W:0] csa_sum_al;
-  logic  [  WIN_W:0] csa_carry_al;
+  side_t           side_add;
+  logic  [WIN_W:0] row_lo_add;
+  logic  [WIN_W:0] row_hi_add;
+  logic  [WIN_W:0] row_c_add;
+  logic  [WIN_W:0] csa_sum_add;
+  logic  [WIN_W:0] csa_carry_add;
 
-  assign side_al = side_q[ALIGN_IDX];
-
-  always_comb begin
-    logic [WIN_W-1:0] addend_top;
-    addend_top = {side_al.sig_c, {(WIN_W - PREC_W) {1'b0}}};
-    addend_al = addend_top >> side_al.shift;
-    addend_lost = addend_top & ~({WIN_W{1'b1}} << side_al.shift);
-    addend_al[0] = addend_al[0] | (addend_lost != '0);
-  end
-
-  assign row_lo_al = (WIN_W + 1)'({rows_q[ALIGN_IDX][0], {GUARD_W{1'b0}}});
-  assign row_hi_al = (WIN_W + 1)'({rows_q[ALIGN_IDX][1], {GUARD_W{1'b0}}});
+  assign side_add = side_q[ADD_IDX];
+  assign row_lo_add = (WIN_W + 1)'({rows_q[ADD_IDX][0], {GUARD_W{1'b0}}});
+  assign row_hi_add = (WIN_W + 1)'({rows_q[ADD_IDX][1], {GUARD_W{1'b0}}});
   // Effective subtraction adds the inverted addend; the +1 enters at the adder
-  assign row_c_al = side_al.subtract ? ~{1'b0, addend_al} : {1'b0, addend_al};
+  assign row_c_add = side_add.subtract ? ~{1'b0, addend_q[ADD_IDX]} : {1'b0, addend_q[ADD_IDX]};
 
-  assign csa_sum_al = row_lo_al ^ row_hi_al ^ row_c_al;
-  assign csa_carry_al = ((row_lo_al & row_hi_al) | (row_lo_al & row_c_al) | (row_hi_al & row_c_al))
-                        << 1;
+  assign csa_sum_add = row_lo_add ^ row_hi_add ^ row_c_add;
+  assign csa_carry_add = ((row_lo_add & row_hi_add) | (row_lo_add & row_c_add) |
+                          (row_hi_add & row_c_add)) << 1;
 
-  logic      [WIN_W:0] csa_sum_q;
-  logic      [WIN_W:0] csa_carry_q;
-  add_side_t           side_add;
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[ALIGN_IDX]) begin
-      csa_sum_q <= csa_sum_al;
-      csa_carry_q <= csa_carry_al;
-      side_add <= '{
-          force_nan: side_al.force_nan,
-          force_inf: side_al.force_inf,
-          inf_sign: side_al.inf_sign,
-          zero_sign: side_al.zero_sign,
-          sign_p: side_al.sign_p,
-          sign_c: side_al.sign_c,
-          subtract: side_al.subtract,
-          exp_base: side_al.exp_base
-      };
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Add and normalize
-  // --------------------------------------------------------------------------
-
-  localparam int unsigned ADD_IDX = TREE_LEVELS + 1;
-
-  logic [  WIN_W:0] sum_plain;
+  logic [WIN_W-1:0] sum_plain;
   logic [  WIN_W:0] sum_inc;
   logic             sum_neg;
   logic [WIN_W-1:0] mag_add;
   logic             sign_add;
 
   // A negative difference is the ones' complement of the plain sum, so the
-  // carry-in of the subtraction is applied only on the positive side.
-  assign sum_plain = csa_sum_q + csa_carry_q;
-  assign sum_inc   = sum_plain + 1'b1;
+  // carry-in of the subtraction is applied only on the positive side. The
+  // carry row has a free low bit, which takes the +1 so that both sums are
+  // formed side by side.
+  assign sum_plain = csa_sum_add[WIN_W-1:0] + csa_carry_add[WIN_W-1:0];
+  assign sum_inc   = csa_sum_add + {csa_carry_add[WIN_W:1], 1'b1};
   assign sum_neg   = side_add.subtract && sum_inc[WIN_W];
 
   always_comb begin
     if (!side_add.subtract) begin
-      mag_add = sum_plain[WIN_W-1:0];
+      mag_add = sum_plain;
     end else if (sum_neg) begin
-      mag_add = ~sum_plain[WIN_W-1:0];
+      mag_add = ~sum_plain;
     end else begin
       mag_add = sum_inc[WIN_W-1:0];
     end
@@ -322,19 +291,19 @@ module oc_fma #(
 
   assign sign_add = sum_neg ? side_add.sign_c : side_add.sign_p;
 
-  // Normalized magnitude and the biased exponent of its top bit
+  // Magnitude and the biased exponent of its top bit
   typedef struct packed {
     logic             force_nan;
     logic             force_inf;
     logic             inf_sign;
     logic             zero_sign;
     logic             sign;
-    logic             zero;
     xexp_t            exp_top;
     logic [WIN_W-1:0] mag;
   } norm_t;
 
   norm_t norm_add;
+  norm_t norm_q;
 
   always_comb begin
     norm_add.force_nan = side_add.force_nan;
@@ -342,43 +311,94 @@ module oc_fma #(
     norm_add.inf_sign  = side_add.inf_sign;
     norm_add.zero_sign = side_add.zero_sign;
     norm_add.sign      = sign_add;
-    norm_add.zero      = (mag_add == '0);
     norm_add.exp_top   = side_add.exp_base + xexp_t'(WIN_W - 1);
     norm_add.mag       = mag_add;
   end
 
-  // ---- optional register between the wide add and the normalization ----
-  norm_t norm_sh;
-
-  if (NORM_STAGE) begin : g_norm_stage
-    norm_t norm_q;
-
-    always_ff @(posedge clk) begin
-      if (advance && valid_q[ADD_IDX]) norm_q <= norm_add;
-    end
-
-    assign norm_sh = norm_q;
-  end else begin : g_norm_direct
-    assign norm_sh = norm_add;
+  always_ff @(posedge clk) begin
+    if (advance && valid_q[ADD_IDX]) norm_q <= norm_add;
   end
 
+  // --------------------------------------------------------------------------
+  // Normalize
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NORM_IDX = ADD_IDX + 1;
+
+  // ---- leading zeros, registered apart from the shift when asked ----
+  norm_t             norm_sh;
   logic  [LZC_W-1:0] lzc_sh;
-  norm_t             norm_done;
 
-  assign lzc_sh = count_leading_zeros(norm_sh.mag);
+  if (NORM_STAGE) begin : g_norm_stage
+    norm_t             norm_lzc_q;
+    logic  [LZC_W-1:0] lzc_q;
 
+    always_ff @(posedge clk) begin
+      if (advance && valid_q[NORM_IDX]) begin
+        norm_lzc_q <= norm_q;
+        lzc_q      <= count_leading_zeros(norm_q.mag);
+      end
+    end
+
+    assign norm_sh = norm_lzc_q;
+    assign lzc_sh  = lzc_q;
+  end else begin : g_norm_direct
+    assign norm_sh = norm_q;
+    assign lzc_sh  = count_leading_zeros(norm_q.mag);
+  end
+
+  // The shifted magnitude and every exponent decision of the rounding
+  // stage are formed here, so the last stage holds only the rounding add.
+  typedef struct packed {
+    logic             force_nan;
+    logic             force_inf;
+    logic             inf_sign;
+    logic             zero_sign;
+    logic             sign;
+    logic             zero;
+    logic             overflow;
+    logic [RSH_W-1:0] denorm_shift;
+    logic [EXP_W-1:0] exp_m1;
+    logic [PREC_W:0]  sig_ext;
+    logic             sticky;
+  } round_t;
+
+  logic   [WIN_W-1:0] mag_done;
+  xexp_t              exp_done;
+  round_t             round_done;
+
+  assign mag_done = norm_sh.mag << lzc_sh;
+  assign exp_done = norm_sh.exp_top - xexp_t'(lzc_sh);
+
+  // A result below the normal range shifts right to the minimum exponent
   always_comb begin
-    norm_done         = norm_sh;
-    norm_done.mag     = norm_sh.mag << lzc_sh;
-    norm_done.exp_top = norm_sh.exp_top - xexp_t'(lzc_sh);
+    xexp_t distance;
+    distance             = xexp_t'(1) - exp_done;
+    round_done.force_nan = norm_sh.force_nan;
+    round_done.force_inf = norm_sh.force_inf;
+    round_done.inf_sign  = norm_sh.inf_sign;
+    round_done.zero_sign = norm_sh.zero_sign;
+    round_done.sign      = norm_sh.sign;
+    round_done.zero      = (norm_sh.mag == '0);
+    round_done.overflow  = exp_done >= xexp_t'(EXP_MAX);
+    round_done.exp_m1    = (exp_done >= 1) ? EXP_W'(exp_done - 1) : '0;
+    round_done.sig_ext   = mag_done[WIN_W-1-:PREC_W+1];
+    round_done.sticky    = mag_done[WIN_W-PREC_W-2:0] != '0;
+    if (exp_done >= 1) begin
+      round_done.denorm_shift = '0;
+    end else if (distance > xexp_t'(PREC_W + 2)) begin
+      round_done.denorm_shift = RSH_W'(PREC_W + 2);
+    end else begin
+      round_done.denorm_shift = RSH_W'(distance);
+    end
   end
 
   localparam int unsigned ROUND_IDX = LATENCY - 1;
 
-  norm_t norm_q_rnd;
+  round_t round_q;
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ROUND_IDX-1]) norm_q_rnd <= norm_done;
+    if (advance && valid_q[ROUND_IDX-1]) round_q <= round_done;
   end
 
   // --------------------------------------------------------------------------
@@ -387,54 +407,33 @@ module oc_fma #(
 
   logic [ PREC_W-1:0] sig_rnd;
   logic               round_bit;
-  logic               sticky_bit;
-  logic [  RSH_W-1:0] denorm_shift;
-  logic [   PREC_W:0] sig_ext;
   logic [   PREC_W:0] sig_den;
   logic               sticky_den;
   logic               inc_rnd;
-  logic [  EXP_W-1:0] exp_m1;
   logic [FLOAT_W-2:0] packed_rnd;
-  logic               overflow;
 
-  assign sig_ext    = norm_q_rnd.mag[WIN_W-1-:PREC_W+1];
-  assign sticky_bit = norm_q_rnd.mag[WIN_W-PREC_W-2:0] != '0;
-
-  // A result below the normal range shifts right to the minimum exponent
-  always_comb begin
-    xexp_t distance;
-    distance = xexp_t'(1) - norm_q_rnd.exp_top;
-    if (norm_q_rnd.exp_top >= 1) begin
-      denorm_shift = '0;
-    end else if (distance > xexp_t'(PREC_W + 2)) begin
-      denorm_shift = RSH_W'(PREC_W + 2);
-    end else begin
-      denorm_shift = RSH_W'(distance);
-    end
-  end
-
-  assign sig_den    = sig_ext >> denorm_shift;
-  assign sticky_den = sticky_bit || ((sig_ext & ~({(PREC_W + 1) {1'b1}} << denorm_shift)) != '0);
-  assign sig_rnd    = sig_den[PREC_W:1];
-  assign round_bit  = sig_den[0];
-  assign inc_rnd    = round_bit && (sticky_den || sig_rnd[0]);
-  assign exp_m1     = (norm_q_rnd.exp_top >= 1) ? EXP_W'(norm_q_rnd.exp_top - 1) : '0;
-  assign overflow   = norm_q_rnd.exp_top >= xexp_t'(EXP_MAX);
+  assign sig_den = round_q.sig_ext >> round_q.denorm_shift;
+  assign sticky_den = round_q.sticky ||
+                      ((round_q.sig_ext & ~({(PREC_W + 1) {1'b1}} << round_q.denorm_shift)) != '0);
+  assign sig_rnd = sig_den[PREC_W:1];
+  assign round_bit = sig_den[0];
+  assign inc_rnd = round_bit && (sticky_den || sig_rnd[0]);
 
   // The hidden bit carries into the exponent field, as does a rounding carry
-  assign packed_rnd = {exp_m1, {MAN_W{1'b0}}} + (FLOAT_W - 1)'(sig_rnd) + (FLOAT_W - 1)'(inc_rnd);
+  assign packed_rnd = {round_q.exp_m1, {MAN_W{1'b0}}} + (FLOAT_W - 1)'(sig_rnd) +
+                      (FLOAT_W - 1)'(inc_rnd);
 
   always_comb begin
-    if (norm_q_rnd.force_nan) begin
+    if (round_q.force_nan) begin
       out_result = CANON_NAN;
-    end else if (norm_q_rnd.force_inf) begin
-      out_result = {norm_q_rnd.inf_sign, {EXP_W{1'b1}}, {MAN_W{1'b0}}};
-    end else if (norm_q_rnd.zero) begin
-      out_result = {norm_q_rnd.zero_sign, {(FLOAT_W - 1) {1'b0}}};
-    end else if (overflow) begin
-      out_result = {norm_q_rnd.sign, {EXP_W{1'b1}}, {MAN_W{1'b0}}};
+    end else if (round_q.force_inf) begin
+      out_result = {round_q.inf_sign, {EXP_W{1'b1}}, {MAN_W{1'b0}}};
+    end else if (round_q.zero) begin
+      out_result = {round_q.zero_sign, {(FLOAT_W - 1) {1'b0}}};
+    end else if (round_q.overflow) begin
+      out_result = {round_q.sign, {EXP_W{1'b1}}, {MAN_W{1'b0}}};
     end else begin
-      out_result = {norm_q_rnd.sign, packed_rnd};
+      out_result = {round_q.sign, packed_rnd};
     end
   end
 
