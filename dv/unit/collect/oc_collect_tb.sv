@@ -182,6 +182,7 @@ module oc_collect_tb;
   int class_count[4];
   int max_reads_done;
   int min_alu_lat;
+  int min_alu_release;
   int alu_busy_cycles;
   int window_cycles;
   int fills_expected;
@@ -787,6 +788,8 @@ module oc_collect_tb;
       return;
     end
     if (rel.epoch != inst_pkt[id].epoch) fail("release epoch differs");
+    if (port == 0 && (cycle - inst_issue_at[id]) < min_alu_release)
+      min_alu_release = cycle - inst_issue_at[id];
     if (!inst_ret_done[id]) fail($sformatf("release of id %0d before its last result", id));
     case (port)
       0: if (inst_pkt[id].instr.unit_class != OC_CLASS_ALU) fail("release on the ALU port");
@@ -1064,6 +1067,7 @@ module oc_collect_tb;
     issued = 0;
     retired = 0;
     min_alu_lat = 1000;
+    min_alu_release = 1000;
     max_reads_done = 0;
     alu_busy_cycles = 0;
     window_cycles = 0;
@@ -1155,6 +1159,7 @@ module oc_collect_tb;
              seed, mode, issued, class_count[0], class_count[1], class_count[2], class_count[3],
              retired);
     $display("%0d lost to %0d resets", flushed, resets);
+    $display("issue to scoreboard release of an ALU result %0d cycles", min_alu_release);
     $display(
         "issue to first ALU half %0d cycles (with reads), longest issue to reads done %0d cycles",
         min_alu_lat, max_reads_done);
