@@ -16,8 +16,8 @@ module oc_collect_tb;
   localparam int unsigned WARP_REGS = 24;  // three granules per warp
   localparam int unsigned WARP_GRANULES = WARP_REGS / OC_GRANULE_REGS;
   localparam int unsigned SPARE_GRANULE = WARP_SLOTS * WARP_GRANULES;
-  localparam int unsigned IDS = WARP_SLOTS * 8;
-  localparam int unsigned SB_IDS = 8;
+  localparam int unsigned SB_IDS = 8;  // scoreboard tags per warp
+  localparam int unsigned IDS = WARP_SLOTS * SB_IDS;
   // The last read lands at most 24 cycles after issue, and the report waits
   // at most seven more behind other units.
   localparam int unsigned READS_DONE_BOUND = 31;
@@ -517,19 +517,7 @@ module oc_collect_tb;
            ));
   endtask
 
-  int trace_bank = -1;
-  int trace_row = -1;
-
   task automatic model_write(int id, oc_rf_addr_t loc, int lane, logic [31:0] data);
-    if (int'(loc.bank) == trace_bank && int'(loc.row) == trace_row)
-      $display(
-          "trace %0d: model write id %0d lane %0d %h stale %0d",
-          cycle,
-          id,
-          lane,
-          data,
-          inst_stale[id]
-      );
     if (!inst_stale[id]) rf_model[loc.bank][loc.row][lane] = data;
   endtask
 
@@ -936,22 +924,6 @@ module oc_collect_tb;
       for (int lane = 0; lane < OC_LANES; lane++) rf_model[zero.loc.bank][zero.loc.row][lane] = '0;
     end
 
-    for (int bank = 0; bank < OC_RF_BANKS; bank++)
-      if (wb_rf_wr_valid_w[bank] && bank == trace_bank && int'(wb_rf_wr_row_w[bank]) == trace_row)
-        $display("trace %0d: bank write mask %h", cycle, wb_rf_wr_mask_w[bank]);
-    if (trace_bank >= 0 && is_co_issue_valid_i && int'(is_co_issue_i.wslot) == trace_row / 6)
-      $display(
-          "trace %0d: issue sb %0d op %s rd %0d ra %0d rb %0d rc %0d",
-          cycle,
-          is_co_issue_i.sb_idx,
-          is_co_issue_i.instr.opcode.name(),
-          is_co_issue_i.instr.rd,
-          is_co_issue_i.instr.ra,
-          is_co_issue_i.instr.rb,
-          is_co_issue_i.instr.rc
-      );
-    if (lc_sc_warp_free_valid_l)
-      $display("trace %0d: free warp %0d", cycle, lc_sc_warp_free_wslot_l);
     if (wb_is_fill_valid_w) begin
       if (fill_q.size() == 0 || fill_q[0] != wb_is_fill_w) fail("stack fill differs");
       else void'(fill_q.pop_front());
@@ -1059,8 +1031,6 @@ module oc_collect_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
-    void'($value$plusargs("trace_bank=%d", trace_bank));
-    void'($value$plusargs("trace_row=%d", trace_row));
     void'($urandom(seed));
 
     errors = 0;
