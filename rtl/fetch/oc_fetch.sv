@@ -125,9 +125,13 @@ module oc_fetch
   logic     [CODE_OFS_W-1:0] sel_next_ofs;
 
   always_comb begin
-    sel_idx = '0;
+    sel_idx  = '0;
+    sel_slot = '0;
     for (int w = 0; w < WARP_SLOTS; w++) begin
-      if (sel_grant[w]) sel_idx = IDX_W'(w);
+      if (sel_grant[w]) begin
+        sel_idx        = IDX_W'(w);
+        sel_slot.wslot = OC_WSLOT_W'(w);
+      end
     end
     sel_pc                  = warp_pc_q[sel_idx];
     sel_cta                 = warp_cta_q[sel_idx];
@@ -135,15 +139,13 @@ module oc_fetch
     sel_next_ofs            = sel_ofs + (CODE_OFS_W'(1) << INSTR_OFS);
     sel_addr                = code_base_q[sel_cta] + OC_ADDR_W'(sel_ofs);
 
-    sel_slot                = '0;
-    sel_slot.wslot          = OC_WSLOT_W'(sel_idx);
     sel_slot.pc             = sel_pc;
     sel_slot.line           = sel_addr[OC_ADDR_W-1:OC_LINE_OFS_W];
     sel_slot.offset         = sel_addr[OC_LINE_OFS_W-1:0];
-    sel_slot.next_in_window = (sel_next_ofs < CODE_OFS_W'(code_bytes_q[sel_cta]));
+    sel_slot.next_in_window = (sel_next_ofs < code_bytes_q[sel_cta]);
     sel_slot.decerr         = warp_decerr_q[sel_idx];
     if (warp_state_q[sel_idx] == OC_FE_FILL_ERR) sel_slot.kind = OC_FE_KIND_FILL_ERR;
-    else if (sel_ofs >= CODE_OFS_W'(code_bytes_q[sel_cta])) sel_slot.kind = OC_FE_KIND_PC_RANGE;
+    else if (sel_ofs >= code_bytes_q[sel_cta]) sel_slot.kind = OC_FE_KIND_PC_RANGE;
     else sel_slot.kind = OC_FE_KIND_ICACHE;
   end
 
@@ -251,7 +253,7 @@ module oc_fetch
     bundle_d.count = 2'd1;
     bundle_d.cause = OC_CAUSE_NONE;
 
-    unique case (slot_f2_q.kind)
+    case (slot_f2_q.kind)
       OC_FE_KIND_ICACHE: begin
         if (ic_fe_rsp_valid_f1 && ic_fe_rsp_f1.hit) begin
           rsp_bundle        = 1'b1;

@@ -399,7 +399,7 @@ module oc_icache_miss
   always_comb begin
     inval_state_d = inval_state_q;
     inval_done_d  = 1'b0;
-    unique case (inval_state_q)
+    case (inval_state_q)
       INVAL_IDLE: if (lc_ic_inval_req_l) inval_state_d = INVAL_DRAIN;
       INVAL_DRAIN: begin
         if (!stale_pending) begin
