@@ -13,7 +13,7 @@ bind oc_alu oc_exec_alu_chk u_exec_alu_chk (
 );
 
 bind oc_variant oc_exec_hs_chk #(
-    .T(oc_pkg::oc_var_rsp_t)
+    .WIDTH($bits(oc_pkg::oc_var_rsp_t))
 ) u_exec_var_hs_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -25,7 +25,7 @@ bind oc_variant oc_exec_hs_chk #(
 );
 
 bind oc_sfu oc_exec_hs_chk #(
-    .T(oc_pkg::oc_sfu_rsp_t)
+    .WIDTH($bits(oc_pkg::oc_sfu_rsp_t))
 ) u_exec_sfu_hs_chk (
     .clk        (clk),
     .rst_n      (rst_n),

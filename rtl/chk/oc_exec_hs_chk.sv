@@ -3,7 +3,7 @@
 // ============================================================================
 
 module oc_exec_hs_chk #(
-    parameter type T = logic [31:0]
+    parameter int unsigned WIDTH = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,7 +11,7 @@ module oc_exec_hs_chk #(
     input logic req_ready,
     input logic rsp_valid,
     input logic rsp_ready,
-    input T     rsp_payload
+    input logic [WIDTH-1:0] rsp_payload
 );
 
   // ---- response held until accepted ----

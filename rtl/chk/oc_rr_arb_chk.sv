@@ -21,7 +21,10 @@ module oc_rr_arb_chk #(
 
   // ---- fairness: a waiting requester is passed over fewer than N times ----
   for (genvar i = 0; i < N; i++) begin : g_fair
-    logic [$clog2(N+1)-1:0] wait_q;
+    localparam int unsigned WAIT_W = $clog2(N + 1);
+    localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(N);
+
+    logic [WAIT_W-1:0] wait_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) wait_q <= '0;
@@ -30,7 +33,7 @@ module oc_rr_arb_chk #(
     end
 
     a_no_starve :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q < N);
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q < WAIT_MAX);
   end
 
 endmodule
