@@ -95,6 +95,14 @@ module oc_ibuffer
   end
 
   // ---- valid bits and head ----
+  logic [WARP_SLOTS-1:0] pop_here;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      pop_here[w] = is_ib_pop_valid_i && (is_ib_pop_wslot_i == oc_wslot_t'(w));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -105,13 +113,11 @@ module oc_ibuffer
           valid_q[w] <= '0;
           head_q[w]  <= 1'b0;
         end else begin
-          logic pop;
-          pop = is_ib_pop_valid_i && (is_ib_pop_wslot_i == oc_wslot_t'(w));
           for (int s = 0; s < IB_SLOTS; s++) begin
             if (wr_en[w][s]) valid_q[w][s] <= 1'b1;
-            else if (pop && (head_q[w] == s[0])) valid_q[w][s] <= 1'b0;
+            else if (pop_here[w] && (head_q[w] == s[0])) valid_q[w][s] <= 1'b0;
           end
-          if (pop) head_q[w] <= !head_q[w];
+          if (pop_here[w]) head_q[w] <= !head_q[w];
         end
       end
     end

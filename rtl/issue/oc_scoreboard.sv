@@ -217,6 +217,18 @@ module oc_scoreboard
   end
 
   // ---- counters ----
+  logic [WARP_SLOTS-1:0] issue_here;
+  logic [WARP_SLOTS-1:0] done_here;
+  logic [WARP_SLOTS-1:0] event_here;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      issue_here[w] = is_sb_coll_valid_i && (is_sb_coll_wslot_i == oc_wslot_t'(w));
+      done_here[w]  = co_is_reads_done_valid_c && (co_is_reads_done_c.wslot == oc_wslot_t'(w));
+      event_here[w] = lsu_sc_event_valid_m && (lsu_sc_event_m.wslot == oc_wslot_t'(w));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_q       <= '0;
@@ -225,12 +237,6 @@ module oc_scoreboard
       stores_q      <= '0;
     end else begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
-        logic issue_here;
-        logic done_here;
-        logic event_here;
-        issue_here = is_sb_coll_valid_i && (is_sb_coll_wslot_i == oc_wslot_t'(w));
-        done_here  = co_is_reads_done_valid_c && (co_is_reads_done_c.wslot == oc_wslot_t'(w));
-        event_here = lsu_sc_event_valid_m && (lsu_sc_event_m.wslot == oc_wslot_t'(w));
         if ((lc_sb_init_valid_l && (lc_sb_init_wslot_l == oc_wslot_t'(w))) ||
             (lc_sb_free_valid_l && (lc_sb_free_wslot_l == oc_wslot_t'(w)))) begin
           reads_q[w]       <= '0;
@@ -238,14 +244,14 @@ module oc_scoreboard
           loads_q[w]       <= '0;
           stores_q[w]      <= '0;
         end else begin
-          reads_q[w] <= reads_q[w] + READS_W'(issue_here) - READS_W'(done_here);
+          reads_q[w] <= reads_q[w] + READS_W'(issue_here[w]) - READS_W'(done_here[w]);
           not_entered_q[w] <= not_entered_q[w]
-              + MEM_CNT_W'(issue_here && (is_sb_coll_load_i || is_sb_coll_store_i))
-              - MEM_CNT_W'(event_here && lsu_sc_event_m.entered);
-          loads_q[w] <= loads_q[w] + MEM_CNT_W'(issue_here && is_sb_coll_load_i)
-              - MEM_CNT_W'(event_here && lsu_sc_event_m.load_done);
-          stores_q[w] <= stores_q[w] + MEM_CNT_W'(issue_here && is_sb_coll_store_i)
-              - MEM_CNT_W'(event_here && lsu_sc_event_m.store_done);
+              + MEM_CNT_W'(issue_here[w] && (is_sb_coll_load_i || is_sb_coll_store_i))
+              - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.entered);
+          loads_q[w] <= loads_q[w] + MEM_CNT_W'(issue_here[w] && is_sb_coll_load_i)
+              - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.load_done);
+          stores_q[w] <= stores_q[w] + MEM_CNT_W'(issue_here[w] && is_sb_coll_store_i)
+              - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.store_done);
         end
       end
     end

@@ -241,6 +241,14 @@ module oc_simt_stack
   assign is_fe_redirect_i       = '{wslot: redir_wslot, pc: redir_pc_q[SLOT_W'(redir_wslot)]};
 
   // ---- per-warp update ----
+  logic [WARP_SLOTS-1:0] op_here;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      op_here[w] = is_ss_op_valid_i && (is_ss_op_wslot_i == oc_wslot_t'(w));
+    end
+  end
+
   logic retire_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,9 +264,6 @@ module oc_simt_stack
       bar_wait_q <= '0;
     end else begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
-        logic op_here;
-        op_here = is_ss_op_valid_i && (is_ss_op_wslot_i == oc_wslot_t'(w));
-
         if (redir_grant[w]) redir_q[w] <= 1'b0;
         if (pop_grant[w]) pop_busy_q[w] <= 1'b1;
 
@@ -290,7 +295,7 @@ module oc_simt_stack
           bar_wait_q[w] <= 1'b0;
           if ((sp_q[w] != '0) && (redir_pc_q[w] == tos_rpc_q[w])) pop_pend_q[w] <= 1'b1;
           else redir_q[w] <= 1'b1;
-        end else if (op_here) begin
+        end else if (op_here[w]) begin
           case (is_ss_op_i)
             SS_OP_BRA: begin
               // A split on a full stack never arrives: issue faults the warp.
