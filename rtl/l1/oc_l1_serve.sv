@@ -75,24 +75,30 @@ module oc_l1_serve
   logic                                        tgt_issue;
   logic                                        finish;
   logic                                        pop;
+  logic         [    PTR_W-1:0]                load_ptr;
+  logic                                        load_active;
 
   assign head_valid = (fill_q != '0);
   assign sv_mshr_ready_a = (fill_q != (PTR_W + 1)'(DEPTH));
   assign sv_busy_m = head_valid;
 
   // ---- line read ----
-  assign sv_l1_rd_req_m = head_valid && state_q == SV_LOAD && !err_q[head_q];
-  assign sv_l1_set_m = set_q[head_q];
-  assign sv_l1_way_m = way_q[head_q];
+  // The next entry reads its line in the cycle the last target of the
+  // current one is taken, so the buffer is free when the read data arrives.
+  assign load_ptr = finish ? head_q + PTR_W'(1) : head_q;
+  assign load_active = finish ? (fill_q > (PTR_W + 1)'(1)) : (head_valid && state_q == SV_LOAD);
+  assign sv_l1_rd_req_m = load_active && !err_q[load_ptr];
+  assign sv_l1_set_m = set_q[load_ptr];
+  assign sv_l1_way_m = way_q[load_ptr];
 
   // A failed fill skips the read and releases its way at once.
-  assign sv_l1_upd_m = head_valid && state_q == SV_LOAD && (err_q[head_q] || l1_sv_rd_gnt_m);
-  assign sv_l1_install_m = !err_q[head_q] && !drop_q[head_q] && !l1_sv_inval_m;
+  assign sv_l1_upd_m = load_active && (err_q[load_ptr] || l1_sv_rd_gnt_m);
+  assign sv_l1_install_m = !err_q[load_ptr] && !drop_q[load_ptr] && !l1_sv_inval_m;
 
   // ---- targets ----
   assign out_accept = out_valid_q && sv_rsp_ready_m;
   assign out_free = !out_valid_q || out_accept;
-  assign tgt_issue = head_valid && state_q == SV_TARGET && slot_q != count_q[head_q] && out_free;
+  assign tgt_issue = head_valid && state_q != SV_LOAD && slot_q != count_q[head_q] && out_free;
   assign finish = head_valid && state_q == SV_TARGET && slot_q == count_q[head_q] && out_free;
   assign pop = finish;
 
@@ -154,15 +160,11 @@ module oc_l1_serve
       slot_q      <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      case (state_q)
-        SV_LOAD: begin
-          slot_q <= '0;
-          if (sv_l1_upd_m) state_q <= err_q[head_q] ? SV_TARGET : SV_CAPTURE;
-        end
-        SV_CAPTURE: state_q <= SV_TARGET;
-        default: if (finish) state_q <= SV_LOAD;
-      endcase
-      if (tgt_issue) slot_q <= slot_q + COUNT_W'(1);
+      if (sv_l1_upd_m) state_q <= err_q[load_ptr] ? SV_TARGET : SV_CAPTURE;
+      else if (finish) state_q <= SV_LOAD;
+      else if (state_q == SV_CAPTURE) state_q <= SV_TARGET;
+      if (sv_l1_upd_m) slot_q <= '0;
+      else if (tgt_issue) slot_q <= slot_q + COUNT_W'(1);
       if (tgt_issue) out_valid_q <= 1'b1;
       else if (out_accept) out_valid_q <= 1'b0;
     end

@@ -230,6 +230,7 @@ module oc_l1_tb;
   int              ar_out = 0;
   int              ar_max = 0;
   int              r_stall = 0;
+  int              r_beats = 0;
   longint unsigned aw_lines         [  $];
   write_t          w_bursts         [  $];
   write_t          w_cur;
@@ -500,6 +501,7 @@ module oc_l1_tb;
       // ---- R: any due burst, so IDs reorder and interleave ----
       if (m_axi_rvalid && m_axi_rready) begin
         automatic read_t rd = reads[pick];
+        r_beats++;
         if (rd.id[7] && !l1_ic_beat_valid_a)
           fail("refill beat not passed to the instruction cache");
         rd.beat++;
@@ -730,10 +732,15 @@ module oc_l1_tb;
   task automatic flight(int unsigned split);
     int unsigned base = 1000 + split * 100;
     int saved_rvalid = p_rvalid;
+    int saved_ready = p_rsp_ready;
     ar_max = 0;
-    lat_min = 300;
-    lat_max = 300;
+    r_stall = 0;
+    r_beats = 0;
+    lat_min = 256;
+    lat_max = 256;
     p_arready = 100;
+    p_rvalid = 100;
+    p_rsp_ready = 100;
     for (int k = 0; k < 4; k++) begin
       for (int line = 0; line < OC_MSHRS; line++) begin
         send_q.push_back(load_req(longint'(base) * 64 + line));
@@ -741,11 +748,13 @@ module oc_l1_tb;
     end
     drain("64 misses in flight");
     if (ar_max < OC_MSHRS) fail($sformatf("only %0d misses in flight", ar_max));
-    $display("split %0d: %0d line misses in flight", split, ar_max);
-    lat_min   = 2;
-    lat_max   = 40;
+    $display("split %0d: %0d line misses in flight, %0d R beats, rready low in %0d beat cycles",
+             split, ar_max, r_beats, r_stall);
+    lat_min = 2;
+    lat_max = 40;
     p_arready = 80;
-    p_rvalid  = saved_rvalid;
+    p_rvalid = saved_rvalid;
+    p_rsp_ready = saved_ready;
   endtask
 
   // ---- random traffic on colliding lines, shared passes and refills ----
@@ -765,6 +774,44 @@ module oc_l1_tb;
       if (send_q.size() > 8) wait_cycles($urandom_range(0, 4));
     end
     drain("random traffic");
+  endtask
+
+  // ---- reset in mid-traffic, then a request in the first cycle after it ----
+  task automatic reset_in_traffic(int unsigned split);
+    for (int n = 0; n < 200; n++) begin
+      longint unsigned line = set_line(2, $urandom_range(0, 7), 33);
+      if (chance(60)) send_q.push_back(load_req(line));
+      else send_q.push_back(store_req(line));
+    end
+    wait_cycles($urandom_range(100, 300));
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    // Transfers cut by the reset are forgotten on both sides; memory keeps
+    // what it took, and the reference restarts from it.
+    send_q.delete();
+    expects.delete();
+    reads.delete();
+    foreach (id_busy[i]) id_busy[i] = 1'b0;
+    ar_out = 0;
+    aw_lines.delete();
+    w_bursts.delete();
+    w_beat = 0;
+    bresps.delete();
+    wr_expect.delete();
+    store_seq_out.delete();
+    ic_send_q.delete();
+    foreach (ic_busy[i]) ic_busy[i] = 1'b0;
+    ic_requests = 0;
+    ic_done = 0;
+    ref_mem = mem;
+    ref_writer.delete();
+    send_q.push_back(load_req(set_line(2, 0, 33)));
+    send_q.push_back(store_req(set_line(2, 1, 33)));
+    send_q.push_back(load_req(set_line(2, 1, 33)));
+    rst_n <= 1'b1;
+    drain("first requests after reset");
+    zero_rows(0, split * QUARTER_ROWS);
+    random_traffic(split, 300);
   endtask
 
   // ==========================================================================
@@ -813,6 +860,8 @@ module oc_l1_tb;
                split, n_loads, n_stores, n_hits, n_misses, n_errors_seen);
     end
 
+    reset_in_traffic(3);
+    $display("reset in traffic done: %0d loads, %0d stores", n_loads, n_stores);
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
     else $display("FAIL oc_l1_tb ARRAY_KB=%0d seed=%0d: %0d errors", ARRAY_KB, seed, errors);
