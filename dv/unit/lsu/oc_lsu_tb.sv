@@ -173,6 +173,7 @@ module oc_lsu_tb;
   int n_lines_seen = 0;
   int n_fill_err = 0;
   int n_wr_err = 0;
+  int max_credit = 0;
   longint first_pass_cycle = -1;
   longint last_pass_cycle = -1;
 
@@ -341,6 +342,11 @@ module oc_lsu_tb;
   int p_err = 2;  // percent of L1 responses with an error
   int p_bad = 6;  // percent of requests with a bad lane
   int max_delay = 30;
+  int max_wslot = OC_MAX_WARP_SLOTS - 1;
+  int store_bias = 0;  // percent of requests forced to stores
+  int force_pattern = -1;
+  int write_delay = 0;  // fixed write-response delay when nonzero
+  bit [NUM_SUBCORES-1:0] active_ports = '1;
   string mode = "random";
   int stream_kind = 0;  // 0 shared unit stride, 1 global line, 2 stride 2
   bit stim_on = 1'b0;
@@ -372,7 +378,7 @@ module oc_lsu_tb;
 
     req       = '0;
     req.cta   = oc_cta_t'($urandom_range(0, NUM_CTAS - 1));
-    req.wslot = oc_wslot_t'($urandom_range(0, OC_MAX_WARP_SLOTS - 1));
+    req.wslot = oc_wslot_t'($urandom_range(0, max_wslot));
     req.epoch = oc_epoch_t'($urandom);
     req.seq   = seq_q[sc][req.wslot]++;
     req.pc    = oc_pc_t'($urandom);
@@ -397,6 +403,10 @@ module oc_lsu_tb;
       req.op    = OC_MEM_SPILL;
       req.space = OC_SPACE_LOCAL;
     end
+    if ($urandom_range(0, 99) < store_bias) begin
+      req.op    = OC_MEM_STORE;
+      req.space = ($urandom_range(0, 2) != 0) ? OC_SPACE_G0 : OC_SPACE_SHARED;
+    end
     req.atom          = oc_atom_e'($urandom_range(0, 7));
     req.atom_unsigned = 1'($urandom_range(0, 1));
 
@@ -412,6 +422,7 @@ module oc_lsu_tb;
     else size = win_size[req.cta][req.space[1:0]];
 
     pattern = (mode == "stream") ? ((stream_kind == 2) ? 1 : 0) : $urandom_range(0, 5);
+    if (force_pattern >= 0) pattern = force_pattern;
     if (mode == "stream" && stream_kind == 1) start = 32'(128 * $urandom_range(0, 20));
     else if (mode == "stream") start = 0;
     else if (size > 1024) start = 32'($urandom_range(0, int'(size) - 1024)) & ~32'h3;
@@ -520,7 +531,7 @@ module oc_lsu_tb;
         w.lanes      = req.lanes;
         w.rsp.err    = ($urandom_range(0, 99) < p_err);
         w.rsp.decerr = w.rsp.err && ($urandom_range(0, 1) != 0);
-        w.due        = cycle + $urandom_range(1, max_delay);
+        w.due        = cycle + ((write_delay > 0) ? write_delay : $urandom_range(1, max_delay));
         if (wr_pending.size() > 0 && w.due < wr_pending[$].due) w.due = wr_pending[$].due;
         wr_pending.push_back(w);
       end else begin
@@ -768,7 +779,9 @@ module oc_lsu_tb;
         if (sc == 0 && directed_q.size() > 0) begin
           sc_lsu_req_valid_c[sc] <= 1'b1;
           sc_lsu_req_c[sc]       <= directed_q.pop_front();
-        end else if (stim_on && stim_left > 0 && $urandom_range(0, 99) < p_issue) begin
+        end else if (stim_on && stim_left > 0 && active_ports[sc] && $urandom_range(
+                0, 99
+            ) < p_issue) begin
           sc_lsu_req_valid_c[sc] <= 1'b1;
           sc_lsu_req_c[sc]       <= gen_req(sc);
           stim_left--;
@@ -902,6 +915,15 @@ module oc_lsu_tb;
     if (!all_done()) fail($sformatf("phase %s did not drain", name));
   endtask
 
+  task automatic wait_drain(string name);
+    int wait_cycles = 0;
+    while (!all_done() && wait_cycles < 20000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!all_done()) fail($sformatf("%s did not drain", name));
+  endtask
+
   // Pass or line count of one known instruction.
   task automatic directed_single(string name, oc_space_e space, int stride_words, int start,
                                  int exp_requests);
@@ -922,7 +944,7 @@ module oc_lsu_tb;
     req.tag.wslot = 1;
     directed_q.push_back(req);
     repeat (2) @(posedge clk);
-    while (!all_done()) @(posedge clk);
+    wait_drain(name);
     seen = ((space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen) - count_before;
     if (seen != exp_requests)
       fail($sformatf("%s: %0d requests, expected %0d", name, seen, exp_requests));
@@ -962,7 +984,7 @@ module oc_lsu_tb;
       lc_all_kill_l[1] <= 1'b1;
     end
     repeat (2) @(posedge clk);
-    while (!all_done()) @(posedge clk);
+    wait_drain(name);
     lc_all_kill_l <= '0;
     seen = n_passes_seen - count_before;
     if (kill_after > 0) begin
@@ -978,9 +1000,48 @@ module oc_lsu_tb;
     end
   endtask
 
+  // Store-done events of one warp pile up while another warp's entered
+  // events hold the port: 24 single-line stores answered in a burst while
+  // a stream of shared loads of another warp retires one per cycle.
+  task automatic event_contention_phase();
+    string name = "event contention";
+    oc_lsu_req_t req;
+    p_l1_ready  = 100;
+    p_sc_ready  = 100;
+    p_err       = 0;
+    write_delay = 150;
+    for (int i = 0; i < 224; i++) begin
+      req       = '0;
+      req.cta   = 0;
+      req.wslot = (i < 24) ? 4'd0 : 4'd1;
+      req.seq   = seq_q[0][req.wslot]++;
+      req.mask  = '1;
+      if (i < 24) begin
+        req.op    = OC_MEM_STORE;
+        req.space = OC_SPACE_G0;
+        for (int lane = 0; lane < OC_LANES; lane++) begin
+          req.addr[lane] = 32'(128 * i + 4 * lane);
+          req.data[lane] = $urandom;
+        end
+      end else begin
+        req.op    = OC_MEM_LOAD;
+        req.space = OC_SPACE_SHARED;
+        for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(4 * lane);
+      end
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+      req.tag.wslot = req.wslot;
+      directed_q.push_back(req);
+    end
+    repeat (2) @(posedge clk);
+    wait_drain(name);
+    write_delay = 0;
+    $display("event contention: most store credits in use %0d", max_credit);
+  endtask
+
   // Back-to-back conflict-free instructions from every port with the L1
   // always ready: one pass or line per cycle.
   task automatic stream_phase(int kind, int count);
+    string name = $sformatf("stream %0d", kind);
     int requests_before;
     int requests;
     longint span;
@@ -998,7 +1059,7 @@ module oc_lsu_tb;
     while (stim_left > 0) @(posedge clk);
     stim_on = 1'b0;
     repeat (2) @(posedge clk);
-    while (!all_done()) @(posedge clk);
+    wait_drain(name);
     requests = n_passes_seen + n_lines_seen - requests_before;
     span     = last_req_cycle - first_req_cycle + 1;
     $display("stream kind %0d: %0d instructions, %0d L1 requests in %0d cycles", kind, count,
@@ -1081,7 +1142,7 @@ module oc_lsu_tb;
       if (n_accepted != accepted_before + 1)
         fail("request in the first cycle after reset not accepted");
     end
-    while (!all_done()) @(posedge clk);
+    wait_drain("reset phase");
     repeat (10) @(posedge clk);
     if (exp_faults.size() != 0) fail("fault of the first request after reset missing");
     else $display("reset phase: first request after reset accepted and faulted");
@@ -1142,6 +1203,9 @@ module oc_lsu_tb;
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
 
+    // ---- completion events behind a stream of entered events ----
+    event_contention_phase();
+
     // ---- throughput ----
     stream_phase(0, 64);
     stream_phase(1, 64);
@@ -1164,6 +1228,30 @@ module oc_lsu_tb;
     p_sc_ready = 100;
     max_delay  = 8;
     run_phase("full rate", count / 2);
+
+    // ---- one warp per port: completion events of one warp meet ----
+    max_wslot  = 0;
+    store_bias = 70;
+    p_issue    = 90;
+    p_l1_ready = 90;
+    p_sc_ready = 90;
+    max_delay  = 6;
+    run_phase("one warp", count / 2);
+
+    // ---- many global stores in flight: store credits run out ----
+    max_wslot     = OC_MAX_WARP_SLOTS - 1;
+    store_bias    = 95;
+    force_pattern = 0;
+    active_ports  = 4'b0001;
+    p_bad         = 0;
+    p_issue       = 100;
+    p_l1_ready    = 100;
+    max_delay     = 400;
+    run_phase("long writes", count / 6);
+    store_bias    = 0;
+    force_pattern = -1;
+    active_ports  = '1;
+    p_bad         = 6;
 
     // ---- reset under traffic ----
     reset_phase(2000);
@@ -1195,11 +1283,20 @@ module oc_lsu_tb;
     if (exp_faults.size() != 0)
       fail($sformatf("%0d expected faults not reported", exp_faults.size()));
 
+    $display("most store credits in use on one port: %0d", max_credit);
     $display("accepted %0d, faults %0d, lines %0d, passes %0d, fill errors %0d, write errors %0d",
              n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
     if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
     else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
     $finish;
+  end
+
+  // ---- store credits used, for the summary ----
+  always @(posedge clk) begin
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      if (int'(u_dut.u_wrtrack.credit_q[sc]) > max_credit)
+        max_credit = int'(u_dut.u_wrtrack.credit_q[sc]);
+    end
   end
 
   // ---- progress watchdog ----

@@ -5,7 +5,8 @@
 LSU_DV    := dv/unit/lsu
 LSU_BUILD := $(BUILD)/unit/lsu
 LSU_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
-             -F rtl/lsu/oc_lsu.f -F rtl/chk/oc_chk.f -F rtl/chk/oc_lsu_chk.f
+             -F rtl/lsu/oc_lsu.f -F rtl/chk/oc_lsu_chk.f \
+             rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv
 LSU_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
              -x-assign unique -x-initial unique
 LSU_SEEDS := 1 2 3
