@@ -19,6 +19,8 @@ bind oc_icache oc_icache_chk #(
     .lc_ic_inval_req_l    (lc_ic_inval_req_l),
     .ic_lc_inval_done_f1  (ic_lc_inval_done_f1),
     .lk_valid_f1_q        (lk_valid_f1_q),
+    .miss_free_f0         (miss_free_f0),
+    .room_used_f0         (room_used_f0),
     .hit_ways_f1          (hit_ways_f1),
     .hit_f1               (hit_f1),
     .lk_line_f1_q         (lk_line_f1_q),

@@ -22,6 +22,8 @@ module oc_icache_chk
     input logic                                                lc_ic_inval_req_l,
     input logic                                                ic_lc_inval_done_f1,
     input logic              [  NUM_PORTS-1:0]                 lk_valid_f1_q,
+    input logic              [ OC_IC_MISS_W:0]                 miss_free_f0,
+    input logic              [ OC_IC_MISS_W:0]                 room_used_f0,
     input logic              [  NUM_PORTS-1:0][OC_IC_WAYS-1:0] hit_ways_f1,
     input logic              [  NUM_PORTS-1:0]                 hit_f1,
     // lines and banks are compared only between two ports
@@ -68,6 +70,10 @@ module oc_icache_chk
       end
     end
   end
+
+  // ---- lookups in f1 always find their miss entries ----
+  a_room_covers_f1 :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_free_f0 >= room_used_f0);
 
   // ---- sector banks: a refill write never meets a read ----
   a_bank_port_free :

@@ -90,14 +90,16 @@ module oc_icache
   // Every lookup accepted now may need its own entry next cycle, and the
   // lookups now in f1 may take entries this cycle. When the free entries do
   // not cover all ports, the ports are admitted in a rotating order.
-  logic signed [COUNT_W+1:0] room_f0;
-  logic        [ PORT_W-1:0] room_ptr_q;
-  logic                      room_short_f0;
+  logic [COUNT_W-1:0] room_f0;
+  logic [COUNT_W-1:0] room_used_f0;
+  logic [ PORT_W-1:0] room_ptr_q;
+  logic               room_short_f0;
 
   always_comb begin
-    room_f0 = (COUNT_W + 2)'(miss_free_f0);
-    for (int p = 0; p < NUM_PORTS; p++) room_f0 -= (COUNT_W + 2)'(lk_valid_f1_q[p]);
-    room_short_f0 = (room_f0 < (COUNT_W + 2)'(NUM_PORTS));
+    room_used_f0 = '0;
+    for (int p = 0; p < NUM_PORTS; p++) room_used_f0 += COUNT_W'(lk_valid_f1_q[p]);
+    room_f0       = (miss_free_f0 > room_used_f0) ? miss_free_f0 - room_used_f0 : '0;
+    room_short_f0 = (room_f0 < COUNT_W'(NUM_PORTS));
   end
 
   always_comb begin
@@ -111,7 +113,7 @@ module oc_icache
         pos_q = (q >= int'(room_ptr_q)) ? q - int'(room_ptr_q) : q + NUM_PORTS - int'(room_ptr_q);
         if (req_valid_f0[q] && (pos_q < pos_p)) rank++;
       end
-      room_ok_f0[p] = req_valid_f0[p] && (!room_short_f0 || ((COUNT_W + 2)'(rank) < room_f0));
+      room_ok_f0[p] = req_valid_f0[p] && (!room_short_f0 || (COUNT_W'(rank) < room_f0));
     end
   end
 
