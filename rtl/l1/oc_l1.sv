@@ -89,6 +89,10 @@ module oc_l1
   localparam int unsigned TGT_W = OC_LDT_W + OC_LANES;
   localparam int unsigned RSP_DEPTH = 2;
   localparam int unsigned BEAT_WORDS = OC_AXI_DATA_W / OC_WORD_W;
+  localparam int unsigned MACRO_ROWS = 256;
+  localparam int unsigned MACRO_ROW_W = $clog2(MACRO_ROWS);
+  localparam int unsigned MACROS = ROWS / MACRO_ROWS;
+  localparam int unsigned MACRO_W = $clog2(MACROS);
 
   typedef enum logic [2:0] {
     ACC_NONE       = 3'd0,
@@ -141,114 +145,126 @@ module oc_l1
   endfunction
 
   // ---- signals ----
-  logic                                               m2_valid_q;
+  logic                                                                  m2_valid_q;
   // The CTA field travels with the request but the L1 never needs it.
   /* verilator lint_off UNUSEDSIGNAL */
-  oc_l1_req_t                                         m2_req_q;
+  oc_l1_req_t                                                            m2_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              SET_W-1:0]            m2_set_q;
-  logic          [              TAG_W-1:0]            m2_tag_q;
-  logic                                               m2_ok;
-  logic                                               m2_go;
-  logic                                               m2_hit;
-  logic          [                    1:0]            m2_hit_way;
-  logic                                               m2_reserved;
-  logic          [                    3:0]            m2_tag_eq;
-  logic                                               m2_merge;
-  logic                                               m2_alloc;
-  logic                                               m2_store;
-  access_e                                            m2_access;
-  logic          [              SET_W-1:0]            set_m1;
-  logic          [              SET_W-1:0]            tag_rd_set;
+  logic          [              SET_W-1:0]                               m2_set_q;
+  logic          [              TAG_W-1:0]                               m2_tag_q;
+  logic                                                                  m2_ok;
+  logic                                                                  m2_go;
+  logic                                                                  m2_hit;
+  logic          [                    1:0]                               m2_hit_way;
+  logic                                                                  m2_reserved;
+  logic          [                    3:0]                               m2_tag_eq;
+  logic                                                                  m2_merge;
+  logic                                                                  m2_alloc;
+  logic                                                                  m2_store;
+  access_e                                                               m2_access;
+  logic          [              SET_W-1:0]                               set_m1;
+  logic          [              SET_W-1:0]                               tag_rd_set;
 
-  logic          [                    3:0][TAG_W-1:0] tags_m2;
-  logic          [                    3:0]            valid_m2;
-  logic          [                    3:0]            reserved_m2;
-  logic          [                    1:0]            victim_m2;
-  logic                                               victim_ok_m2;
+  logic          [                    3:0][  TAG_W-1:0]                  tags_m2;
+  logic          [                    3:0]                               valid_m2;
+  logic          [                    3:0]                               reserved_m2;
+  logic          [                    1:0]                               victim_m2;
+  logic                                                                  victim_ok_m2;
 
-  logic                                               mshr_hit_m2;
-  logic                                               mshr_full_m2;
-  logic                                               mshr_free_m2;
-  logic                                               mshr_busy;
-  logic                                               wr_ready_m2;
-  logic                                               wr_pending_m2;
-  logic                                               wr_busy;
-  logic                                               wr_inv;
-  logic          [              SET_W-1:0]            wr_inv_set;
-  logic          [                    1:0]            wr_inv_way;
+  logic                                                                  mshr_hit_m2;
+  logic                                                                  mshr_full_m2;
+  logic                                                                  mshr_free_m2;
+  logic                                                                  mshr_busy;
+  logic                                                                  wr_ready_m2;
+  logic                                                                  wr_pending_m2;
+  logic                                                                  wr_busy;
+  logic                                                                  wr_inv;
+  logic          [              SET_W-1:0]                               wr_inv_set;
+  logic          [                    1:0]                               wr_inv_way;
 
-  logic                                               fill_valid;
-  logic          [              SET_W-1:0]            fill_set;
-  logic          [                    1:0]            fill_way;
-  logic          [                    1:0]            fill_beat;
-  logic          [      OC_AXI_DATA_W-1:0]            fill_data;
+  logic                                                                  fill_valid;
+  logic          [              SET_W-1:0]                               fill_set;
+  logic          [                    1:0]                               fill_way;
+  logic          [                    1:0]                               fill_beat;
+  logic          [      OC_AXI_DATA_W-1:0]                               fill_data;
 
-  logic                                               sv_ready;
-  logic                                               sv_push;
-  logic          [          OC_MSHR_W-1:0]            sv_idx;
-  logic          [  $clog2(TARGETS+1)-1:0]            sv_count;
-  logic          [              SET_W-1:0]            sv_set_in;
-  logic          [                    1:0]            sv_way_in;
-  logic                                               sv_err_in;
-  logic                                               sv_decerr_in;
-  logic                                               sv_drop_in;
-  logic                                               sv_rd_req;
-  logic          [              SET_W-1:0]            sv_set;
-  logic          [                    1:0]            sv_way;
-  logic                                               sv_rd_gnt;
-  logic                                               sv_upd;
-  logic                                               sv_install;
-  logic                                               sv_tgt_rd;
-  logic          [          OC_MSHR_W-1:0]            sv_tgt_idx;
-  logic          [    $clog2(TARGETS)-1:0]            sv_tgt_slot;
-  logic          [              TGT_W-1:0]            sv_tgt;
-  logic                                               sv_release;
-  logic          [          OC_MSHR_W-1:0]            sv_release_idx;
-  logic                                               sv_rsp_valid;
-  oc_l1_rsp_t                                         sv_rsp;
-  logic                                               sv_busy;
+  logic                                                                  sv_ready;
+  logic                                                                  sv_push;
+  logic          [          OC_MSHR_W-1:0]                               sv_idx;
+  logic          [  $clog2(TARGETS+1)-1:0]                               sv_count;
+  logic          [              SET_W-1:0]                               sv_set_in;
+  logic          [                    1:0]                               sv_way_in;
+  logic                                                                  sv_err_in;
+  logic                                                                  sv_decerr_in;
+  logic                                                                  sv_drop_in;
+  logic                                                                  sv_rd_req;
+  logic          [              SET_W-1:0]                               sv_set;
+  logic          [                    1:0]                               sv_way;
+  logic                                                                  sv_rd_gnt;
+  logic                                                                  sv_upd;
+  logic                                                                  sv_install;
+  logic                                                                  sv_tgt_rd;
+  logic          [          OC_MSHR_W-1:0]                               sv_tgt_idx;
+  logic          [    $clog2(TARGETS)-1:0]                               sv_tgt_slot;
+  logic          [              TGT_W-1:0]                               sv_tgt;
+  logic                                                                  sv_release;
+  logic          [          OC_MSHR_W-1:0]                               sv_release_idx;
+  logic                                                                  sv_rsp_valid;
+  oc_l1_rsp_t                                                            sv_rsp;
+  logic                                                                  sv_busy;
 
-  logic                                               m3_valid_q;
-  access_e                                            m3_access_q;
-  bank_rows_t                                         m3_rows_q;
-  logic          [      OC_SMEM_BANKS-1:0]            m3_banks_q;
-  logic          [          OC_LINE_W-1:0]            m3_data_q;
-  logic          [           OC_LDT_W-1:0]            m3_ldt_q;
-  oc_lane_mask_t                                      m3_lanes_q;
-  logic                                               m3_array;
-  logic                                               m3_rsp;
-  logic                                               m3_gnt;
-  logic                                               m3_go;
-  logic                                               rsp_credit;
+  logic                                                                  m3_valid_q;
+  access_e                                                               m3_access_q;
+  bank_rows_t                                                            m3_rows_q;
+  logic          [      OC_SMEM_BANKS-1:0]                               m3_banks_q;
+  logic          [          OC_LINE_W-1:0]                               m3_data_q;
+  logic          [           OC_LDT_W-1:0]                               m3_ldt_q;
+  oc_lane_mask_t                                                         m3_lanes_q;
+  logic                                                                  m3_array;
+  logic                                                                  m3_rsp;
+  logic                                                                  m3_gnt;
+  logic                                                                  m3_go;
+  logic                                                                  rsp_credit;
 
-  logic                                               m4_valid_q;
-  logic                                               m4_array_q;
-  oc_l1_rsp_t                                         m4_rsp;
-  logic          [           OC_LDT_W-1:0]            m4_ldt_q;
-  oc_lane_mask_t                                      m4_lanes_q;
-  logic                                               m4_smem_q;
-  logic                                               m4_err_q;
-  logic                                               rsp_valid;
+  logic                                                                  m4_valid_q;
+  logic                                                                  m4_array_q;
+  oc_l1_rsp_t                                                            m4_rsp;
+  logic          [           OC_LDT_W-1:0]                               m4_ldt_q;
+  oc_lane_mask_t                                                         m4_lanes_q;
+  logic                                                                  m4_smem_q;
+  logic                                                                  m4_err_q;
+  logic                                                                  rsp_valid;
   // Credit counting keeps the response FIFO from overflowing; the checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               rsp_in_ready;
+  logic                                                                  rsp_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               rsp_pop;
-  logic                                               rsp_pick_fifo;
-  logic                                               rsp_hold_fifo_q;
-  oc_l1_rsp_t                                         rsp_head;
-  logic          [$clog2(RSP_DEPTH+1)-1:0]            rsp_count;
+  logic                                                                  rsp_pop;
+  logic                                                                  rsp_pick_fifo;
+  logic                                                                  rsp_hold_fifo_q;
+  oc_l1_rsp_t                                                            rsp_head;
+  logic          [$clog2(RSP_DEPTH+1)-1:0]                               rsp_count;
 
-  logic          [      OC_SMEM_BANKS-1:0]            bank_en;
-  logic          [      OC_SMEM_BANKS-1:0]            bank_wr;
-  bank_rows_t                                         bank_row;
-  bank_words_t                                        bank_wdata;
-  bank_words_t                                        bank_rdata;
-  logic                                               zero_gnt;
-  logic                                               inval_done_q;
-  logic                                               hit_q;
-  logic                                               miss_q;
+  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0]                  bank_en;
+  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0]                  bank_wr;
+  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][MACRO_ROW_W-1:0] bank_row;
+  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][  OC_WORD_W-1:0] bank_wdata;
+  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][  OC_WORD_W-1:0] macro_rdata;
+  bank_words_t                                                           sv_rdata;
+  bank_words_t                                                           m4_rdata;
+  logic          [      OC_SMEM_BANKS-1:0]                               fill_bank;
+  logic          [              ROW_W-1:0]                               fill_row;
+  logic          [              ROW_W-1:0]                               sv_row;
+  logic          [              ROW_W-1:0]                               zero_row;
+  logic          [            MACRO_W-1:0]                               fill_macro;
+  logic          [            MACRO_W-1:0]                               sv_macro;
+  logic          [            MACRO_W-1:0]                               sv_macro_q;
+  logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m3_macro;
+  logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m4_macro_q;
+  logic                                                                  m3_conflict;
+  logic                                                                  zero_gnt;
+  logic                                                                  inval_done_q;
+  logic                                                                  hit_q;
+  logic                                                                  miss_q;
 
   // ==========================================================================
   // m1: request port and tag read
@@ -483,7 +499,7 @@ module oc_l1
       .sv_l1_set_m          (sv_set),
       .sv_l1_way_m          (sv_way),
       .l1_sv_rd_gnt_m       (sv_rd_gnt),
-      .l1_sv_rdata_m        (bank_rdata),
+      .l1_sv_rdata_m        (sv_rdata),
       .sv_l1_upd_m          (sv_upd),
       .sv_l1_install_m      (sv_install),
       .sv_mshr_tgt_rd_m     (sv_tgt_rd),
@@ -537,35 +553,55 @@ module oc_l1
                || (m3_access_q == ACC_ERROR);
   assign rsp_credit = (32'(rsp_count) + 32'(m4_valid_q)) < RSP_DEPTH;
 
-  // Fill beats first, then the serve read, then m3, then zeroing rows.
-  assign sv_rd_gnt = sv_rd_req && !fill_valid;
-  assign m3_gnt = m3_valid_q && m3_array && !fill_valid && !sv_rd_req && (!m3_rsp || rsp_credit);
+  // ---- bank arbitration ----
+  // Fill beats first, then the serve read, then m3, then zeroing rows. Two
+  // accesses conflict only where they need one macro of one bank.
+  assign fill_row = row_of(fill_set, fill_way, lc_l1_split_l);
+  assign sv_row = row_of(sv_set, sv_way, lc_l1_split_l);
+  assign fill_macro = fill_row[ROW_W-1-:MACRO_W];
+  assign sv_macro = sv_row[ROW_W-1-:MACRO_W];
+  assign zero_row = lc_l1_zero_row_l[ROW_W-1:0];
+
+  always_comb begin
+    m3_conflict = 1'b0;
+    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+      fill_bank[bank] = fill_valid && ((bank / BEAT_WORDS) == 32'(fill_beat));
+      m3_macro[bank]  = m3_rows_q[bank][ROW_W-1-:MACRO_W];
+      if (m3_banks_q[bank] && fill_bank[bank] && fill_macro == m3_macro[bank]) m3_conflict = 1'b1;
+      if (m3_banks_q[bank] && sv_rd_gnt && sv_macro == m3_macro[bank]) m3_conflict = 1'b1;
+    end
+  end
+
+  assign sv_rd_gnt = sv_rd_req && !(fill_valid && fill_macro == sv_macro);
+  assign m3_gnt = m3_valid_q && m3_array && !m3_conflict && (!m3_rsp || rsp_credit);
   assign m3_go = m3_valid_q && (m3_array ? m3_gnt : rsp_credit);
   assign zero_gnt = lc_l1_zero_valid_l && !fill_valid && !sv_rd_req && !(m3_valid_q && m3_array);
   assign l1_lc_zero_ready_m = zero_gnt;
 
   always_comb begin
     for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
-      bank_en[bank]    = 1'b0;
-      bank_wr[bank]    = 1'b0;
-      bank_row[bank]   = ROW_W'(lc_l1_zero_row_l);
-      bank_wdata[bank] = '0;
-      if (fill_valid) begin
-        bank_en[bank]    = (bank / BEAT_WORDS) == 32'(fill_beat);
-        bank_wr[bank]    = 1'b1;
-        bank_row[bank]   = row_of(fill_set, fill_way, lc_l1_split_l);
-        bank_wdata[bank] = fill_data[(bank%BEAT_WORDS)*OC_WORD_W+:OC_WORD_W];
-      end else if (sv_rd_req) begin
-        bank_en[bank]  = 1'b1;
-        bank_row[bank] = row_of(sv_set, sv_way, lc_l1_split_l);
-      end else if (m3_gnt) begin
-        bank_en[bank]    = m3_banks_q[bank];
-        bank_wr[bank]    = (m3_access_q == ACC_L1_WRITE) || (m3_access_q == ACC_SMEM_WRITE);
-        bank_row[bank]   = m3_rows_q[bank];
-        bank_wdata[bank] = m3_data_q[bank*OC_WORD_W+:OC_WORD_W];
-      end else if (zero_gnt) begin
-        bank_en[bank] = 1'b1;
-        bank_wr[bank] = 1'b1;
+      for (int macro = 0; macro < MACROS; macro++) begin
+        bank_en[bank][macro]    = 1'b0;
+        bank_wr[bank][macro]    = 1'b0;
+        bank_row[bank][macro]   = zero_row[MACRO_ROW_W-1:0];
+        bank_wdata[bank][macro] = '0;
+        if (fill_bank[bank] && fill_macro == MACRO_W'(macro)) begin
+          bank_en[bank][macro]    = 1'b1;
+          bank_wr[bank][macro]    = 1'b1;
+          bank_row[bank][macro]   = fill_row[MACRO_ROW_W-1:0];
+          bank_wdata[bank][macro] = fill_data[(bank%BEAT_WORDS)*OC_WORD_W+:OC_WORD_W];
+        end else if (sv_rd_gnt && sv_macro == MACRO_W'(macro)) begin
+          bank_en[bank][macro]  = 1'b1;
+          bank_row[bank][macro] = sv_row[MACRO_ROW_W-1:0];
+        end else if (m3_gnt && m3_banks_q[bank] && m3_macro[bank] == MACRO_W'(macro)) begin
+          bank_en[bank][macro] = 1'b1;
+          bank_wr[bank][macro] = (m3_access_q == ACC_L1_WRITE) || (m3_access_q == ACC_SMEM_WRITE);
+          bank_row[bank][macro] = m3_rows_q[bank][MACRO_ROW_W-1:0];
+          bank_wdata[bank][macro] = m3_data_q[bank*OC_WORD_W+:OC_WORD_W];
+        end else if (zero_gnt && zero_row[ROW_W-1-:MACRO_W] == MACRO_W'(macro)) begin
+          bank_en[bank][macro] = 1'b1;
+          bank_wr[bank][macro] = 1'b1;
+        end
       end
     end
   end
@@ -579,8 +615,26 @@ module oc_l1
       .l1_bank_wr_m3   (bank_wr),
       .l1_bank_row_m3  (bank_row),
       .l1_bank_wdata_m3(bank_wdata),
-      .l1_bank_rdata_m4(bank_rdata)
+      .l1_bank_rdata_m4(macro_rdata)
   );
+
+  // ---- read data, from the macro each reader used ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_macro_q <= '0;
+      m4_macro_q <= '0;
+    end else begin
+      if (sv_rd_gnt) sv_macro_q <= sv_macro;
+      if (m3_gnt) m4_macro_q <= m3_macro;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+      sv_rdata[bank] = macro_rdata[bank][sv_macro_q];
+      m4_rdata[bank] = macro_rdata[bank][m4_macro_q[bank]];
+    end
+  end
 
   // ==========================================================================
   // m4: responses
@@ -611,7 +665,7 @@ module oc_l1
   assign m4_rsp.smem    = m4_smem_q;
   assign m4_rsp.err     = m4_err_q;
   assign m4_rsp.decerr  = 1'b0;
-  assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(bank_rdata) : '0;
+  assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(m4_rdata) : '0;
 
   oc_fifo #(
       .T    (oc_l1_rsp_t),

@@ -5,31 +5,37 @@
 module oc_smem_array
   import oc_pkg::*;
 #(
-    parameter  int unsigned ROWS  = 1024,
-    localparam int unsigned ROW_W = $clog2(ROWS)
+    parameter  int unsigned ROWS        = 1024,
+    localparam int unsigned MACRO_ROWS  = 256,
+    localparam int unsigned MACROS      = ROWS / MACRO_ROWS,
+    localparam int unsigned MACRO_ROW_W = $clog2(MACRO_ROWS)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic [OC_SMEM_BANKS-1:0]                l1_bank_en_m3,
-    input  logic [OC_SMEM_BANKS-1:0]                l1_bank_wr_m3,
-    input  logic [OC_SMEM_BANKS-1:0][    ROW_W-1:0] l1_bank_row_m3,
-    input  logic [OC_SMEM_BANKS-1:0][OC_WORD_W-1:0] l1_bank_wdata_m3,
-    output logic [OC_SMEM_BANKS-1:0][OC_WORD_W-1:0] l1_bank_rdata_m4
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic [OC_SMEM_BANKS-1:0][MACROS-1:0]                  l1_bank_en_m3,
+    input  logic [OC_SMEM_BANKS-1:0][MACROS-1:0]                  l1_bank_wr_m3,
+    input  logic [OC_SMEM_BANKS-1:0][MACROS-1:0][MACRO_ROW_W-1:0] l1_bank_row_m3,
+    input  logic [OC_SMEM_BANKS-1:0][MACROS-1:0][  OC_WORD_W-1:0] l1_bank_wdata_m3,
+    output logic [OC_SMEM_BANKS-1:0][MACROS-1:0][  OC_WORD_W-1:0] l1_bank_rdata_m4
 );
 
+  // Every macro of a bank has its own port, so a fill, a serve read and a
+  // shared pass proceed together when they fall in different macros.
   for (genvar bank = 0; bank < OC_SMEM_BANKS; bank++) begin : g_bank
-    oc_ram_1rw #(
-        .DEPTH(ROWS),
-        .WIDTH(OC_WORD_W)
-    ) u_bank (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .req_en (l1_bank_en_m3[bank]),
-        .wr_en  (l1_bank_wr_m3[bank]),
-        .addr   (l1_bank_row_m3[bank]),
-        .wr_data(l1_bank_wdata_m3[bank]),
-        .rd_data(l1_bank_rdata_m4[bank])
-    );
+    for (genvar macro = 0; macro < MACROS; macro++) begin : g_macro
+      oc_ram_1rw #(
+          .DEPTH(MACRO_ROWS),
+          .WIDTH(OC_WORD_W)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req_en (l1_bank_en_m3[bank][macro]),
+          .wr_en  (l1_bank_wr_m3[bank][macro]),
+          .addr   (l1_bank_row_m3[bank][macro]),
+          .wr_data(l1_bank_wdata_m3[bank][macro]),
+          .rd_data(l1_bank_rdata_m4[bank][macro])
+      );
+    end
   end
 
 endmodule
