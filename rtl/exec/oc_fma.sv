@@ -33,6 +33,7 @@ module oc_fma #(
   localparam int unsigned LZC_W = $clog2(WIN_W + 1);
   localparam int unsigned XEXP_W = EXP_W + 4;
   localparam int unsigned RSH_W = $clog2(PREC_W + 3);
+  localparam int unsigned ALIGN_IDX = (TREE_LEVELS > 0) ? 1 : 0;
   localparam int unsigned BIAS = (1 << (EXP_W - 1)) - 1;
   localparam int unsigned EXP_MAX = (1 << EXP_W) - 1;
 
@@ -58,6 +59,20 @@ module oc_fma #(
   // Functions
   // --------------------------------------------------------------------------
 
+  // Addend placed at the top of the window and shifted right, with the bits
+  // shifted out folded into the jam bit
+  function automatic logic [WIN_W-1:0] align_addend(logic [PREC_W-1:0] sig,
+                                                    logic [SHIFT_W-1:0] shift);
+    logic [WIN_W-1:0] top;
+    logic [WIN_W-1:0] aligned;
+    logic [WIN_W-1:0] lost;
+    top        = {sig, {(WIN_W - PREC_W) {1'b0}}};
+    aligned    = top >> shift;
+    lost       = top & ~({WIN_W{1'b1}} << shift);
+    aligned[0] = aligned[0] | (lost != '0);
+    return aligned;
+  endfunction
+
   // Smear the leading one down, mark it, then encode its position. Depth
   // grows with log2 of the width, unlike a priority scan.
   function automatic logic [LZC_W-1:0] count_leading_zeros(logic [WIN_W-1:0] value);
@@ -77,7 +92,7 @@ module oc_fma #(
   endfunction
 
   // --------------------------------------------------------------------------
-  // Stage 1: unpack, classify, slice products, align the addend
+  // Stage 1: unpack, classify, slice products, alignment distance
   // --------------------------------------------------------------------------
 
   logic sign_a;
@@ -166,18 +181,6 @@ module oc_fma #(
     end
   end
 
-  // ---- addend alignment, beside the multiplier ----
-  logic [WIN_W-1:0] addend_s1;
-
-  always_comb begin
-    logic [WIN_W-1:0] addend_top;
-    logic [WIN_W-1:0] addend_lost;
-    addend_top   = {sig_c, {(WIN_W - PREC_W) {1'b0}}};
-    addend_s1    = addend_top >> shift_s1;
-    addend_lost  = addend_top & ~({WIN_W{1'b1}} << shift_s1);
-    addend_s1[0] = addend_s1[0] | (addend_lost != '0);
-  end
-
   // ---- slice products ----
   rows_t rows_s1;
 
@@ -207,15 +210,37 @@ module oc_fma #(
   assign out_valid = valid_q[LATENCY-1];
 
   // Datapath registers need no reset: each is enabled only by its own valid.
-  rows_t             rows_q  [TREE_LEVELS+1];
-  side_t             side_q  [TREE_LEVELS+1];
-  logic  [WIN_W-1:0] addend_q[TREE_LEVELS+1];
+  rows_t             rows_q  [        TREE_LEVELS+1];
+  side_t             side_q  [        TREE_LEVELS+1];
+  logic  [WIN_W-1:0] addend_q[ALIGN_IDX:TREE_LEVELS];
 
   always_ff @(posedge clk) begin
     if (advance && in_valid) begin
-      rows_q[0]   <= rows_s1;
-      side_q[0]   <= side_s1;
-      addend_q[0] <= addend_s1;
+      rows_q[0] <= rows_s1;
+      side_q[0] <= side_s1;
+    end
+  end
+
+  // ---- addend alignment ----
+  // Beside a product tree the wide shift waits for the first tree level, so
+  // the exponent difference and the shift do not share stage 1.
+  if (ALIGN_IDX == 0) begin : g_align_early
+    always_ff @(posedge clk) begin
+      if (advance && in_valid) addend_q[0] <= align_addend(sig_c, shift_s1);
+    end
+  end else begin : g_align_late
+    logic [ PREC_W-1:0] sig_c_q;
+    logic [SHIFT_W-1:0] shift_q;
+
+    always_ff @(posedge clk) begin
+      if (advance && in_valid) begin
+        sig_c_q <= sig_c;
+        shift_q <= shift_s1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance && valid_q[0]) addend_q[1] <= align_addend(sig_c_q, shift_q);
     end
   end
 
@@ -235,9 +260,14 @@ module oc_fma #(
 
     always_ff @(posedge clk) begin
       if (advance && valid_q[level-1]) begin
-        rows_q[level]   <= rows_sum;
-        side_q[level]   <= side_q[level-1];
-        addend_q[level] <= addend_q[level-1];
+        rows_q[level] <= rows_sum;
+        side_q[level] <= side_q[level-1];
+      end
+    end
+
+    if (level > ALIGN_IDX) begin : g_addend
+      always_ff @(posedge clk) begin
+        if (advance && valid_q[level-1]) addend_q[level] <= addend_q[level-1];
       end
     end
   end
