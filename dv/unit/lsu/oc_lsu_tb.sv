@@ -174,6 +174,10 @@ module oc_lsu_tb;
   int n_fill_err = 0;
   int n_wr_err = 0;
   int max_credit = 0;
+  longint accept_at = 0;
+  longint l1_at = 0;
+  longint rsp_at = 0;
+  longint return_at = 0;
   longint first_pass_cycle = -1;
   longint last_pass_cycle = -1;
 
@@ -714,7 +718,10 @@ module oc_lsu_tb;
     if (rst_n) begin
       // ---- request handshakes, in acceptance order ----
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-        if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) model_accept(sc, sc_lsu_req_c[sc]);
+        if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) begin
+          model_accept(sc, sc_lsu_req_c[sc]);
+          accept_at = cycle;
+        end
       end
       if ($countones(sc_lsu_req_valid_c & lsu_sc_req_ready_m0) > 1)
         fail("two requests accepted in a cycle");
@@ -722,6 +729,7 @@ module oc_lsu_tb;
       // ---- L1 request ----
       if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
         l1_accept(lsu_l1_req_m1);
+        l1_at = cycle;
         if (first_req_cycle < 0) first_req_cycle = cycle;
         last_req_cycle = cycle;
         if (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}) begin
@@ -754,12 +762,15 @@ module oc_lsu_tb;
           end
         end
         rsp_hold = null;
+        rsp_at   = cycle;
       end
 
       // ---- returns, events, faults ----
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-        if (lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc])
+        if (lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc]) begin
           check_return(sc, lsu_sc_ld_rsp_m7[sc]);
+          return_at = cycle;
+        end
       end
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
         if (lsu_sc_event_valid_m[sc]) check_event(sc, lsu_sc_event_m[sc]);
@@ -948,7 +959,14 @@ module oc_lsu_tb;
     seen = ((space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen) - count_before;
     if (seen != exp_requests)
       fail($sformatf("%s: %0d requests, expected %0d", name, seen, exp_requests));
-    else $display("directed %s: %0d requests", name, seen);
+    else
+      $display(
+          "directed %s: %0d requests, accept to L1 %0d cycles, L1 data to return %0d cycles",
+          name,
+          seen,
+          (seen == 1) ? l1_at - accept_at : 0,
+          (seen == 1) ? return_at - rsp_at : 0
+      );
   endtask
 
   // A shared atomic from port 0 on one word or on distinct banks, optionally
@@ -959,15 +977,16 @@ module oc_lsu_tb;
     int count_before;
     int seen;
     int id;
-    count_before = n_passes_seen;
-    req          = '0;
-    req.op       = OC_MEM_ATOM;
-    req.atom     = op;
-    req.space    = OC_SPACE_SHARED;
-    req.cta      = 1;
-    req.wslot    = 3;
-    req.mask     = '1;
-    req.seq      = seq_q[0][3]++;
+    count_before    = n_passes_seen;
+    first_req_cycle = -1;
+    req             = '0;
+    req.op          = OC_MEM_ATOM;
+    req.atom        = op;
+    req.space       = OC_SPACE_SHARED;
+    req.cta         = 1;
+    req.wslot       = 3;
+    req.mask        = '1;
+    req.seq         = seq_q[0][3]++;
     for (int lane = 0; lane < OC_LANES; lane++) begin
       req.addr[lane] = 32'(512 + 4 * stride_words * lane);
       req.data[lane] = 32'(lane + 1);
@@ -996,7 +1015,13 @@ module oc_lsu_tb;
     end else begin
       if (seen != exp_passes)
         fail($sformatf("%s: %0d passes, expected %0d", name, seen, exp_passes));
-      else $display("directed %s: %0d passes", name, seen);
+      else
+        $display(
+            "directed %s: %0d passes in %0d cycles",
+            name,
+            seen,
+            last_req_cycle - first_req_cycle + 1
+        );
     end
   endtask
 
