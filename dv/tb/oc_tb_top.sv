@@ -264,7 +264,8 @@ module oc_tb_top;
   bit          driver_enable;
 
   task automatic drive_descs(bit after_reset);
-    beat_q_t list[$];
+    beat_q_t list     [$];
+    bit      accepted;
     list = after_reset ? descs_after_reset : descs;
     foreach (list[d]) begin
       foreach (list[d][b]) begin
@@ -277,8 +278,12 @@ module oc_tb_top;
         s_axis_cta_tvalid <= 1'b1;
         s_axis_cta_tdata  <= list[d][b];
         s_axis_cta_tlast  <= (b == list[d].size() - 1);
-        @(posedge clk);
-        while (!s_axis_cta_tready) @(posedge clk);
+        // tready is sampled half a cycle before the edge that transfers
+        do begin
+          @(negedge clk);
+          accepted = s_axis_cta_tready;
+          @(posedge clk);
+        end while (!accepted);
       end
       descs_sent++;
     end
@@ -312,8 +317,8 @@ module oc_tb_top;
     pwdata  <= data;
     @(posedge clk);
     penable <= 1'b1;
+    do @(negedge clk); while (!pready);
     @(posedge clk);
-    while (!pready) @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -325,9 +330,9 @@ module oc_tb_top;
     paddr   <= addr;
     @(posedge clk);
     penable <= 1'b1;
-    @(posedge clk);
-    while (!pready) @(posedge clk);
+    do @(negedge clk); while (!pready);
     data = prdata;
+    @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask

@@ -4,7 +4,7 @@
 
 TB_DIR    := dv/tb
 TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
-TB_VFLAGS := --binary --timing --assert -j 4 -O2 -Wno-fatal -Wno-lint -Wno-style \
+TB_VFLAGS := --binary --timing --assert -j $(shell nproc) -O2 -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -CFLAGS -O1
 
 # build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
