@@ -76,11 +76,14 @@ module oc_lsu_chk
         lsu_sc_event_valid_m[sc] |-> lsu_sc_event_m[sc].entered || lsu_sc_event_m[sc].load_done ||
                                      lsu_sc_event_m[sc].store_done);
 
+    a_no_accept_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !lsu_sc_req_ready_m0[sc]);
+
     a_no_return_in_reset :
     assert property (@(posedge clk) !rst_n |-> !lsu_sc_ld_rsp_valid_m7[sc] && !lsu_sc_event_valid_m[sc]);
   end
 
   a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !lsu_l1_req_valid_m1);
+  assert property (@(posedge clk) !rst_n |-> !lsu_l1_req_valid_m1 && !lsu_l1_rsp_ready_m4);
 
 endmodule

@@ -41,9 +41,17 @@ module oc_lsu_arb
     assign grant_m0 = sc_lsu_req_valid_c;
   end
 
-  // The port ready comes from a flop, so the long stall path of the
+  // ---- out of reset ----
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // The port ready comes from flops, so the long stall path of the
   // coalescer ends at the skid register instead of reaching the sub-cores.
-  assign lsu_sc_req_ready_m0 = grant_m0 & {NUM_SUBCORES{!skid_valid_q}};
+  assign lsu_sc_req_ready_m0 = grant_m0 & {NUM_SUBCORES{!skid_valid_q && live_q}};
   assign accept_m0           = (sc_lsu_req_valid_c & lsu_sc_req_ready_m0) != '0;
 
   always_comb begin

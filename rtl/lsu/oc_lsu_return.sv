@@ -96,9 +96,17 @@ module oc_lsu_return
 
   assign advance_m5 = valid_m5_q && line_room_m5 && (!err_first_m5_q || !fault_busy_m5);
 
+  // ---- out of reset ----
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // An aborted atomic enters like a response that carries its remaining
   // lanes without data, and it goes ahead of the L1.
-  assign stage_ready_m4 = !valid_m5_q || advance_m5;
+  assign stage_ready_m4 = live_q && (!valid_m5_q || advance_m5);
   assign ret_co_abort_ready_m3 = stage_ready_m4;
   assign lsu_l1_rsp_ready_m4 = stage_ready_m4 && !co_ret_abort_valid_m3;
   assign accept_m4 = stage_ready_m4 && (co_ret_abort_valid_m3 || l1_lsu_rsp_valid_m4);
