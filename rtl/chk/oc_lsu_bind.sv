@@ -23,5 +23,10 @@ bind oc_lsu oc_lsu_chk #(
     .lsu_l1_rsp_ready_m4   (lsu_l1_rsp_ready_m4),
     .l1_lsu_wr_rsp_valid_a (l1_lsu_wr_rsp_valid_a),
     .ldt_busy_q            (ldt_busy_q),
-    .wt_head_valid_a       (wt_head_valid_a)
+    .wt_head_valid_a       (wt_head_valid_a),
+    .wt_done_lost_a        (wt_done_lost_a),
+    .co_ldt_alloc_m2       (co_ldt_alloc_m2),
+    .ldt_co_free_idx_m2    (ldt_co_free_idx_m2),
+    .l1q_wt_push_m4        (l1q_wt_push_m4),
+    .wt_l1q_ready_m4       (wt_l1q_ready_m4)
 );

@@ -25,7 +25,12 @@ module oc_lsu_chk
     input logic                               lsu_l1_rsp_ready_m4,
     input logic                               l1_lsu_wr_rsp_valid_a,
     input logic          [OC_LDT_ENTRIES-1:0] ldt_busy_q,
-    input logic                               wt_head_valid_a
+    input logic                               wt_head_valid_a,
+    input logic          [  NUM_SUBCORES-1:0] wt_done_lost_a,
+    input logic                               co_ldt_alloc_m2,
+    input logic          [      OC_LDT_W-1:0] ldt_co_free_idx_m2,
+    input logic                               l1q_wt_push_m4,
+    input logic                               wt_l1q_ready_m4
 );
 
   // ---- one instruction accepted a cycle ----
@@ -58,6 +63,16 @@ module oc_lsu_chk
   a_rsp_busy_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4 |-> ldt_busy_q[l1_lsu_rsp_m4.ldt_idx]);
+
+  a_ldt_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) co_ldt_alloc_m2 |-> !ldt_busy_q[ldt_co_free_idx_m2]);
+
+  // ---- write tracker and store-done queues never overflow ----
+  a_wt_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) l1q_wt_push_m4 |-> wt_l1q_ready_m4);
+
+  a_store_done_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_done_lost_a == '0);
 
   a_wr_rsp_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_wr_rsp_valid_a |-> wt_head_valid_a);

@@ -83,6 +83,7 @@ module oc_lsu
   // verilator lint_off UNUSEDSIGNAL
   logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q;
   logic                                  wt_head_valid_a;
+  logic             [  NUM_SUBCORES-1:0] wt_done_lost_a;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  ret_fault_fire_m5;
   oc_fault_t                             ret_fault_m5;
@@ -302,7 +303,8 @@ module oc_lsu
       .wt_ev_valid_a        (wt_ev_valid_a),
       .wt_ev_wslot_a        (wt_ev_wslot_a),
       .ev_wt_pop_a          (ev_wt_pop_a),
-      .wt_head_valid_a      (wt_head_valid_a)
+      .wt_head_valid_a      (wt_head_valid_a),
+      .wt_done_lost_a       (wt_done_lost_a)
   );
 
   // ==========================================================================

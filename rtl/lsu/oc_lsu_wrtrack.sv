@@ -27,8 +27,9 @@ module oc_lsu_wrtrack
     output logic          [NUM_SUBCORES-1:0] wt_ev_valid_a,
     output oc_wslot_t     [NUM_SUBCORES-1:0] wt_ev_wslot_a,
     input  logic          [NUM_SUBCORES-1:0] ev_wt_pop_a,
-    // tracker occupancy for the checker
-    output logic                             wt_head_valid_a
+    // tracker state for the checker
+    output logic                             wt_head_valid_a,
+    output logic          [NUM_SUBCORES-1:0] wt_done_lost_a
 );
 
   localparam int unsigned CREDIT_W = $clog2(LSU_STORE_CREDITS + 1);
@@ -93,12 +94,13 @@ module oc_lsu_wrtrack
     end
   end
 
-  // The credit bounds the queue, so its ready and occupancy are not needed.
+  // The credit bounds the queue; its ready only feeds the checker.
   // verilator lint_off PINCONNECTEMPTY
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_done
     logic take;
     logic give;
     logic push;
+    logic push_ready;
 
     assign take = co_wt_credit_take_m2 && (co_wt_sc_m2 == oc_sc_t'(sc));
     assign give = ev_wt_pop_a[sc];
@@ -116,13 +118,15 @@ module oc_lsu_wrtrack
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (push),
-        .in_ready (),
+        .in_ready (push_ready),
         .in_data  (head_a.id.wslot),
         .out_valid(wt_ev_valid_a[sc]),
         .out_ready(give),
         .out_data (wt_ev_wslot_a[sc]),
         .count    ()
     );
+
+    assign wt_done_lost_a[sc] = push && !push_ready;
   end
   // verilator lint_on PINCONNECTEMPTY
 
