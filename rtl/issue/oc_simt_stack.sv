@@ -314,13 +314,14 @@ module oc_simt_stack
             SS_OP_EXIT: begin
               live_q[w]     <= live_q[w] & ~is_ss_op_mask_i;
               tos_mask_q[w] <= op_active & ~is_ss_op_mask_i;
-              if ((live_q[w] & ~is_ss_op_mask_i) == '0) begin
-                // retiring, nothing left to fetch
-              end else if (((op_active & ~is_ss_op_mask_i) == '0) || op_pop_now) begin
-                pop_pend_q[w] <= 1'b1;
-              end else begin
-                redir_q[w]    <= 1'b1;
-                redir_pc_q[w] <= op_next_pc;
+              // A warp left without lanes retires and fetches nothing more.
+              if ((live_q[w] & ~is_ss_op_mask_i) != '0) begin
+                if (((op_active & ~is_ss_op_mask_i) == '0) || op_pop_now) begin
+                  pop_pend_q[w] <= 1'b1;
+                end else begin
+                  redir_q[w]    <= 1'b1;
+                  redir_pc_q[w] <= op_next_pc;
+                end
               end
             end
             SS_OP_BAR: begin
