@@ -26,7 +26,7 @@ lint: lint-compute lint-inference
 lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module oc_sm $(LINT_WAIVERS) \
 	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS)
-	slang --quiet --top oc_sm -Wextra -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS)
+	slang --quiet --top oc_sm -Wextra -Werror -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS)
 
 # ---- elaboration ----
 elab: elab-compute elab-inference
@@ -44,7 +44,11 @@ include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
 
+# Shared binaries are built once before the tests run side by side
+TEST_PREREQS :=
+
 test:
+	$(MAKE) -j3 $(TEST_PREREQS)
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 formal:

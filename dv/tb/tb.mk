@@ -3,6 +3,7 @@
 # ============================================================================
 
 TB_DIR    := dv/tb
+case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/tests/cases/$(1).run),full-compute)
 TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
 TB_VFLAGS := --binary --timing --assert -j $(shell nproc) -O2 -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -CFLAGS -O1
@@ -21,10 +22,13 @@ $(BUILD)/tb/pnr-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f'
 	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS) $(TB_SRCS) >$(BUILD)/tb/pnr-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb/pnr-$*/build.log; exit 1)
 
-tb-build: $(BUILD)/tb/full-compute/Voc_tb_top
+TB_CONFIGS := $(sort $(foreach c,$(MODEL_CASES),$(call case_config,$(c))))
+TB_BINS    := $(foreach c,$(TB_CONFIGS),$(BUILD)/tb/$(c)/Voc_tb_top)
+TEST_PREREQS += $(TB_BINS) $(MODEL_BIN)
+
+tb-build: $(TB_BINS)
 
 # ---- one top-level test per modelled case ----
-case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/tests/cases/$(1).run),full-compute)
 
 .SECONDEXPANSION:
 top-%: $(BUILD)/model/cases/%/expect.txt $$(BUILD)/tb/$$(call case_config,$$*)/Voc_tb_top

@@ -42,8 +42,13 @@ module oc_ram_1r1w #(
     assign wr_row_sel = '0;
   end
 
-  assign wr_data_pad = PAD_W'(wr_data);
-  assign wr_mask_pad = PAD_W'(wr_mask);
+  if (PAD_W > WIDTH) begin : g_pad
+    assign wr_data_pad = {{(PAD_W - WIDTH){1'b0}}, wr_data};
+    assign wr_mask_pad = {{(PAD_W - WIDTH){1'b0}}, wr_mask};
+  end else begin : g_exact
+    assign wr_data_pad = wr_data;
+    assign wr_mask_pad = wr_mask;
+  end
 
   // The unused rclk/wclk split is kept: both ports run on the core clock.
   for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -36,7 +36,11 @@ module oc_ram_1rw #(
     assign row_sel = '0;
   end
 
-  assign wr_data_pad = PAD_W'(wr_data);
+  if (PAD_W > WIDTH) begin : g_pad
+    assign wr_data_pad = {{(PAD_W - WIDTH){1'b0}}, wr_data};
+  end else begin : g_exact
+    assign wr_data_pad = wr_data;
+  end
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col

@@ -1,0 +1,79 @@
+# Ocotea-SM
+
+Ocotea-SM is a SIMT streaming multiprocessor for a multi-tenant data-center
+GPU, written in SystemVerilog. Thread blocks (CTAs) arrive as descriptors on
+an AXI4-Stream port and run as warps of 32 threads on four sub-cores. A CTA
+that faults stops alone with a precise error record while the CTAs beside it
+finish.
+
+```
+             s_axis_cta            m_axis_done        s_apb / irq
+                 |                      ^                  |
+            +----v----------------------+------------------v----+
+            |          launch and containment (oc_launch)         |
+            +---+--------------+--------------+--------------+---+
+                |              |              |              |
+          +-----v----+   +-----v----+   +-----v----+   +-----v----+
+          | sub-core |   | sub-core |   | sub-core |   | sub-core |
+          | fetch    |   |   ...    |   |   ...    |   |   ...    |
+          | decode   |<--+ instruction cache, 4 ports (oc_icache) +-->
+          | issue    |   +----------+   +----------+   +----------+
+          | collect  |         |              |              |
+          | ALU/SFU/ |         |              |              |
+          | variant  |         |              |              |
+          | write-bk |         |              |              |
+          +-----+----+         |              |              |
+                |              |              |              |
+            +---v--------------v--------------v--------------v---+
+            |      load-store unit (oc_lsu): checks, coalescing,  |
+            |      shared-memory passes                           |
+            +--------------------------+--------------------------+
+                                       |
+            +--------------------------v--------------------------+
+            |  shared memory and L1 (oc_l1): 32 banks, 64 MSHRs    |
+            +--------------------------+--------------------------+
+                                       |
+                                  m_axi (AXI4, 256-bit)
+```
+
+## Features
+
+- Four sub-cores of 16 warp slots, each with two decoders, a two-entry
+  I-buffer per warp, a six-entry scoreboard per warp, an eight-entry SIMT
+  stack per warp and a greedy-then-oldest two-level scheduler.
+- 64 KB register file per sub-core in four banks of `fakeregfile_128x64`
+  macros, behind eight operand collector units.
+- 16 FP32/INT32 lanes per sub-core with a four-stage fused multiply-add,
+  FP16x2, and INT32 operations; 4 SFU lanes; 4 FP64 FMA lanes (compute build)
+  or 16 INT8 dot-product lanes (inference build).
+- 32 KB 4-way instruction cache with four fetch ports.
+- 128 KB array split per launch into 32, 64 or 96 KB of shared memory and a
+  4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
+- Per-CTA windows, alignment and permission checks, named barriers with a
+  watchdog, kill and drain, and a 16-entry error-record queue read through
+  APB4.
+
+The instruction set, ports, registers and microarchitecture are specified in
+`doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
+
+## Build and test
+
+The flow needs Verilator 5, slang, Yosys with `read_slang`, g++ and Python 3
+with `softfloatpy` and `numpy`. CI runs `bash .ci/run`, which installs the
+Python packages in a virtual environment and then runs:
+
+```
+make lint      # Verilator -Wall and slang on both builds
+make elab      # Yosys: no latch, loop, undriven or multiply driven net
+make test      # unit tests and top-level cases, ends with "N passed, N failed"
+```
+
+Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi
+models of the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7
+through the OpenROAD flow). The file lists are `rtl/oc_sm_compute.f` and
+`rtl/oc_sm_inference.f`, with the macro simulation models in
+`rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
+
+## Measured results
+
+See `doc/known_issues.rst` for what does not work yet.
