@@ -203,7 +203,7 @@ module oc_tb_top;
           pos++;
         end
         if (token[0] == "#") break;
-        beat = token.atohex();
+        void'($sscanf(token, "%h", beat));
         beats.push_back(beat);
       end
       if (beats.size() > 0) begin
