@@ -173,6 +173,7 @@ module oc_tb_axi_mem #(
         if (arsize != 3'd5 || arburst != 2'b01) protocol_errors++;
         if ((araddr % 128) + (64'(arlen) + 1) * BYTES > 128) protocol_errors++;
         if (arlock && excl_monitor) excl_addr[arid] = longint'(araddr);
+        if (debug) $display("AXI %0d: AR id %02x addr %012x len %0d", cycle, arid, araddr, arlen);
         reads.push_back(rd);
         reads_outstanding = reads_outstanding + 1;
         reads_total++;
@@ -183,6 +184,7 @@ module oc_tb_axi_mem #(
       // R: finish the beat on the channel, then maybe offer another
       if (rvalid && !rready) r_stall_cycles++;
       if (rvalid && rready) begin
+        if (debug) $display("AXI %0d: R id %02x resp %0d last %0d", cycle, rid, rresp, rlast);
         r_beats++;
         reads[cur_read].beats_left--;
         reads[cur_read].addr += BYTES;
@@ -225,6 +227,7 @@ module oc_tb_axi_mem #(
         if (awsize != 3'd5 || awburst != 2'b01) protocol_errors++;
         if ((awaddr % 128) + (64'(awlen) + 1) * BYTES > 128) protocol_errors++;
         aw_queue.push_back(wr);
+        if (debug) $display("AXI %0d: AW id %02x addr %012x len %0d", cycle, awid, awaddr, awlen);
         writes_total++;
       end
       awready <= coin(ready_pct) && (aw_queue.size() < 16);

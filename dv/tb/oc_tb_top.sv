@@ -472,6 +472,7 @@ module oc_tb_top;
     if ($value$plusargs("ready_pct=%d", u_mem.ready_pct));
     if ($value$plusargs("resp_pct=%d", u_mem.resp_pct));
     if ($test$plusargs("no_excl")) u_mem.excl_monitor = 1'b0;
+    if ($test$plusargs("axi_debug")) u_mem.debug = 1'b1;
     if (!$value$plusargs("out=%s", out_path)) out_path = "tb_out.txt";
     if ($value$plusargs("mem=%s", path)) load_mem(path);
     if ($value$plusargs("desc=%s", path)) load_descs(path, 1'b0);
