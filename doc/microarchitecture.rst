@@ -98,7 +98,9 @@ entry. After such an instruction the warp waits for the issue stage to give
 its next PC. No fetched instruction is ever discarded, so there is no flush
 path. A fetch is made only for a warp with a free I-buffer entry.
 
-The instruction cache has four fetch ports, one per sub-core. Each port has
+The instruction cache has four fetch ports, one per sub-core. A request
+accepted in cycle t is answered in cycle t + 2 with a hit and its sector or
+with a miss. Each port has
 its own copy of the tags, written together on a refill, so four lookups
 proceed every cycle. The data sits in four sector banks of ``fakeram7_256x256``
 (bank s holds sector s of every line), and ports that read the same row of a
@@ -269,6 +271,19 @@ Fill beats are written as they arrive, the MSHR is freed at the last beat,
 and its targets pass to a serve queue that reads the line once into a
 one-row buffer and serves every target from it. Fills have priority at the
 banks, and ``rready`` drops only while the serve queue is full.
+
+The L1 pipeline has four stages: request and tag read (m1), lookup and
+decision (m2), array access (m3) and response (m4). A request that waits reads
+its tags again every cycle. The decisions for a load are, in order: a hit is
+read; a line with an MSHR takes the load as another target (up to four, and
+never in the cycle of that MSHR's last beat); a line with a reserved way or
+an outstanding write waits; any other load allocates an MSHR and reserves the
+pseudo-LRU victim, or the lowest unreserved way when the victim is reserved.
+A line becomes valid when the serve queue reads it, and a failed or
+invalidated fill releases its way invalid. An MSHR stops matching at its last
+beat, and its index is reused after the serve queue has read its last target.
+Every line write sends all four W beats, with zero strobes on unused words.
+Read addresses alternate between MSHRs and instruction refills.
 
 A load that misses while a write to its line is outstanding waits for the
 write response. A store to a line with an MSHR or a pending serve waits until
