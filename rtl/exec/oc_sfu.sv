@@ -15,7 +15,10 @@ module oc_sfu
     input  logic        wb_sfu_rsp_ready_w
 );
 
-  localparam int unsigned LATENCY = 8;
+  localparam int unsigned LANE_LATENCY = 8;
+  // The request is registered once before the lanes, so the first lane stage
+  // starts from a flop instead of from the collector's dispatch logic.
+  localparam int unsigned LATENCY = LANE_LATENCY + 1;
   // Credits cover the pipeline plus one cycle of queue turnaround
   localparam int unsigned DEPTH = LATENCY + 2;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -28,15 +31,36 @@ module oc_sfu
     oc_wb_tag_t              tag;
   } ctrl_t;
 
-  logic  accept_c;
-  ctrl_t ctrl_c;
+  logic accept_c;
 
   assign accept_c = co_sfu_req_valid_c && sfu_co_req_ready_c;
-  assign ctrl_c = '{
-          chunk: co_sfu_req_c.chunk,
-          last: co_sfu_req_c.last,
-          mask: co_sfu_req_c.mask,
-          tag: co_sfu_req_c.tag
+
+  // --------------------------------------------------------------------------
+  // Request register
+  // --------------------------------------------------------------------------
+
+  logic        req_valid_e0;
+  oc_sfu_req_t req_e0;
+  ctrl_t       ctrl_e0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_e0 <= 1'b0;
+    end else begin
+      req_valid_e0 <= accept_c;
+    end
+  end
+
+  // Payload register needs no reset: it is read only under its valid.
+  always_ff @(posedge clk) begin
+    if (accept_c) req_e0 <= co_sfu_req_c;
+  end
+
+  assign ctrl_e0 = '{
+          chunk: req_e0.chunk,
+          last: req_e0.last,
+          mask: req_e0.mask,
+          tag: req_e0.tag
       };
 
   // --------------------------------------------------------------------------
@@ -50,9 +74,9 @@ module oc_sfu
     oc_sfu_lane u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (accept_c && co_sfu_req_c.mask[lane]),
-        .in_fn        (co_sfu_req_c.fn),
-        .in_x         (co_sfu_req_c.a[lane]),
+        .in_valid     (req_valid_e0 && req_e0.mask[lane]),
+        .in_fn        (req_e0.fn),
+        .in_x         (req_e0.a[lane]),
         .out_valid_e8 (lane_valid_e8[lane]),
         .out_result_e8(lane_result_e8[lane])
     );
@@ -62,21 +86,21 @@ module oc_sfu
   // Control pipeline
   // --------------------------------------------------------------------------
 
-  logic  [LATENCY-1:0] valid_q;
-  ctrl_t               ctrl_q  [LATENCY];
+  logic  [LANE_LATENCY-1:0] valid_q;
+  ctrl_t                    ctrl_q  [LANE_LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[LATENCY-2:0], accept_c};
+      valid_q <= {valid_q[LANE_LATENCY-2:0], req_valid_e0};
     end
   end
 
   // Payload registers need no reset: each is enabled only by its own valid.
   always_ff @(posedge clk) begin
-    if (accept_c) ctrl_q[0] <= ctrl_c;
-    for (int s = 1; s < LATENCY; s++) begin
+    if (req_valid_e0) ctrl_q[0] <= ctrl_e0;
+    for (int s = 1; s < LANE_LATENCY; s++) begin
       if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
     end
   end
@@ -91,10 +115,10 @@ module oc_sfu
   logic        [COUNT_W-1:0] inflight;
 
   always_comb begin
-    push_rsp.chunk = ctrl_q[LATENCY-1].chunk;
-    push_rsp.last  = ctrl_q[LATENCY-1].last;
-    push_rsp.mask  = ctrl_q[LATENCY-1].mask;
-    push_rsp.tag   = ctrl_q[LATENCY-1].tag;
+    push_rsp.chunk = ctrl_q[LANE_LATENCY-1].chunk;
+    push_rsp.last  = ctrl_q[LANE_LATENCY-1].last;
+    push_rsp.mask  = ctrl_q[LANE_LATENCY-1].mask;
+    push_rsp.tag   = ctrl_q[LANE_LATENCY-1].tag;
     push_rsp.data  = lane_result_e8;
   end
 
@@ -104,7 +128,7 @@ module oc_sfu
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_q[LATENCY-1]),
+      .in_valid (valid_q[LANE_LATENCY-1]),
       .in_ready (queue_in_ready),
       .in_data  (push_rsp),
       .out_valid(sfu_wb_rsp_valid_e8),
@@ -113,7 +137,7 @@ module oc_sfu
       .count    (queue_count)
   );
 
-  assign inflight           = COUNT_W'($countones(valid_q));
+  assign inflight           = COUNT_W'($countones({valid_q, req_valid_e0}));
   assign sfu_co_req_ready_c = (queue_count + inflight) < COUNT_W'(DEPTH);
 
   // The lane valids repeat the control pipeline and the queue never refuses
