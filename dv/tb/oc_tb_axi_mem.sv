@@ -55,6 +55,7 @@ module oc_tb_axi_mem #(
   int unsigned ready_pct = 80;  // chance a ready is high in a cycle
   int unsigned resp_pct = 80;  // chance a pending response is offered
   bit          excl_monitor = 1'b1;
+  bit          debug = 1'b0;
   int unsigned max_reads = 1000;
 
   // Error ranges: reads and writes answered SLVERR (2) or DECERR (3)
