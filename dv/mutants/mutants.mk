@@ -1,0 +1,13 @@
+# ============================================================================
+# mutants.mk : one-line RTL mutants against the unit tests
+# ============================================================================
+
+MUTANT_DIR  := dv/mutants
+MUTANT_REV  ?= HEAD
+MUTANT_JOBS ?= 3
+MUTANT_IDS  ?=
+
+.PHONY: mutants
+mutants:
+	$(or $(PYTHON),python3) $(MUTANT_DIR)/run_mutants.py --rev $(MUTANT_REV) --jobs $(MUTANT_JOBS) \
+	  --work $(or $(BUILD),build)/mutants $(MUTANT_IDS)
