@@ -144,15 +144,33 @@ module oc_tb_axi_mem #(
     return longint'($urandom_range(lat_max, lat_min));
   endfunction
 
+  // Outputs change at the falling edge, half a cycle after the decision, so
+  // the design and its bound checkers never see them change on a rising edge.
+  logic awready_n, wready_n, bvalid_n, arready_n, rvalid_n, rlast_n;
+  logic [ID_W-1:0] bid_n, rid_n;
+  logic [1:0] bresp_n, rresp_n;
+  logic [DATA_W-1:0] rdata_n;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      {awready, wready, bvalid, arready, rvalid, rlast} <= '0;
+    end else begin
+      {awready, wready, bvalid, arready, rvalid, rlast} <= {
+        awready_n, wready_n, bvalid_n, arready_n, rvalid_n, rlast_n
+      };
+      {bid, rid, bresp, rresp, rdata} <= {bid_n, rid_n, bresp_n, rresp_n, rdata_n};
+    end
+  end
+
   // ---- channel process ----
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awready <= 1'b0;
-      wready  <= 1'b0;
-      bvalid  <= 1'b0;
-      arready <= 1'b0;
-      rvalid  <= 1'b0;
-      rlast   <= 1'b0;
+      awready_n <= 1'b0;
+      wready_n  <= 1'b0;
+      bvalid_n  <= 1'b0;
+      arready_n <= 1'b0;
+      rvalid_n  <= 1'b0;
+      rlast_n   <= 1'b0;
       reads.delete();
       aw_queue.delete();
       b_queue.delete();
@@ -180,7 +198,7 @@ module oc_tb_axi_mem #(
         reads_total++;
         if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
       end
-      arready <= coin(ready_pct) && (reads.size() < max_reads);
+      arready_n <= coin(ready_pct) && (reads.size() < max_reads);
 
       // R: finish the beat on the channel, then maybe offer another
       if (rvalid && !rready) r_stall_cycles++;
@@ -194,7 +212,7 @@ module oc_tb_axi_mem #(
           reads_outstanding = reads_outstanding - 1;
         end
         cur_read = -1;
-        rvalid <= 1'b0;
+        rvalid_n <= 1'b0;
       end
       if (!(rvalid && !rready) && cur_read < 0 && coin(resp_pct)) begin
         int ready_idx[$];
@@ -207,11 +225,11 @@ module oc_tb_axi_mem #(
           resp = error_for(reads[pick].addr, 1'b0);
           if (resp == 2'b00 && reads[pick].excl && excl_monitor) resp = 2'b01;
           cur_read = pick;
-          rvalid <= 1'b1;
-          rid    <= reads[pick].id;
-          rdata  <= (resp[1]) ? {DATA_W{1'bx}} : data;
-          rresp  <= resp;
-          rlast  <= (reads[pick].beats_left == 1);
+          rvalid_n <= 1'b1;
+          rid_n    <= reads[pick].id;
+          rdata_n  <= (resp[1]) ? {DATA_W{1'bx}} : data;
+          rresp_n  <= resp;
+          rlast_n  <= (reads[pick].beats_left == 1);
         end
       end
 
@@ -231,7 +249,7 @@ module oc_tb_axi_mem #(
         if (debug) $display("AXI %0d: AW id %02x addr %012x len %0d", cycle, awid, awaddr, awlen);
         writes_total++;
       end
-      awready <= coin(ready_pct) && (aw_queue.size() < 16);
+      awready_n <= coin(ready_pct) && (aw_queue.size() < 16);
 
       // W, in AW order
       if (wvalid && wready) begin
@@ -259,18 +277,18 @@ module oc_tb_axi_mem #(
           end
         end
       end
-      wready <= coin(ready_pct) && (aw_queue.size() > 0);
+      wready_n <= coin(ready_pct) && (aw_queue.size() > 0);
 
       // B, in order
       if (bvalid && bready) begin
         void'(b_queue.pop_front());
-        bvalid <= 1'b0;
+        bvalid_n <= 1'b0;
       end else if (!bvalid && b_queue.size() > 0 && b_queue[0].ready_at <= cycle && coin(
               resp_pct
           )) begin
-        bvalid <= 1'b1;
-        bid    <= b_queue[0].id;
-        bresp  <= b_queue[0].resp;
+        bvalid_n <= 1'b1;
+        bid_n    <= b_queue[0].id;
+        bresp_n  <= b_queue[0].resp;
       end
     end
   end
