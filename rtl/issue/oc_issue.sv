@@ -267,12 +267,23 @@ module oc_issue
   oc_lane_mask_t [WARP_SLOTS-1:0] active;
   logic          [WARP_SLOTS-1:0] ss_busy;
   logic          [WARP_SLOTS-1:0] ss_bar_wait;
-  logic          [WARP_SLOTS-1:0] ss_full;
-  logic                           ss_op_valid;
-  oc_ss_op_e                      ss_op;
-  oc_lane_mask_t                  pick_exec;
-  logic                           retire_valid;
-  oc_wslot_t                      retire_wslot;
+  logic          [WARP_SLOTS-1:0] ss_ovf;
+  oc_pc_t        [WARP_SLOTS-1:0] head_pc;
+  oc_pc_t        [WARP_SLOTS-1:0] head_target;
+  oc_pc_t        [WARP_SLOTS-1:0] head_rpc;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      head_pc[w]     = head[w].pc;
+      head_target[w] = head[w].imm[15:0];
+      head_rpc[w]    = head[w].imm[31:16];
+    end
+  end
+  logic          ss_op_valid;
+  oc_ss_op_e     ss_op;
+  oc_lane_mask_t pick_exec;
+  logic          retire_valid;
+  oc_wslot_t     retire_wslot;
 
   oc_simt_stack #(
       .WARP_SLOTS(WARP_SLOTS)
@@ -290,11 +301,14 @@ module oc_issue
       .is_ss_op_mask_i       (pick_exec),
       .is_ss_op_target_i     (pick_instr.imm[15:0]),
       .is_ss_op_rpc_i        (pick_instr.imm[31:16]),
+      .is_ss_head_pc_i       (head_pc),
+      .is_ss_head_target_i   (head_target),
+      .is_ss_head_rpc_i      (head_rpc),
       .lc_sc_bar_release_l   (lc_sc_bar_release_l),
       .ss_is_active_i        (active),
       .ss_is_busy_i          (ss_busy),
       .ss_is_bar_wait_i      (ss_bar_wait),
-      .ss_is_full_i          (ss_full),
+      .ss_is_ovf_i           (ss_ovf),
       .ss_is_retire_valid_i  (retire_valid),
       .ss_is_retire_wslot_i  (retire_wslot),
       .is_fe_redirect_valid_i(is_fe_redirect_valid_i),
@@ -330,7 +344,7 @@ module oc_issue
       mem = (head[w].unit_class == OC_CLASS_LSU);
       faulting[w] = (head[w].cause != OC_CAUSE_NONE);
       to_coll[w] = !ctrl && (exec[w] != '0) && !faulting[w];
-      stack_ovf[w] = (head[w].opcode == OC_OP_BRA) && ss_full[w] && (exec[w] != '0) &&
+      stack_ovf[w] = (head[w].opcode == OC_OP_BRA) && ss_ovf[w] && (exec[w] != '0) &&
                      (exec[w] != active[w]);
 
       // EXIT waits for the warp's memory and writes; BAR and FENCE wait until

@@ -13,4 +13,35 @@ package oc_issue_pkg;
     SS_OP_BAR  = 3'd4   // wait for the barrier release, then pc + 1
   } oc_ss_op_e;
 
+  localparam int unsigned SS_DEPTH = 8;  // entries per warp, bottom included
+  localparam int unsigned SS_SP_W = 3;  // entries below the top
+
+  // ---- stack growth of a diverging branch ----
+  typedef struct packed {
+    logic keep_taken;
+    logic keep_not_taken;
+    logic replace;
+  } oc_ss_split_t;
+
+  // A child that starts at its own reconvergence PC is left out. A top entry
+  // that reconverges where the branch does is replaced by the children. The
+  // bottom entry has no reconvergence PC.
+  function automatic oc_ss_split_t oc_ss_split_plan(
+      input oc_pkg::oc_pc_t pc, input oc_pkg::oc_pc_t target, input oc_pkg::oc_pc_t rpc,
+      input logic top_rpc_valid, input oc_pkg::oc_pc_t top_rpc);
+    oc_ss_split_t plan;
+    plan.keep_taken     = (target != rpc);
+    plan.keep_not_taken = ((pc + oc_pkg::oc_pc_t'(1)) != rpc);
+    plan.replace        = top_rpc_valid && (top_rpc == rpc);
+    return plan;
+  endfunction
+
+  // Entries after the split, counted against the stack depth
+  function automatic logic oc_ss_split_ovf(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp);
+    logic [SS_SP_W:0] after;
+    after = {1'b0, sp} + (SS_SP_W + 1)'(!plan.replace) + (SS_SP_W + 1)'(plan.keep_taken) +
+            (SS_SP_W + 1)'(plan.keep_not_taken);
+    return after > (SS_SP_W + 1)'(SS_DEPTH);
+  endfunction
+
 endpackage

@@ -26,6 +26,11 @@ module oc_simt_stack
     input oc_pc_t        is_ss_op_target_i,
     input oc_pc_t        is_ss_op_rpc_i,
 
+    // branch at the head of each warp, for the overflow check
+    input oc_pc_t [WARP_SLOTS-1:0] is_ss_head_pc_i,
+    input oc_pc_t [WARP_SLOTS-1:0] is_ss_head_target_i,
+    input oc_pc_t [WARP_SLOTS-1:0] is_ss_head_rpc_i,
+
     // barrier release
     input logic [WARP_SLOTS-1:0] lc_sc_bar_release_l,
 
@@ -33,7 +38,7 @@ module oc_simt_stack
     output oc_lane_mask_t [WARP_SLOTS-1:0] ss_is_active_i,
     output logic          [WARP_SLOTS-1:0] ss_is_busy_i,
     output logic          [WARP_SLOTS-1:0] ss_is_bar_wait_i,
-    output logic          [WARP_SLOTS-1:0] ss_is_full_i,
+    output logic          [WARP_SLOTS-1:0] ss_is_ovf_i,
 
     // retire, fetch redirect and reconvergence PC
     output logic                          ss_is_retire_valid_i,
@@ -50,8 +55,8 @@ module oc_simt_stack
     oc_lane_mask_t mask;
   } ss_entry_t;
 
-  localparam int unsigned DEPTH = 8;
-  localparam int unsigned SP_W = 3;
+  localparam int unsigned DEPTH = SS_DEPTH;
+  localparam int unsigned SP_W = SS_SP_W;
   localparam int unsigned SLOT_W = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1;
   localparam int unsigned BANK_LEVELS = DEPTH / 2;
   localparam int unsigned ROWS_USED = WARP_SLOTS * BANK_LEVELS;
@@ -59,7 +64,6 @@ module oc_simt_stack
   localparam int unsigned RAM_DEPTH = (ROWS_USED < 64) ? 64 : ROWS_USED;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned ENTRY_W = $bits(ss_entry_t);
-  localparam logic [SP_W-1:0] SP_PUSH_MAX = SP_W'(DEPTH - 3);
 
   // ---- per-warp state ----
   oc_lane_mask_t [WARP_SLOTS-1:0]           live_q;
@@ -84,27 +88,51 @@ module oc_simt_stack
   logic          [SP_W-1:0] op_sp;
   oc_pc_t                   op_next_pc;
   logic                     op_pop_now;
+  oc_ss_split_t             op_plan;
+  logic                     op_wr_reconv;
+  logic                     op_wr_not_taken;
+  logic                     op_wr_lo;
+  logic                     op_wr_hi;
 
-  assign op_active    = tos_mask_q[op_slot];
-  assign op_sp        = sp_q[op_slot];
-  assign op_taken     = is_ss_op_mask_i & op_active;
+  assign op_active = tos_mask_q[op_slot];
+  assign op_sp = sp_q[op_slot];
+  assign op_taken = is_ss_op_mask_i & op_active;
   assign op_not_taken = op_active & ~is_ss_op_mask_i;
-  assign op_split     = (is_ss_op_i == SS_OP_BRA) && (op_taken != '0) && (op_not_taken != '0);
+  assign op_split = (is_ss_op_i == SS_OP_BRA) && (op_taken != '0) && (op_not_taken != '0);
+
+  assign op_plan = oc_ss_split_plan(
+      is_ss_op_pc_i, is_ss_op_target_i, is_ss_op_rpc_i, op_sp != '0, tos_rpc_q[op_slot]
+  );
+
+  // ---- split writes ----
+  // The old top is stored as the reconvergence entry unless it is replaced or
+  // both children are left out. The not-taken child is stored only below a
+  // taken child; alone it becomes the top.
+  assign op_wr_reconv = op_split && !op_plan.replace &&
+                        (op_plan.keep_taken || op_plan.keep_not_taken);
+  assign op_wr_not_taken = op_split && op_plan.keep_taken && op_plan.keep_not_taken;
+  assign op_wr_lo = op_wr_reconv || op_wr_not_taken;
+  assign op_wr_hi = op_wr_reconv && op_wr_not_taken;
 
   always_comb begin
     op_next_pc = is_ss_op_pc_i + oc_pc_t'(1);
-    if ((is_ss_op_i == SS_OP_BRA) && (op_taken != '0)) op_next_pc = is_ss_op_target_i;
+    if (op_split) begin
+      if (op_plan.keep_taken) op_next_pc = is_ss_op_target_i;
+      else if (!op_plan.keep_not_taken) op_next_pc = is_ss_op_rpc_i;
+    end else if ((is_ss_op_i == SS_OP_BRA) && (op_taken != '0)) begin
+      op_next_pc = is_ss_op_target_i;
+    end
   end
 
-  // The taken path starts at its own reconvergence PC when the target equals
-  // it; that entry is popped at once, as any other entry reaching its RPC.
-  assign op_pop_now = op_split ? (is_ss_op_target_i == is_ss_op_rpc_i) :
-                      ((op_sp != '0) && (op_next_pc == tos_rpc_q[op_slot]));
+  // A split whose children are both left out continues at the reconvergence
+  // PC, which pops a replaced top.
+  assign op_pop_now = op_split ?
+      (op_plan.replace && !op_plan.keep_taken && !op_plan.keep_not_taken) :
+      ((op_sp != '0) && (op_next_pc == tos_rpc_q[op_slot]));
 
   // ---- stack RAM, even and odd levels ----
-  // Level L of warp w sits in bank L[0] at row {w, L[2:1]}. A split writes the
-  // reconvergence entry at the top level and the not-taken entry one above,
-  // which always fall in different banks.
+  // Level L of warp w sits in bank L[0] at row {w, L[2:1]}. A split writes at
+  // most the top level and the one above, which always fall in different banks.
   logic      [1:0]                 ram_wr_en;
   logic      [1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   ss_entry_t [1:0]                 ram_wr_data;
@@ -131,10 +159,15 @@ module oc_simt_stack
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      ram_wr_en[b] = is_ss_op_valid_i && op_split;
-      ram_wr_addr[b] = (op_sp[0] == b[0]) ? row_of(is_ss_op_wslot_i, op_sp) :
-          row_of(is_ss_op_wslot_i, op_sp + SP_W'(1));
-      ram_wr_data[b] = (op_sp[0] == b[0]) ? entry_reconv : entry_not_taken;
+      if (op_sp[0] == b[0]) begin
+        ram_wr_en[b]   = is_ss_op_valid_i && op_wr_lo;
+        ram_wr_addr[b] = row_of(is_ss_op_wslot_i, op_sp);
+        ram_wr_data[b] = op_wr_reconv ? entry_reconv : entry_not_taken;
+      end else begin
+        ram_wr_en[b]   = is_ss_op_valid_i && op_wr_hi;
+        ram_wr_addr[b] = row_of(is_ss_op_wslot_i, op_sp + SP_W'(1));
+        ram_wr_data[b] = entry_not_taken;
+      end
     end
   end
 
@@ -206,15 +239,13 @@ module oc_simt_stack
   ss_entry_t     rd_entry;
   oc_lane_mask_t rd_mask;
   logic          rd_apply;
-  logic          rd_again;
+  logic          rd_empty;
 
   assign rd_entry = ss_entry_t'(ram_rd_data[rd_bank_q]);
   assign rd_mask = rd_entry.mask & live_q[SLOT_W'(rd_wslot_q)];
   assign rd_apply = rd_valid_q && pop_busy_q[SLOT_W'(rd_wslot_q)] && !is_ss_flush_i[SLOT_W'(rd_wslot_q)];
-  // Pop again when the revealed entry lost every lane to EXIT or already
-  // sits at its own reconvergence PC.
-  assign rd_again = (rd_mask == '0) ||
-                    ((sp_q[SLOT_W'(rd_wslot_q)] != SP_W'(1)) && (rd_entry.pc == rd_entry.rpc));
+  // Pop again when the revealed entry lost every lane to EXIT.
+  assign rd_empty = (rd_mask == '0);
 
   // ---- redirect arbitration ----
   logic      [WARP_SLOTS-1:0] redir_grant;
@@ -286,7 +317,7 @@ module oc_simt_stack
           tos_rpc_q[w]  <= rd_entry.rpc;
           sp_q[w]       <= sp_q[w] - SP_W'(1);
           pop_busy_q[w] <= 1'b0;
-          if (!rd_again) begin
+          if (!rd_empty) begin
             pop_pend_q[w] <= 1'b0;
             redir_q[w]    <= 1'b1;
             redir_pc_q[w] <= rd_entry.pc;
@@ -298,11 +329,11 @@ module oc_simt_stack
         end else if (op_here[w]) begin
           case (is_ss_op_i)
             SS_OP_BRA: begin
-              // A split on a full stack never arrives: issue faults the warp.
-              if (op_split) begin
-                tos_mask_q[w] <= op_taken;
+              // A split that overflows never arrives: issue faults the warp.
+              if (op_split && (op_plan.keep_taken || op_plan.keep_not_taken)) begin
+                tos_mask_q[w] <= op_plan.keep_taken ? op_taken : op_not_taken;
                 tos_rpc_q[w]  <= is_ss_op_rpc_i;
-                sp_q[w]       <= sp_q[w] + SP_W'(2);
+                sp_q[w]       <= sp_q[w] + SP_W'(op_wr_lo) + SP_W'(op_wr_hi);
               end
               if (op_pop_now) begin
                 pop_pend_q[w] <= 1'b1;
@@ -360,12 +391,21 @@ module oc_simt_stack
   end
 
   // ---- outputs ----
+  oc_ss_split_t [WARP_SLOTS-1:0] head_plan;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      head_plan[w] = oc_ss_split_plan(is_ss_head_pc_i[w], is_ss_head_target_i[w],
+                                      is_ss_head_rpc_i[w], sp_q[w] != '0, tos_rpc_q[w]);
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
       ss_is_active_i[w]    = tos_mask_q[w];
       ss_is_busy_i[w]      = pop_pend_q[w] || pop_busy_q[w] || redir_q[w] || bar_wait_q[w];
       ss_is_bar_wait_i[w]  = bar_wait_q[w];
-      ss_is_full_i[w]      = (sp_q[w] > SP_PUSH_MAX);
+      ss_is_ovf_i[w]       = oc_ss_split_ovf(head_plan[w], sp_q[w]);
       ss_fe_rpc_valid_i[w] = (sp_q[w] != '0);
       ss_fe_rpc_i[w]       = tos_rpc_q[w];
     end

@@ -33,7 +33,7 @@ module oc_simt_stack_fv
   // ---- design ----
   oc_lane_mask_t [WARPS-1:0] active;
   logic          [WARPS-1:0] busy;
-  logic          [WARPS-1:0] full;
+  logic          [WARPS-1:0] ovf;
   logic                      op_valid;
 
   oc_simt_stack #(
@@ -52,11 +52,14 @@ module oc_simt_stack_fv
       .is_ss_op_mask_i       (op_mask_i),
       .is_ss_op_target_i     (op_target_i),
       .is_ss_op_rpc_i        (op_rpc_i),
+      .is_ss_head_pc_i       ({WARPS{op_pc_i}}),
+      .is_ss_head_target_i   ({WARPS{op_target_i}}),
+      .is_ss_head_rpc_i      ({WARPS{op_rpc_i}}),
       .lc_sc_bar_release_l   (bar_release_i),
       .ss_is_active_i        (active),
       .ss_is_busy_i          (busy),
       .ss_is_bar_wait_i      (),
-      .ss_is_full_i          (full),
+      .ss_is_ovf_i           (ovf),
       .ss_is_retire_valid_i  (),
       .ss_is_retire_wslot_i  (),
       .is_fe_redirect_valid_i(),
@@ -70,13 +73,24 @@ module oc_simt_stack_fv
   oc_lane_mask_t             op_active;
   oc_lane_mask_t             op_taken;
   logic                      op_split;
+  logic                      keep_taken;
+  logic                      keep_not_taken;
+  logic                      replace;
 
   assign op_active = active[op_wslot_i[0]];
   assign op_taken = op_active & op_mask_i;
   assign op_split = (op_i == SS_OP_BRA) && (op_taken != '0) && (op_taken != op_active);
   // A warp issues only when it is alive, settled, and a split fits the stack.
   assign op_valid  = op_valid_i && alive_q[op_wslot_i[0]] && !busy[op_wslot_i[0]] &&
-                     !init_valid_i && !flush_i[op_wslot_i[0]] && !(op_split && full[op_wslot_i[0]]);
+                     !init_valid_i && !flush_i[op_wslot_i[0]] && !(op_split && ovf[op_wslot_i[0]]);
+
+  // Growth rules: a child at its own reconvergence PC is left out, a top
+  // reconverging at the same PC is replaced. The top's reconvergence PC is
+  // read from the design, the proof is about the masks.
+  assign keep_taken = (op_target_i != op_rpc_i);
+  assign keep_not_taken = ((op_pc_i + 1'b1) != op_rpc_i);
+  assign replace = (u_dut.sp_q[op_wslot_i[0]] != '0) &&
+                   (u_dut.tos_rpc_q[op_wslot_i[0]] == op_rpc_i);
 
   always_comb begin
     assume (init_wslot_i < oc_wslot_t'(WARPS));
@@ -103,9 +117,10 @@ module oc_simt_stack_fv
 
   // ---- reference: masks and parent level per stack level ----
   // Level d of warp w holds the mask that the design must return when it
-  // pops back to d, and the level that contains it. A split writes the
-  // parent at the top level and the not-taken child above it; the taken
-  // child becomes the new top.
+  // pops back to d, and the level that contains it. A split keeps the parent
+  // at the top level unless it is replaced, stores the not-taken child above
+  // it when the taken child is kept too, and the first kept child becomes the
+  // new top.
   localparam int unsigned LVL_W = 3;
 
   oc_lane_mask_t [WARPS-1:0][DEPTH-1:0]            level_q;
@@ -126,9 +141,9 @@ module oc_simt_stack_fv
       split_w_q     <= '0;
       split_taken_q <= '0;
     end else begin
-      split_q       <= op_valid && op_split;
+      split_q       <= op_valid && op_split && (keep_taken || keep_not_taken);
       split_w_q     <= op_wslot_i[0];
-      split_taken_q <= op_taken;
+      split_taken_q <= keep_taken ? op_taken : (op_active & ~op_taken);
       for (int w = 0; w < WARPS; w++) begin
         logic [LVL_W-1:0] top;
         top = depth_q[w][LVL_W-1:0];
@@ -137,12 +152,22 @@ module oc_simt_stack_fv
           depth_q[w]      <= '0;
           top_parent_q[w] <= '0;
         end else if (op_valid && op_split && (op_wslot_i == oc_wslot_t'(w))) begin
-          level_q[w][top]       <= op_active;
-          parent_q[w][top]      <= top_parent_q[w];
-          level_q[w][top+1'b1]  <= op_active & ~op_taken;
-          parent_q[w][top+1'b1] <= top;
-          top_parent_q[w]       <= top;
-          depth_q[w]            <= depth_q[w] + 4'd2;
+          if (!replace && (keep_taken || keep_not_taken)) begin
+            level_q[w][top]  <= op_active;
+            parent_q[w][top] <= top_parent_q[w];
+            top_parent_q[w]  <= top;
+            if (keep_taken && keep_not_taken) begin
+              level_q[w][top+1'b1]  <= op_active & ~op_taken;
+              parent_q[w][top+1'b1] <= top;
+              depth_q[w]            <= depth_q[w] + 4'd2;
+            end else begin
+              depth_q[w] <= depth_q[w] + 4'd1;
+            end
+          end else if (replace && keep_taken && keep_not_taken) begin
+            level_q[w][top]  <= op_active & ~op_taken;
+            parent_q[w][top] <= top_parent_q[w];
+            depth_q[w]       <= depth_q[w] + 4'd1;
+          end
         end else if (u_dut.rd_apply && (u_dut.rd_wslot_q == oc_wslot_t'(w))) begin
           depth_q[w]      <= depth_q[w] - 4'd1;
           top_parent_q[w] <= parent_q[w][top-1'b1];
@@ -152,18 +177,25 @@ module oc_simt_stack_fv
   end
 
   // ---- properties ----
+  logic lo_bank;
+
+  assign lo_bank = u_dut.sp_q[op_wslot_i[0]][0];
+
   always_comb begin
     if (rst_n) begin
       // children of a split are disjoint and together form the parent
       if (op_valid && op_split) begin
         a_split_disjoint : assert ((u_dut.op_taken & u_dut.op_not_taken) == '0);
         a_split_union : assert ((u_dut.op_taken | u_dut.op_not_taken) == op_active);
-        a_split_stored :
-        assert (u_dut.ram_wr_en == 2'b11 &&
-                (((u_dut.ram_wr_data[0].mask == op_active) &&
-                  (u_dut.ram_wr_data[1].mask == (op_active & ~op_taken))) ||
-                 ((u_dut.ram_wr_data[1].mask == op_active) &&
-                  (u_dut.ram_wr_data[0].mask == (op_active & ~op_taken)))));
+        a_split_stored_lo :
+        assert ((u_dut.ram_wr_en[lo_bank] ==
+                 ((!replace && (keep_taken || keep_not_taken)) || (keep_taken && keep_not_taken))) &&
+                (!u_dut.ram_wr_en[lo_bank] ||
+                 (u_dut.ram_wr_data[lo_bank].mask == (replace ? (op_active & ~op_taken) : op_active))));
+        a_split_stored_hi :
+        assert ((u_dut.ram_wr_en[!lo_bank] == (!replace && keep_taken && keep_not_taken)) &&
+                (!u_dut.ram_wr_en[!lo_bank] ||
+                 (u_dut.ram_wr_data[!lo_bank].mask == (op_active & ~op_taken))));
       end
 
       // the taken child is the new top

@@ -1,5 +1,6 @@
 # The SIMT stack keeps child masks disjoint with their union equal to the
-# parent, stores both on a split, and returns them on a pop: two warps, the
+# parent, stores the kept entries of a split under the growth rules, and
+# returns them on a pop: two warps, the
 # full eight-entry stacks in the RAM banks. Bounded model check to depth 14,
 # enough for one warp to fill its stack and pop back.
 [options]
