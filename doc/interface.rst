@@ -227,32 +227,39 @@ Reads of unmapped offsets return zero with ``pslverr`` set, and writes to
 them are ignored with ``pslverr`` set. ``pready`` is always high, so every
 access completes in its access phase. RO registers ignore writes.
 
-============= ====== ====== ============ ============================================
-Offset        Name   Access Reset        Fields
-============= ====== ====== ============ ============================================
-0x000         ID     RO     0x4F43534D   block identifier
-0x004         CONFIG RO     see fields   [3:0] sub-cores, [8:4] warp slots,
-                                         [16:9] array KB, [17] build (1 = inference)
-0x008         CTRL   RW     0x0          [0] INVALIDATE: write 1 to invalidate both
-                                         caches; reads 1 until done
-0x00C         STATUS RO     0x0          [4:0] resident CTAs, [8] a descriptor waits,
-                                         [9] invalidate busy, [10] records pending
-0x010         IRQ_STATUS W1C 0x0         [0] error record queued, [1] descriptor
-                                         rejected
-0x014         IRQ_ENABLE RW  0x0         enables for IRQ_STATUS bits
-0x018         STARVE_BOUND RW 0x40       [15:0] scheduler starvation bound, cycles
-0x01C         BAR_WATCHDOG RW 0xF4240    [31:0] barrier watchdog limit, cycles
-0x020         ATOM_RETRY RW  0x10        [7:0] global atomic retry limit
-0x024         KILL_TAG WO    -           write kills every resident CTA with the tag
-0x040         ERR_COUNT RO   0x0         [4:0] records queued
-0x044         ERR_TAG  RO    0x0         head record, section 5.3
-0x048         ERR_INFO RO    0x0         head record
-0x04C         ERR_PC   RO    0x0         head record
-0x050         ERR_LANES RO   0x0         head record
-0x054         ERR_POP  WO    -           any write removes the head record
-0x080 + 8n    CNT_LO   RO    0x0         counter n, bits [31:0]
-0x084 + 8n    CNT_HI   RO    0x0         counter n, bits [63:32]
-============= ====== ====== ============ ============================================
+=========== ============= ====== =========== ====================================================
+Offset      Name          Access Reset       Fields
+=========== ============= ====== =========== ====================================================
+0x000       ID            RO     0x4F43534D  block identifier
+0x004       CONFIG        RO     per build   [3:0] sub-cores, [8:4] warp slots, [16:9] array KB,
+                                             [17] build (1 = inference)
+0x008       CTRL          RW     0x0         [0] INVALIDATE: write 1 to invalidate both caches,
+                                             reads 1 until done; writing 0 has no effect
+0x00C       STATUS        RO     0x0         [4:0] CTA slots in use, [8] a descriptor waits, [9]
+                                             invalidate busy, [10] records pending
+0x010       IRQ_STATUS    W1C    0x0         [0] error record queued (rejections included), [1]
+                                             descriptor rejected; an event in the cycle of a
+                                             clear wins
+0x014       IRQ_ENABLE    RW     0x0         [1:0] enables for IRQ_STATUS
+0x018       STARVE_BOUND  RW     0x40        [15:0] scheduler starvation bound, cycles
+0x01C       BAR_WATCHDOG  RW     0xF4240     [31:0] barrier watchdog limit, cycles; 0 disables
+                                             the watchdog
+0x020       ATOM_RETRY    RW     0x10        [7:0] global atomic retry limit
+0x024       KILL_TAG      WO     -           a write kills every resident CTA with the tag; reads
+                                             0
+0x040       ERR_COUNT     RO     0x0         [4:0] records queued
+0x044       ERR_TAG       RO     0x0         head record, section 5.3; 0 when empty
+0x048       ERR_INFO      RO     0x0         head record; 0 when empty
+0x04C       ERR_PC        RO     0x0         head record; 0 when empty
+0x050       ERR_LANES     RO     0x0         head record; 0 when empty
+0x054       ERR_POP       WO     -           any write removes the head record; no effect when
+                                             empty; reads 0
+0x080 + 8n  CNT_LO        RO     0x0         counter n, bits [31:0]
+0x084 + 8n  CNT_HI        RO     0x0         counter n, bits [63:32]
+=========== ============= ====== =========== ====================================================
+
+The byte strobes apply to the writable registers. Unmapped or unaligned
+offsets set ``pslverr``. ``prdata`` is driven in the access phase.
 
 The counters are listed in the following table. A write to any counter
 offset clears all counters.

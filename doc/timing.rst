@@ -87,11 +87,15 @@ endpoints. ``NUM_CORES`` defaults to 4.
 4 Results
 =========
 
-All figures are taken after synthesis and before placement: the clock is
-ideal, wires have no parasitics and high-fanout nets are not yet buffered.
-Layout will add wire delay, so a unit with less than about 300 ps of setup
-slack here is at risk. Hold slack before clock-tree synthesis is a few
-picoseconds negative on input ports in every unit and is left to the
+All figures are worst setup slack (WNS) at the WC corner, taken after
+synthesis and before placement, with an ideal clock and no wire parasitics.
+Each run gives two figures. The first is the netlist as synthesized. The
+second follows ``repair_design -pre_placement``, which buffers the nets that
+hierarchical synthesis leaves unbuffered across module boundaries (a single
+gate can drive more than a hundred pins there). The second figure is the
+one placement starts from. Layout will add wire delay, so a unit with less
+than about 300 ps here is at risk. Hold slack before clock-tree synthesis is
+a few picoseconds negative on input ports in every unit and is left to the
 layout's hold repair.
 
 4.1 Execution units
@@ -100,20 +104,30 @@ layout's hold repair.
 The execution units were synthesized from the working tree after the fixes
 of section 5. The results are given in the following table.
 
-=================== ========= =========== ====================================
-Unit                Cells     WNS (ps)    Worst path
-=================== ========= =========== ====================================
-oc_alu              @ALU_CELLS @ALU_WNS   @ALU_PATH
-oc_alu_lane         21,052    +428        FFMA operand select into the
-                                          24x12 slice products of stage 1
-oc_variant          @VAR_CELLS @VAR_WNS   @VAR_PATH
-(compute)
-oc_variant          60,609    +921        byte products of the dot-product
-(inference)                               lane, stage 1
-oc_sfu              @SFU_CELLS @SFU_WNS   @SFU_PATH
-oc_sfu_lane         37,387    +324        24x33 product of the sine and
-                                          cosine range reduction, stage c
-=================== ========= =========== ====================================
+=================== ========= ======= ======== =================================
+Unit                Cells     WNS     WNS      Worst path (buffered)
+                              (ps)    buffered
+                                      (ps)
+=================== ========= ======= ======== =================================
+oc_alu              334,235   +62     -37      request opcode (fanout 175 into
+                                               16 lanes) through the FADD and
+                                               FMUL operand select into the
+                                               stage 1 alignment
+oc_alu_lane         21,052    +428    +388     opcode to the stage 1 slice
+                                               products
+oc_variant          133,590   +112    -72      request opcode through the DADD
+(compute)                                      operand swap into the 53x7
+                                               slice products of stage 1
+oc_variant          60,609    +921    +951     byte products of the
+(inference)                                    dot-product lane, stage 1
+oc_sfu              161,149   +183    -36      request operand into the 24x33
+                                               product of the sine and cosine
+                                               range reduction, stage c
+oc_sfu_lane         37,387    +324    +182     as for oc_sfu
+=================== ========= ======= ======== =================================
+
+The oc_sfu row was measured before the request register of section 5 was
+added@SFU_NOTE
 
 4.2 Other units
 ---------------
@@ -122,21 +136,37 @@ The other units were synthesized from a copy of the committed tree at
 commit f20fbfc with their default parameters. The results are given in
 the following table.
 
-=================== ========= =========== ====================================
-Unit                Cells     WNS (ps)    Worst path
-=================== ========= =========== ====================================
-oc_fetch            16,075    +326        ``lc_all_kill_l`` input to the
-                                          fetch request address
-oc_icache           30,060    -2474       refill beat entry to the tag RAM
-                                          write mask: one NOR2 drives 140
-                                          macro mask pins (2.2 ns unbuffered)
-oc_issue            109,352   -1194       I-buffer head through decode,
-                                          the warp scheduler grant and its
-                                          fan-out into the SIMT stack
-oc_writeback        25,417    +425        ALU response input to the
-                                          register-file write data
-@OTHER_ROWS
-=================== ========= =========== ====================================
+=================== ========= ======= ======== =================================
+Unit                Cells     WNS     WNS      Worst path (buffered)
+                              (ps)    buffered
+                                      (ps)
+=================== ========= ======= ======== =================================
+oc_launch           158,012   -32988  -32991   ``rst_n`` input, 11,938 loads and
+                                               unbuffered, into data logic
+                                               and the ``s_apb_pready`` output.
+                                               Without paths from ``rst_n``:
+                                               +574 and +410, barrier table sum
+oc_icache           30,060    -2474   +350     raw: one NOR2 drives 140 tag
+                                               RAM mask pins. Buffered: lookup
+                                               line through the miss unit to
+                                               the line valid bits
+oc_fetch            16,075    +326    +171     ``lc_all_kill_l`` input to the
+                                               fetch request address
+oc_issue            109,352   -1194   -1532    I-buffer head through decode,
+                                               the warp scheduler grant and
+                                               its fan-out into the SIMT stack
+                                               (about 4 ns of logic in one
+                                               cycle)
+oc_opcoll           251,949   +878    +1108    bank arbiter to the ALU request
+                                               through dispatch
+oc_writeback        25,417    +425    +262     ALU response input to the
+                                               register-file write data
+oc_l1               104,318   -4088   +448     raw: one OR3 drives 160 bank
+                                               row selects. Buffered: request
+                                               through the MSHR lookup to
+                                               ``l1_lsu_req_ready_m1``
+oc_lsu              @LSU_ROW
+=================== ========= ======= ======== =================================
 
 5 Changes made for timing
 =========================
@@ -161,17 +191,72 @@ as a single case statement it became one 159,744-bit ROM, which the flow
 refuses above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``). Each bit column is a
 1,792-bit ROM that the flow maps to logic.
 
+The SFU request is registered once before the lanes, so the 24x33
+product of stage c starts from a flop and not from the collector's dispatch
+logic. The unit has ready/valid ports and a result queue, so the extra cycle
+is covered by one more credit (queue depth 11).
+
 On oc_alu_lane the worst slack went from +238 ps to +428 ps. The old
 add-and-normalize stage had +615 ps and now the add stage has +1444 ps,
-the normalize stage +1094 ps and the rounding stage +1022 ps.
-@VAR_CHANGE
+the normalize stage +1094 ps and the rounding stage +1022 ps, so stage 1
+holds all the remaining risk. On oc_variant the late alignment moved the
+worst buffered path from the addend shift (-129 ps) to the slice products
+(-72 ps).
+
+Two changes per unit were tried. The ALU and the FP64 variant still miss
+after buffering, both on stage 1 fed from the request port. The next steps
+are given below.
+
+- oc_alu (latency fixed at four): decode the opcode once in oc_alu and send
+  the lanes ready-made operand selects, to take the 175-pin opcode fan-out
+  off the multiplier and alignment inputs.
+- oc_variant: register the request before the FP64 lanes, as was done for
+  the SFU (one more cycle and one more credit).
 
 6 Layout
 ========
 
-@PNR_TEXT
+``make pnr`` was not started. The reduced configuration holds one sub-core,
+and one sub-core alone holds the three execution units (oc_alu, oc_sfu and
+oc_variant, 629,000 cells before buffering) and one operand collector
+(252,000 cells). The reduced configuration is therefore near 1,000,000
+cells, about 25 times the 40,000 cells that the flow places and routes in
+reasonable time and memory on one machine (about 30,000 cells route in an
+hour and 60,000 cells take 18 GB).
+
+Layout proceeds unit by unit from the same configuration and constraints
+with ``make -C syn pnr-unit TOP=<module>``. The blocks under 40,000 cells
+are oc_alu_lane, oc_sfu_lane, oc_fma with the FP64 parameters, oc_fetch,
+oc_icache and oc_writeback. The larger units are laid out through their
+own sub-modules (oc_launch_barrier, the oc_l1 banks and tags, the collector
+units) or with reduced parameters, and the sub-core is then assembled from
+their abstracts.
+
+oc_icache was taken through the flow this way, from the committed tree at
+f20fbfc with 4 cores. The results are given in the following table.
+
+=========================== ===================================================
+Stage                       Result
+=========================== ===================================================
+Floorplan                   213 x 213 um die, 40 % utilization, 17,805 um2 of
+                            cells after placement
+Placement and resizing      completed
+Clock tree                  completed. WC setup WNS +0.4 ps, TNS 0. BC hold
+                            WNS -258 ps on input ports (the input minimum
+                            delay of 50 ps is below the clock insertion
+                            delay)
+Global routing              @GRT_TEXT
+=========================== ===================================================
 
 7 Not run
 =========
 
-@NOT_RUN
+The following were not run.
+
+- ``make synth`` on the whole block (oc_sm). At the rate measured here
+  (oc_alu alone took about 45 minutes, mostly technology mapping of its 80
+  lane modules) it needs several hours.
+- ``make pnr`` (section 6).
+- Timing after placement and routing for every unit but oc_icache, and the
+  fast corner beyond the hold figure above.
+- Gate-level simulation of a synthesized netlist.
