@@ -21,7 +21,12 @@ FORMAL     :=
 all: lint elab test
 
 # ---- lint ----
-lint: lint-compute lint-inference
+lint: lint-compute lint-inference lint-doc
+
+# The documents must parse cleanly and the register header must compile
+lint-doc:
+	for f in doc/*.rst; do $(PYTHON) -m docutils --halt=warning --report=warning $$f > /dev/null || exit 1; done
+	$(CC) -fsyntax-only -Wall -Wextra -Werror -x c sw/oc_sm_regs.h
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module oc_sm $(LINT_WAIVERS) \
