@@ -120,14 +120,17 @@ oc_variant          133,590   +112    -72      request opcode through the DADD
                                                slice products of stage 1
 oc_variant          60,609    +921    +951     byte products of the
 (inference)                                    dot-product lane, stage 1
-oc_sfu              161,149   +183    -36      request operand into the 24x33
-                                               product of the sine and cosine
-                                               range reduction, stage c
-oc_sfu_lane         37,387    +324    +182     as for oc_sfu
+oc_sfu              161,664   +565    +348     request register into the 24x33
+                                               product of stage c (raw: the
+                                               log2 product of stage e5)
+oc_sfu_lane         37,387    +324    +182     24x33 product of the sine and
+                                               cosine range reduction from the
+                                               lane input, stage c
 =================== ========= ======= ======== =================================
 
-The oc_sfu row was measured before the request register of section 5 was
-added@SFU_NOTE
+Before the request register of section 5, oc_sfu had 161,149 cells, +183 ps
+and -36 ps buffered, on the 24x33 product of stage c fed from the request
+port. The oc_sfu_lane row has no request register in front of it.
 
 4.2 Other units
 ---------------
@@ -165,7 +168,8 @@ oc_l1               104,318   -4088   +448     raw: one OR3 drives 160 bank
                                                row selects. Buffered: request
                                                through the MSHR lookup to
                                                ``l1_lsu_req_ready_m1``
-oc_lsu              @LSU_ROW
+oc_lsu              372,313   +405    (not    raw: coalescer abort lanes to
+                                      finished) the load table remaining count
 =================== ========= ======= ======== =================================
 
 5 Changes made for timing
@@ -245,7 +249,10 @@ Clock tree                  completed. WC setup WNS +0.4 ps, TNS 0. BC hold
                             WNS -258 ps on input ports (the input minimum
                             delay of 50 ps is below the clock insertion
                             delay)
-Global routing              @GRT_TEXT
+Global routing              not finished: still removing overflow after 11
+                            extra iterations (of up to 30), which points to
+                            routing congestion at this utilization
+Detailed routing            not reached
 =========================== ===================================================
 
 7 Not run
