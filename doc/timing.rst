@@ -136,8 +136,9 @@ port. The oc_sfu_lane row has no request register in front of it.
 ---------------
 
 The other units were synthesized from a copy of the committed tree at
-commit f20fbfc with their default parameters. The results are given in
-the following table.
+commit f20fbfc with their default parameters. The buffered timing of
+oc_lsu had not finished when this page was written. The results are given
+in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
@@ -168,8 +169,8 @@ oc_l1               104,318   -4088   +448     raw: one OR3 drives 160 bank
                                                row selects. Buffered: request
                                                through the MSHR lookup to
                                                ``l1_lsu_req_ready_m1``
-oc_lsu              372,313   +405    (not    raw: coalescer abort lanes to
-                                      finished) the load table remaining count
+oc_lsu              372,313   +405    n/a      raw: coalescer abort lanes to
+                                               the load table remaining count
 =================== ========= ======= ======== =================================
 
 5 Changes made for timing
