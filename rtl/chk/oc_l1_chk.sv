@@ -106,9 +106,13 @@ module oc_l1_chk
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !id_busy_q[m_axi_arid]);
 
-  a_r_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid && m_axi_rready |-> id_busy_q[m_axi_rid]);
+  // Checked in the clocked block, because the last beat clears the same
+  // entry at this edge.
+  always_ff @(posedge clk) begin
+    if (rst_n && m_axi_rvalid && m_axi_rready) begin
+      a_r_id_known : assert (id_busy_q[m_axi_rid]);
+    end
+  end
 
   a_b_id :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0);
