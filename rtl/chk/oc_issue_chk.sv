@@ -71,6 +71,11 @@ module oc_issue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_lc_bar_valid_i |-> (sc_lc_bar_i.threads != '0) && (32'(sc_lc_bar_i.threads) <= OC_LANES));
 
+  a_bar_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_lc_bar_valid_i |-> ($countones(
+      sc_lc_bar_i.lanes
+  ) == 32'(sc_lc_bar_i.threads)));
+
   a_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_lc_fault_valid_i |-> (sc_lc_fault_i.cause != OC_CAUSE_NONE));

@@ -513,7 +513,9 @@ module oc_issue
           wslot: pick,
           bar_id: pick_instr.modifier[OC_BAR_W-1:0],
           count: pick_instr.imm[OC_BAR_COUNT_W-1:0],
-          threads: 6'($countones(pick_exec))
+          threads: 6'($countones(pick_exec)),
+          pc: pick_instr.pc,
+          lanes: pick_exec
       };
     end
   end

@@ -64,6 +64,8 @@ module oc_launch_barrier
   logic           [NUM_SUBCORES-1:0][         KEY_W-1:0] rel_key_q;
   logic           [   NUM_WARPS-1:0]                     wait_q;
   logic           [   NUM_WARPS-1:0][      OC_BAR_W-1:0] wait_bar_q;
+  oc_pc_t         [   NUM_WARPS-1:0]                     wait_pc_q;
+  oc_lane_mask_t  [   NUM_WARPS-1:0]                     wait_lanes_q;
   logic           [   NUM_WARPS-1:0]                     wait_set;
   logic           [   NUM_WARPS-1:0]                     release_now;
 
@@ -163,7 +165,9 @@ module oc_launch_barrier
       bw_ct_mismatch_l[j].fault.cta   = arr_q[j].cta;
       bw_ct_mismatch_l[j].fault.sc    = arr_q[j].sc;
       bw_ct_mismatch_l[j].fault.wslot = arr_q[j].wslot;
+      bw_ct_mismatch_l[j].fault.pc    = arr_q[j].pc;
       bw_ct_mismatch_l[j].fault.cause = OC_CAUSE_BAR_MISMATCH;
+      bw_ct_mismatch_l[j].fault.lanes = arr_q[j].lanes;
     end
   end
 
@@ -199,6 +203,17 @@ module oc_launch_barrier
       wait_q      <= ((wait_q & ~release_now) | wait_set) & wp_all_owned_l;
       for (int j = 0; j < NUM_SUBCORES; j++) begin
         if (arr_live[j]) wait_bar_q[warp_index(arr_q[j].sc, arr_q[j].wslot)] <= arr_q[j].bar_id;
+      end
+    end
+  end
+
+  // BAR PC and arriving lanes for the timeout record, read only while the
+  // warp waits.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      if (arr_live[j]) begin
+        wait_pc_q[warp_index(arr_q[j].sc, arr_q[j].wslot)]    <= arr_q[j].pc;
+        wait_lanes_q[warp_index(arr_q[j].sc, arr_q[j].wslot)] <= arr_q[j].lanes;
       end
     end
   end
@@ -283,7 +298,9 @@ module oc_launch_barrier
       to_fault_q.fault.cta   <= to_cta_q;
       to_fault_q.fault.sc    <= to_best_sc;
       to_fault_q.fault.wslot <= to_best_slot;
+      to_fault_q.fault.pc    <= wait_pc_q[warp_index(to_best_sc, to_best_slot)];
       to_fault_q.fault.cause <= OC_CAUSE_BAR_TIMEOUT;
+      to_fault_q.fault.lanes <= wait_lanes_q[warp_index(to_best_sc, to_best_slot)];
     end
   end
 

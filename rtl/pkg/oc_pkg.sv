@@ -452,6 +452,8 @@ package oc_pkg;
     logic [OC_BAR_W-1:0]       bar_id;
     logic [OC_BAR_COUNT_W-1:0] count;
     logic [5:0]                threads;  // active threads arriving, 1..32
+    oc_pc_t                    pc;
+    oc_lane_mask_t             lanes;
   } oc_bar_arrive_t;
 
   // ==========================================================================

@@ -586,8 +586,13 @@ module oc_issue_tb;
       prog[3][1] = enc(OC_OP_BAR, 0, 0, 0, 0, 2, 0, 32'd64);
       prog[3][2] = enc(OC_OP_IADD, 4, 1, 1);
       prog[3][3] = enc(OC_OP_EXIT);
-      prog[4][0] = enc(OC_OP_BAR, 0, 0, 0, 0, 2, 0, 32'd64);
-      prog[4][1] = enc(OC_OP_EXIT);
+      // a BAR with its guard false on every lane does not arrive
+      prog[4][0] = enc(OC_OP_ISETP, 1, 2, 3, 0, 4'(OC_CMP_LT));
+      prog[4][1] = enc(OC_OP_BAR, 0, 0, 0, 0, 2, 0, 32'd64, G_P0);
+      prog[4][2] = enc(OC_OP_BAR, 0, 0, 0, 0, 2, 0, 32'd64, G_P1);
+      prog[4][3] = enc(OC_OP_EXIT);
+      pred_value[4][0] = '0;
+      pred_value[4][1] = 32'h00FF_00FF;
       bars.delete();
       start_warp(3, 0, '1, 4);
       run(30);
@@ -597,7 +602,9 @@ module oc_issue_tb;
       run(30);
       if (bars.size() != 2) fail("case 4 second arrival missing");
       else if ((bars[0].bar_id != 2) || (bars[0].count != 64) || (bars[0].threads != 32) ||
-               (bars[0].sc != 1))
+               (bars[0].sc != 1) || (bars[0].pc != 1) || (bars[0].lanes != '1) ||
+               (bars[1].wslot != 4) || (bars[1].pc != 2) || (bars[1].threads != 16) ||
+               (bars[1].lanes != 32'h00FF_00FF))
         fail("case 4 arrival fields");
       if (issue_count[3] != 1) fail("case 4 issued before the release");
       @(negedge clk);

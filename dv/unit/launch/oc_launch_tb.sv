@@ -758,6 +758,9 @@ module oc_launch_tb
     a.bar_id  = OC_BAR_W'(bar_id);
     a.count   = OC_BAR_COUNT_W'(count);
     a.threads = 6'(threads);
+    // a BAR PC per warp and barrier, executing lanes from the top down
+    a.pc      = oc_pc_t'(16 + 4 * cta_warp + bar_id);
+    a.lanes   = (threads >= 32) ? '1 : ~(oc_lane_mask_t'('1) >> threads);
     return a;
   endfunction
 

@@ -434,7 +434,7 @@ task automatic test_barriers();
     repeat (5) @(negedge clk);
     a = make_arrival(d2.tag, 1, 2, 64, 32);
     bar_q[a.sc].push_back(a);
-    expect_fault(d2.tag, OC_CAUSE_BAR_MISMATCH, 1, 0, 0);
+    expect_fault(d2.tag, OC_CAUSE_BAR_MISMATCH, 1, a.pc, a.lanes);
   end
 
   // sum above the count
@@ -443,9 +443,9 @@ task automatic test_barriers();
     a = make_arrival(d3.tag, 0, 0, 48, 32);
     bar_q[a.sc].push_back(a);
     repeat (5) @(negedge clk);
-    a = make_arrival(d3.tag, 1, 0, 48, 32);
+    a = make_arrival(d3.tag, 1, 0, 48, 20);
     bar_q[a.sc].push_back(a);
-    expect_fault(d3.tag, OC_CAUSE_BAR_MISMATCH, 1, 0, 0);
+    expect_fault(d3.tag, OC_CAUSE_BAR_MISMATCH, 1, a.pc, a.lanes);
   end
   check_results("barriers");
 
@@ -462,10 +462,10 @@ task automatic test_barriers();
     a = make_arrival(d4.tag, waiter + 1 < (d4.threads / 32) ? waiter + 1 : waiter, 0, 0, 32);
     bar_q[a.sc].push_back(a);
     repeat (20) @(negedge clk);
-    a = make_arrival(d4.tag, waiter, 0, 0, 32);
+    a = make_arrival(d4.tag, waiter, 0, 0, 24);
     bar_q[a.sc].push_back(a);
     rel_before[0] = releases_of(d4.tag, waiter);
-    expect_fault(d4.tag, OC_CAUSE_BAR_TIMEOUT, waiter, 0, 0);
+    expect_fault(d4.tag, OC_CAUSE_BAR_TIMEOUT, waiter, a.pc, a.lanes);
     repeat (50) @(negedge clk);
     if (all_started(
             d4.tag
