@@ -7,30 +7,40 @@ Ocotea-SM Known Issues
 
 The issues known in the current design are listed in the following table,
 each with its reason. Tests that fail because of an issue are named in
-``dv/known_failures.txt`` and reported by ``make test`` as known failures.
+``dv/known_failures.txt`` and reported by ``make test`` as known failures, so
+they do not fail CI.
 
-===== ===================================================== ==========================================================
-No.   Issue                                                 Reason
-===== ===================================================== ==========================================================
-K1    Global atomics are not built.                         The load-store unit performs no access for a global ATOM,
-                                                            raises no fault and returns no value, so a kernel that
-                                                            uses one gets a wrong result. Shared atomics are built.
-K2    SIMT stack spill and fill are not built.              A push beyond eight entries raises STACK_OVF instead of
-                                                            spilling to the warp's stack region.
-K3    No unit has met 400 MHz in synthesis yet.             See doc/timing.rst for what was synthesized and the worst
-                                                            slack of each unit.
-K4    make pnr has not completed.                           The reduced configuration is far above the cell count
-                                                            that the flow routes within a session.
-K5    The L1 accepts about 57% of R beats with four         The serve path returns one target per cycle and captures
-      targets per line, short of the 98% that the           one line per cycle. Measured by test-l1 (64 lines, four
-      architecture states at 256 cycles of latency.         targets each, latency 256).
-K6    Admission is serial.                                  Register granules are allocated and zeroed one at a time
-                                                            per sub-core, so a 1,024-thread CTA with 64 registers
-                                                            takes about 600 cycles to start.
-K7    A stream of ALU results to one bank can delay other   The ALU result always wins its bank. No bound is stated
-      write-back sources without bound.                     for the queued SFU, variant, load and zeroing writes.
-K8    One sub-core that holds its load-return ready low     The load-store unit has one return stage for all four
-      stalls the load returns of every sub-core.            sub-cores.
-K9    Coverage, formal proofs other than the operand        Not yet run in CI; see doc/verification_plan.rst.
-      collector's, and the mutant table do not exist yet.
-===== ===================================================== ==========================================================
+===== ======================================== ======================================================================
+No.   Issue                                    Reason
+===== ======================================== ======================================================================
+K1    Global atomics are not built.            The load-store unit performs no access for a global ATOM, raises no
+                                               fault and returns no value, so a kernel that uses one gets a wrong
+                                               result. Shared atomics are built. DR9 has no passing test for the same
+                                               reason.
+K2    SIMT stack spill and fill are not built. A push beyond eight entries raises STACK_OVF instead of spilling to
+                                               the warp's stack region.
+K3    Several units miss 400 MHz after         Worst slack at 2.5 ns, slow corner, before placement and after pre-
+      synthesis.                               placement buffering (make -C syn synth TOP=unit): oc_alu -37 ps,
+                                               oc_variant (compute) -72 ps, oc_issue -1,532 ps (warp grant, decode
+                                               and SIMT stack in one cycle), and oc_launch uses the reset as data
+                                               (-32,991 ps through the unbuffered reset). Two attempts were made on
+                                               oc_alu and oc_variant. doc/timing.rst has every unit.
+K4    make pnr has not been run on the reduced The reduced configuration synthesizes to about 1,000,000 cells, 25
+      configuration.                           times the size that the flow routes. A unit-by-unit plan is in
+                                               doc/timing.rst. One trial unit (oc_icache) reached global routing
+                                               only.
+K5    The L1 accepts about 57% of R beats with The architecture states about 98% at 256 cycles of latency. The serve
+      four targets per line.                   path returns one target per cycle and captures one line per cycle.
+                                               Measured by test-l1 (64 lines, four targets each, latency 256).
+K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
+                                               so a 1,024-thread CTA with 64 registers takes about 600 cycles to
+                                               start.
+K7    A stream of ALU results to one bank can  The ALU result always wins its bank. No bound is stated for the queued
+      delay other write-back sources without   SFU, variant, load and zeroing writes.
+      bound.
+K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores.
+      ready low stalls the load returns of
+      every sub-core.
+K9    CI runs no coverage, formal or mutant    make formal runs the operand-collector, scoreboard and SIMT proofs
+      target yet.                              outside CI; coverage is not collected; see doc/verification_plan.rst.
+===== ======================================== ======================================================================
