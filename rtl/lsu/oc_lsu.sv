@@ -77,7 +77,9 @@ module oc_lsu
   logic                                  ret_ldt_err_m4;
   oc_lsu_ldt_info_t                      ldt_ret_info_m4;
   logic                                  ldt_ret_last_m4;
-  logic                                  ldt_ret_err_first_m4;
+  logic                                  ret_ldt_decerr_m4;
+  oc_lane_mask_t                         ldt_ret_err_lanes_m4;
+  logic                                  ldt_ret_decerr_m4;
   oc_lsu_wofs_t                          ldt_ret_wofs_m5;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
@@ -232,9 +234,11 @@ module oc_lsu
       .ret_ldt_idx_m4      (ret_ldt_idx_m4),
       .ret_ldt_lanes_m4    (ret_ldt_lanes_m4),
       .ret_ldt_err_m4      (ret_ldt_err_m4),
+      .ret_ldt_decerr_m4   (ret_ldt_decerr_m4),
       .ldt_ret_info_m4     (ldt_ret_info_m4),
       .ldt_ret_last_m4     (ldt_ret_last_m4),
-      .ldt_ret_err_first_m4(ldt_ret_err_first_m4),
+      .ldt_ret_err_lanes_m4(ldt_ret_err_lanes_m4),
+      .ldt_ret_decerr_m4   (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
       .ret_ldt_free_m5     (ret_ldt_free_m5),
       .ret_ldt_free_idx_m5 (ret_ldt_free_idx_m5),
@@ -253,9 +257,11 @@ module oc_lsu
       .ret_ldt_idx_m4        (ret_ldt_idx_m4),
       .ret_ldt_lanes_m4      (ret_ldt_lanes_m4),
       .ret_ldt_err_m4        (ret_ldt_err_m4),
+      .ret_ldt_decerr_m4     (ret_ldt_decerr_m4),
       .ldt_ret_info_m4       (ldt_ret_info_m4),
       .ldt_ret_last_m4       (ldt_ret_last_m4),
-      .ldt_ret_err_first_m4  (ldt_ret_err_first_m4),
+      .ldt_ret_err_lanes_m4  (ldt_ret_err_lanes_m4),
+      .ldt_ret_decerr_m4     (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5       (ldt_ret_wofs_m5),
       .ret_ldt_free_m5       (ret_ldt_free_m5),
       .ret_ldt_free_idx_m5   (ret_ldt_free_idx_m5),

@@ -20,9 +20,11 @@ module oc_lsu_ldtable
     input  logic             [      OC_LDT_W-1:0] ret_ldt_idx_m4,
     input  oc_lane_mask_t                         ret_ldt_lanes_m4,
     input  logic                                  ret_ldt_err_m4,
+    input  logic                                  ret_ldt_decerr_m4,
     output oc_lsu_ldt_info_t                      ldt_ret_info_m4,
     output logic                                  ldt_ret_last_m4,
-    output logic                                  ldt_ret_err_first_m4,
+    output oc_lane_mask_t                         ldt_ret_err_lanes_m4,
+    output logic                                  ldt_ret_decerr_m4,
     output oc_lsu_wofs_t                          ldt_ret_wofs_m5,
     input  logic                                  ret_ldt_free_m5,
     input  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5,
@@ -39,7 +41,8 @@ module oc_lsu_ldtable
   // ==========================================================================
 
   logic             [OC_LDT_ENTRIES-1:0] busy_q;
-  logic             [OC_LDT_ENTRIES-1:0] err_seen_q;
+  oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] err_lanes_q;
+  logic             [OC_LDT_ENTRIES-1:0] decerr_q;
   oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] remain_q;
   oc_lsu_ldt_info_t [OC_LDT_ENTRIES-1:0] info_q;
 
@@ -60,10 +63,13 @@ module oc_lsu_ldtable
   end
 
   // ---- response lookup ----
-  assign ldt_ret_info_m4      = info_q[ret_ldt_idx_m4];
-  assign remain_next_m4       = remain_q[ret_ldt_idx_m4] & ~ret_ldt_lanes_m4;
-  assign ldt_ret_last_m4      = remain_next_m4 == '0;
-  assign ldt_ret_err_first_m4 = ret_ldt_err_m4 && !err_seen_q[ret_ldt_idx_m4];
+  assign ldt_ret_info_m4 = info_q[ret_ldt_idx_m4];
+  assign remain_next_m4 = remain_q[ret_ldt_idx_m4] & ~ret_ldt_lanes_m4;
+  assign ldt_ret_last_m4 = remain_next_m4 == '0;
+
+  // ---- bus errors of the instruction so far, this line included ----
+  assign ldt_ret_err_lanes_m4 = err_lanes_q[ret_ldt_idx_m4] | (ret_ldt_err_m4 ? ret_ldt_lanes_m4 : '0);
+  assign ldt_ret_decerr_m4 = decerr_q[ret_ldt_idx_m4] || (ret_ldt_err_m4 && ret_ldt_decerr_m4);
 
   // ---- state update ----
   // Allocation takes a free entry and a response names a busy one, so the
@@ -72,18 +78,21 @@ module oc_lsu_ldtable
   // response of the same index in the return stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q     <= '0;
-      err_seen_q <= '0;
-      remain_q   <= '0;
+      busy_q      <= '0;
+      err_lanes_q <= '0;
+      decerr_q    <= '0;
+      remain_q    <= '0;
     end else begin
       if (co_ldt_alloc_m2) begin
-        busy_q[ldt_co_free_idx_m2]     <= 1'b1;
-        err_seen_q[ldt_co_free_idx_m2] <= 1'b0;
-        remain_q[ldt_co_free_idx_m2]   <= co_ldt_mask_m2;
+        busy_q[ldt_co_free_idx_m2]      <= 1'b1;
+        err_lanes_q[ldt_co_free_idx_m2] <= '0;
+        decerr_q[ldt_co_free_idx_m2]    <= 1'b0;
+        remain_q[ldt_co_free_idx_m2]    <= co_ldt_mask_m2;
       end
       if (ret_ldt_valid_m4) begin
-        remain_q[ret_ldt_idx_m4] <= remain_next_m4;
-        if (ret_ldt_err_m4) err_seen_q[ret_ldt_idx_m4] <= 1'b1;
+        remain_q[ret_ldt_idx_m4]    <= remain_next_m4;
+        err_lanes_q[ret_ldt_idx_m4] <= ldt_ret_err_lanes_m4;
+        decerr_q[ret_ldt_idx_m4]    <= ldt_ret_decerr_m4;
       end
       if (ret_ldt_free_m5) busy_q[ret_ldt_free_idx_m5] <= 1'b0;
     end

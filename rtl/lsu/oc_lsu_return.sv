@@ -22,9 +22,11 @@ module oc_lsu_return
     output logic             [    OC_LDT_W-1:0] ret_ldt_idx_m4,
     output oc_lane_mask_t                       ret_ldt_lanes_m4,
     output logic                                ret_ldt_err_m4,
+    output logic                                ret_ldt_decerr_m4,
     input  oc_lsu_ldt_info_t                    ldt_ret_info_m4,
     input  logic                                ldt_ret_last_m4,
-    input  logic                                ldt_ret_err_first_m4,
+    input  oc_lane_mask_t                       ldt_ret_err_lanes_m4,
+    input  logic                                ldt_ret_decerr_m4,
     input  oc_lsu_wofs_t                        ldt_ret_wofs_m5,
     output logic                                ret_ldt_free_m5,
     output logic             [    OC_LDT_W-1:0] ret_ldt_free_idx_m5,
@@ -41,7 +43,7 @@ module oc_lsu_return
     input  logic                                l1q_ret_fire_m5,
     input  oc_sc_t                              l1q_ret_sc_m5,
     input  oc_ld_rsp_t                          l1q_ret_m5,
-    // fill-error faults
+    // bus-error faults
     input  logic                                fault_busy_m5,
     output logic                                ret_fault_fire_m5,
     output oc_fault_t                           ret_fault_m5,
@@ -63,8 +65,8 @@ module oc_lsu_return
   oc_lsu_ldt_info_t                    info_m5_q;
   oc_lane_mask_t                       lanes_m5_q;
   logic                                err_m5_q;
+  oc_lane_mask_t                       err_lanes_m5_q;
   logic                                decerr_m5_q;
-  logic                                err_first_m5_q;
   logic                                last_m5_q;
   logic                                abort_m5_q;
   logic             [    OC_LDT_W-1:0] idx_m5_q;
@@ -83,6 +85,7 @@ module oc_lsu_return
 
   logic                                line_room_m5;
   logic                                empty_room_m5;
+  logic                                fault_m5;
 
   // Queue room for the line data and for an empty return
   always_comb begin
@@ -94,7 +97,9 @@ module oc_lsu_return
     end
   end
 
-  assign advance_m5 = valid_m5_q && line_room_m5 && (!err_first_m5_q || !fault_busy_m5);
+  // A load with bus errors faults once, with its last line.
+  assign fault_m5   = last_m5_q && (err_lanes_m5_q != '0);
+  assign advance_m5 = valid_m5_q && line_room_m5 && (!fault_m5 || !fault_busy_m5);
 
   // ---- out of reset ----
   logic live_q;
@@ -118,6 +123,7 @@ module oc_lsu_return
   assign ret_ldt_idx_m4 = idx_m4;
   assign ret_ldt_lanes_m4 = lanes_m4;
   assign ret_ldt_err_m4 = err_m4;
+  assign ret_ldt_decerr_m4 = l1_lsu_rsp_m4.decerr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m5_q <= 1'b0;
@@ -130,8 +136,8 @@ module oc_lsu_return
       info_m5_q      <= ldt_ret_info_m4;
       lanes_m5_q     <= lanes_m4;
       err_m5_q       <= err_m4;
-      decerr_m5_q    <= l1_lsu_rsp_m4.decerr;
-      err_first_m5_q <= ldt_ret_err_first_m4;
+      err_lanes_m5_q <= ldt_ret_err_lanes_m4;
+      decerr_m5_q    <= ldt_ret_decerr_m4;
       last_m5_q      <= ldt_ret_last_m4;
       abort_m5_q     <= co_ret_abort_valid_m3;
       idx_m5_q       <= idx_m4;
@@ -152,7 +158,7 @@ module oc_lsu_return
     for (int lane = 0; lane < OC_LANES; lane++) begin
       rsp_m5.data[lane] = words_m5[ldt_ret_wofs_m5[lane]];
     end
-    // A line with a fill error writes no lane but still counts its lanes.
+    // A line with a bus error writes no lane but still counts its lanes.
     rsp_m5.mask     = (err_m5_q || abort_m5_q) ? '0 : lanes_m5_q;
     rsp_m5.last     = last_m5_q;
     rsp_m5.to_stack = info_m5_q.to_stack;
@@ -167,8 +173,8 @@ module oc_lsu_return
   assign ret_co_idx_m5       = idx_m5_q;
   assign ret_co_old_m5       = rsp_m5.data;
 
-  // ---- fill-error fault ----
-  assign ret_fault_fire_m5   = advance_m5 && err_first_m5_q;
+  // ---- bus-error fault ----
+  assign ret_fault_fire_m5   = advance_m5 && fault_m5;
 
   always_comb begin
     ret_fault_m5.cta   = info_m5_q.id.cta;
@@ -177,7 +183,7 @@ module oc_lsu_return
     ret_fault_m5.seq   = info_m5_q.id.seq;
     ret_fault_m5.pc    = info_m5_q.id.pc;
     ret_fault_m5.cause = decerr_m5_q ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
-    ret_fault_m5.lanes = lanes_m5_q;
+    ret_fault_m5.lanes = err_lanes_m5_q;
   end
 
   // ==========================================================================

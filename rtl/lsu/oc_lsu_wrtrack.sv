@@ -38,8 +38,11 @@ module oc_lsu_wrtrack
   // Store lines in order
   // ==========================================================================
 
-  oc_lsu_wr_t head_a;
-  logic       err_seen_q;
+  oc_lsu_wr_t    head_a;
+  oc_lane_mask_t err_lanes_q;
+  logic          decerr_q;
+  oc_lane_mask_t err_lanes_a;
+  logic          decerr_a;
 
   // Occupancy is not needed, only the handshakes.
   // verilator lint_off PINCONNECTEMPTY
@@ -59,14 +62,21 @@ module oc_lsu_wrtrack
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // ---- one fault per store instruction, its first failing line ----
+  // ---- bus errors of the store so far, one fault with its last line ----
+  assign err_lanes_a = err_lanes_q | (l1_lsu_wr_rsp_a.err ? head_a.lanes : '0);
+  assign decerr_a    = decerr_q || (l1_lsu_wr_rsp_a.err && l1_lsu_wr_rsp_a.decerr);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) err_seen_q <= 1'b0;
-    else if (l1_lsu_wr_rsp_valid_a)
-      err_seen_q <= (err_seen_q || l1_lsu_wr_rsp_a.err) && !head_a.last;
+    if (!rst_n) begin
+      err_lanes_q <= '0;
+      decerr_q    <= 1'b0;
+    end else if (l1_lsu_wr_rsp_valid_a) begin
+      err_lanes_q <= head_a.last ? '0 : err_lanes_a;
+      decerr_q    <= decerr_a && !head_a.last;
+    end
   end
 
-  assign wt_fault_fire_a = l1_lsu_wr_rsp_valid_a && l1_lsu_wr_rsp_a.err && !err_seen_q;
+  assign wt_fault_fire_a = l1_lsu_wr_rsp_valid_a && head_a.last && (err_lanes_a != '0);
 
   always_comb begin
     wt_fault_a.cta   = head_a.id.cta;
@@ -74,8 +84,8 @@ module oc_lsu_wrtrack
     wt_fault_a.wslot = head_a.id.wslot;
     wt_fault_a.seq   = head_a.id.seq;
     wt_fault_a.pc    = head_a.id.pc;
-    wt_fault_a.cause = l1_lsu_wr_rsp_a.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
-    wt_fault_a.lanes = head_a.lanes;
+    wt_fault_a.cause = decerr_a ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
+    wt_fault_a.lanes = err_lanes_a;
   end
 
   // ==========================================================================

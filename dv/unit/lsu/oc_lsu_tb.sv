@@ -143,7 +143,9 @@ module oc_lsu_tb;
     // returns
     bit          [31:0] returned;
     bit          [31:0] err_lanes;
-    bit                 err_seen;
+    bit                 decerr_seen;
+    int                 err_lines;
+    int                 answered;  // global lines answered
     bit                 last_seen;
     bit                 entered_ok;
     bit                 atomic;
@@ -173,6 +175,8 @@ module oc_lsu_tb;
   int n_lines_seen = 0;
   int n_fill_err = 0;
   int n_wr_err = 0;
+  int n_multi_err = 0;
+  int n_mixed_err = 0;
   int max_credit = 0;
   longint accept_at = 0;
   longint l1_at = 0;
@@ -666,6 +670,8 @@ module oc_lsu_tb;
     if (rsp.tag != r.req.tag) fail($sformatf("id %0d: tag changed", id));
     if (rsp.to_stack != (r.req.op == OC_MEM_FILL)) fail($sformatf("id %0d: to_stack", id));
     if ((rsp.mask & r.returned) != 0) fail($sformatf("id %0d: lane returned twice", id));
+    if ((rsp.mask & r.err_lanes) != 0)
+      fail($sformatf("id %0d: data returned for a line with a bus error", id));
     if (r.path == 0 && rsp.mask != 0)
       fail($sformatf("id %0d: data for an instruction without access", id));
     for (int lane = 0; lane < OC_LANES; lane++) begin
@@ -687,6 +693,30 @@ module oc_lsu_tb;
              r.req.mask & ~(r.returned | r.err_lanes)
              ));
       end
+    end
+  endfunction
+
+  // A bus error faults the instruction once every line is answered: DECERR
+  // if any line had one, the lanes of every line with an error.
+  function automatic void line_answered(instr_c r, bit err, bit decerr, bit [31:0] lanes);
+    r.answered++;
+    if (err) begin
+      r.err_lanes |= lanes;
+      r.err_lines++;
+      if (decerr) r.decerr_seen = 1'b1;
+    end
+    if ((r.answered == r.line_count) && (r.err_lanes != 0)) begin
+      automatic oc_fault_t f;
+      f.cta   = r.req.cta;
+      f.sc    = oc_sc_t'(r.sc);
+      f.wslot = r.req.wslot;
+      f.seq   = r.req.seq;
+      f.pc    = r.req.pc;
+      f.cause = r.decerr_seen ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
+      f.lanes = r.err_lanes;
+      exp_faults.push_back(f);
+      if (r.err_lines > 1) n_multi_err++;
+      if ((r.err_lines > 1) && r.decerr_seen) n_mixed_err++;
     end
   endfunction
 
@@ -745,22 +775,9 @@ module oc_lsu_tb;
       // ---- L1 response accepted ----
       if (l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4) begin
         automatic instr_c r = rsp_hold.rec;
-        if (rsp_hold.rsp.err) begin
-          n_fill_err++;
-          r.err_lanes |= rsp_hold.rsp.lanes;
-          if (!r.err_seen) begin
-            automatic oc_fault_t f;
-            r.err_seen = 1'b1;
-            f.cta   = r.req.cta;
-            f.sc    = oc_sc_t'(r.sc);
-            f.wslot = r.req.wslot;
-            f.seq   = r.req.seq;
-            f.pc    = r.req.pc;
-            f.cause = rsp_hold.rsp.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
-            f.lanes = rsp_hold.rsp.lanes;
-            exp_faults.push_back(f);
-          end
-        end
+        if (rsp_hold.rsp.err) n_fill_err++;
+        if (r.path == 1)
+          line_answered(r, rsp_hold.rsp.err, rsp_hold.rsp.decerr, rsp_hold.rsp.lanes);
         rsp_hold = null;
         rsp_at   = cycle;
       end
@@ -811,21 +828,8 @@ module oc_lsu_tb;
       automatic wr_rsp_c w = wr_pending.pop_front();
       l1_lsu_wr_rsp_valid_a <= 1'b1;
       l1_lsu_wr_rsp_a       <= w.rsp;
-      if (w.rsp.err) begin
-        n_wr_err++;
-        if (!w.rec.err_seen) begin
-          automatic oc_fault_t f;
-          w.rec.err_seen = 1'b1;
-          f.cta   = w.rec.req.cta;
-          f.sc    = oc_sc_t'(w.rec.sc);
-          f.wslot = w.rec.req.wslot;
-          f.seq   = w.rec.req.seq;
-          f.pc    = w.rec.req.pc;
-          f.cause = w.rsp.decerr ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR;
-          f.lanes = w.lanes;
-          exp_faults.push_back(f);
-        end
-      end
+      if (w.rsp.err) n_wr_err++;
+      line_answered(w.rec, w.rsp.err, w.rsp.decerr, w.lanes);
     end
 
     if (rst_n && rsp_hold == null) begin
@@ -1254,6 +1258,15 @@ module oc_lsu_tb;
     max_delay  = 8;
     run_phase("full rate", count / 2);
 
+    // ---- many bus errors: several failing lines in one instruction ----
+    p_issue    = 70;
+    p_l1_ready = 80;
+    p_sc_ready = 80;
+    max_delay  = 30;
+    p_err      = 35;
+    run_phase("bus errors", count / 4);
+    p_err      = 2;
+
     // ---- one warp per port: completion events of one warp meet ----
     max_wslot  = 0;
     store_bias = 70;
@@ -1311,6 +1324,9 @@ module oc_lsu_tb;
     $display("most store credits in use on one port: %0d", max_credit);
     $display("accepted %0d, faults %0d, lines %0d, passes %0d, fill errors %0d, write errors %0d",
              n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
+    $display("bus-error faults over several lines %0d, with DECERR among them %0d", n_multi_err,
+             n_mixed_err);
+    if ((n_multi_err < 10) || (n_mixed_err < 5)) fail("too few faults over several lines");
     if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
     else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
     $finish;
