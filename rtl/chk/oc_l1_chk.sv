@@ -110,7 +110,9 @@ module oc_l1_chk
   // entry at this edge.
   always_ff @(posedge clk) begin
     if (rst_n && m_axi_rvalid && m_axi_rready) begin
-      a_r_id_known : assert (id_busy_q[m_axi_rid]);
+      a_r_id_known :
+      assert (id_busy_q[m_axi_rid])
+      else $error("R beat with id %02x, no read outstanding on it (last %0d)", m_axi_rid, m_axi_rlast);
     end
   end
 
