@@ -215,10 +215,10 @@ module oc_tb_axi_mem #(
         rvalid_n <= 1'b0;
       end
       if (!(rvalid && !rready) && cur_read < 0 && coin(resp_pct)) begin
-        int ready_idx[$];
+        automatic int ready_idx[$];
         foreach (reads[i]) if (reads[i].ready_at <= cycle) ready_idx.push_back(i);
         if (ready_idx.size() > 0) begin
-          int pick = ready_idx[$urandom_range(ready_idx.size()-1)];
+          automatic int pick = ready_idx[$urandom_range(ready_idx.size()-1)];
           logic [DATA_W-1:0] data;
           logic [1:0] resp;
           for (int b = 0; b < BYTES; b++) data[8*b+:8] = read_byte(reads[pick].addr + b);
