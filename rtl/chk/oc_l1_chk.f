@@ -1,2 +1,4 @@
 oc_l1_chk.sv
 oc_l1_bind.sv
+oc_l1_order_chk.sv
+oc_l1_order_bind.sv

@@ -1,0 +1,117 @@
+// ============================================================================
+// oc_l1_order_chk.sv : L1 write-order and idle assertions
+// ============================================================================
+
+module oc_l1_order_chk
+  import oc_pkg::*;
+#(
+    parameter int unsigned WRITES = 32
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            m2_valid_q,
+    input logic                            m2_go,
+    input logic                            m2_alloc,
+    input logic                            m2_store,
+    input oc_line_addr_t                   m2_line,
+    input logic                            m_axi_arvalid,
+    input logic                            m_axi_arready,
+    input logic          [OC_AXI_ID_W-1:0] m_axi_arid,
+    input logic                            m_axi_awvalid,
+    input logic                            m_axi_wvalid,
+    input logic                            m_axi_rvalid,
+    input logic                            m_axi_rready,
+    input logic                            m_axi_rlast,
+    input logic          [OC_AXI_ID_W-1:0] m_axi_rid,
+    input logic                            m_axi_bvalid,
+    input logic                            m_axi_bready,
+    input logic                            l1_lsu_rsp_valid_m4,
+    input logic                            l1_lc_idle_m
+);
+
+  localparam int unsigned PTR_W = $clog2(WRITES);
+  localparam int unsigned READS_W = 16;
+
+  oc_line_addr_t [ WRITES-1:0] write_line_q;
+  logic          [ WRITES-1:0] write_valid_q;
+  logic          [  PTR_W-1:0] write_head_q;
+  logic          [  PTR_W-1:0] write_tail_q;
+  logic          [READS_W-1:0] reads_q;
+
+  logic                        write_push;
+  logic                        write_pop;
+  logic                        line_ar;
+  logic                        read_start;
+  logic                        read_end;
+  logic                        line_written;
+
+  // ---- writes from acceptance to B ----
+  // Every write uses one AXI ID, so responses return in acceptance order.
+  assign write_push = m2_go && m2_store;
+  assign write_pop  = m_axi_bvalid && m_axi_bready && write_valid_q[write_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_line_q  <= '0;
+      write_valid_q <= '0;
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+    end else begin
+      if (write_push) begin
+        write_line_q[write_tail_q]  <= m2_line;
+        write_valid_q[write_tail_q] <= 1'b1;
+        write_tail_q                <= write_tail_q + PTR_W'(1);
+      end
+      if (write_pop) begin
+        write_valid_q[write_head_q] <= 1'b0;
+        write_head_q                <= write_head_q + PTR_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    line_written = 1'b0;
+    for (int i = 0; i < WRITES; i++) begin
+      line_written |= write_valid_q[i] && (write_line_q[i] == m2_line);
+    end
+  end
+
+  // ---- line reads from AR to the last R beat ----
+  // Instruction-cache refills share the read channel with the top ID bit set
+  // and are not the L1's own traffic. A beat with nothing counted comes from
+  // before a reset and is ignored.
+  assign line_ar = m_axi_arvalid && !m_axi_arid[OC_AXI_ID_W-1];
+  assign read_start = line_ar && m_axi_arready;
+  assign read_end   = m_axi_rvalid && m_axi_rready && m_axi_rlast && !m_axi_rid[OC_AXI_ID_W-1]
+      && (reads_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads_q <= '0;
+    else if (read_start != read_end) reads_q <= read_start ? reads_q + 1'b1 : reads_q - 1'b1;
+  end
+
+  // ---- a miss waits for the write of its line ----
+  a_miss_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) m2_go && m2_alloc |-> !line_written);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> !write_valid_q[write_tail_q]);
+
+  // ---- idle means nothing in flight ----
+  a_idle_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lc_idle_m |-> (reads_q == '0) && !line_ar);
+
+  a_idle_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_lc_idle_m |-> (write_valid_q == '0) && !m_axi_awvalid && !m_axi_wvalid);
+
+  a_idle_no_response :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lc_idle_m |-> !l1_lsu_rsp_valid_m4);
+
+  c_wait_for_write :
+  cover property (@(posedge clk) disable iff (!rst_n) m2_valid_q && !m2_store && line_written);
+
+  c_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) l1_lc_idle_m);
+
+endmodule
