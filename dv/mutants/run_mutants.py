@@ -126,7 +126,10 @@ def run_test(copy, test, log_path, timeout):
 
 def evidence(log_path):
     for line in open(log_path, errors="replace"):
-        if EVIDENCE.search(line) and not line.startswith(("c++", "g++", "verilator")):
+        # skip the recipe lines that make echoes
+        if line.rstrip().endswith("\\") or line.lstrip().startswith(("c++", "g++", "grep")):
+            continue
+        if EVIDENCE.search(line) and not line.startswith("verilator"):
             return line.strip()[:120].replace("\t", " ")
     return ""
 
