@@ -1,0 +1,217 @@
+==============================
+Ocotea-SM Mutant Testing
+==============================
+
+1 Mutants
+=========
+
+A mutant is a one-line fault placed deliberately in a copy of the RTL to
+find out whether the unit test of that unit notices it. Mutants are test
+bugs. They are applied only to copies of the tree under ``build/mutants/``
+and never to the product sources. A mutant is killed when its unit test
+fails, including through an assertion or the testbench cycle watchdog, and
+it survives when the test passes.
+
+The table ``dv/mutants/mutants.tsv`` holds 30 mutants, 15 in control logic
+and 15 in datapath, spread over the launch, fetch, issue, collect, exec,
+lsu and l1 units. Each row gives the file, the line, the old text, the new
+text, the unit and the test that must kill it. The table was committed
+before any run.
+
+2 Drawing the lines
+===================
+
+2.1 Candidate lines
+-------------------
+
+A candidate line is a line of a unit's ``.sv`` file under ``rtl/launch``,
+``rtl/fetch``, ``rtl/issue``, ``rtl/collect``, ``rtl/exec``, ``rtl/lsu`` or
+``rtl/l1`` that sits in an ``always_ff``, ``always_comb`` or ``assign``
+statement or in a function body, and to which at least one operator of
+section 2.3 applies. Unit packages (``*_pkg.sv``) are left out because the
+testbenches share their types and constants. Reset branches (any line that
+names ``rst_n``), loop headers and lines with system tasks are left out.
+Operators only match outside brackets and braces, so widths, part selects
+and replication counts are never changed.
+
+2.2 Control and datapath
+------------------------
+
+A line is control when it is an ``if``, ``else if`` or ``case`` selector
+line, or when a name it assigns has a part (split at underscores) that is
+one of valid, vld, ready, rdy, en, enable, state, cnt, count, sel, select,
+ptr, grant, gnt, go, accept, push, pop, fire, stall or busy, or that ends in
+valid, ready or enable (``m_axi_awvalid``). A continuation line takes the
+names of the statement it continues. Every other candidate line is
+datapath.
+
+2.3 Operators
+-------------
+
+The operator list is ``dv/mutants/operators.tsv``. Each drawn line gets one
+operator, chosen from those that apply to it by the SHA-256 hash of its
+file and line number. The operators are listed in the following table.
+
+================ ======================================================
+Operator         Fault
+================ ======================================================
+eq_to_ne         ``==`` becomes ``!=``
+ne_to_eq         ``!=`` becomes ``==``
+land_to_lor      ``&&`` becomes ``||``
+lor_to_land      ``||`` becomes ``&&``
+and_to_or        binary ``&`` becomes ``|``
+or_to_and        binary ``|`` becomes ``&``
+add_to_sub       ``+`` becomes ``-``
+sub_to_add       ``-`` becomes ``+``
+lt_to_le         ``<`` becomes ``<=``
+gt_to_ge         ``>`` becomes ``>=``
+ge_to_gt         ``>=`` becomes ``>``
+invert_cond      the condition of an ``if`` is inverted
+const_plus_one   an unsized decimal constant is one too large
+drop_term        the last operand of an ``&&`` or ``||`` chain is dropped
+swap_ternary     the two arms of a ternary are exchanged
+enable_stuck0    an enable is tied to zero
+================ ======================================================
+
+Only the first match on the line is changed.
+
+2.4 Draw
+--------
+
+``dv/mutants/draw.py`` lists the candidate lines of a committed revision,
+writes the control and datapath lists to ``build/mutants/draw/`` and
+shuffles each with ``shuf --random-source``. The random source is a fixed
+byte stream, the SHA-256 digests of the seed string followed by a counter,
+so the draw repeats exactly for one seed, revision and coreutils ``shuf``
+(9.7 was used). Lines are then taken from the shuffled lists in turn, one
+unit after another, so every unit receives four or five rows. The table
+was drawn at revision ffa449b0 from 1261 candidate lines with the
+following command.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 1"
+
+The seed and revision are recorded in a comment line of the table.
+
+3 Running
+=========
+
+``make mutants`` runs ``dv/mutants/run_mutants.py``. The target is defined
+in ``dv/mutants/mutants.mk``. The runner first extracts the revision under
+test (``MUTANT_REV``, default ``HEAD``) with ``git archive`` into
+``build/mutants/base/`` and runs every named unit test there once. A test
+that fails unmutated makes its mutants not counted. For each row it then
+extracts the same revision into ``build/mutants/<id>/``, applies the row
+and runs the row's test with ``make BUILD=build <test>`` inside the copy.
+At most three mutants run at a time. It prints one line per mutant and the
+tally ``N killed, M survived, K not counted``, and writes
+``build/mutants/results.tsv``. ``MUTANT_IDS`` runs a subset of the rows.
+
+A row is applied only if its old text is found exactly at its line. When
+the file has changed since the draw, the line number is carried forward
+through ``git diff`` from the draw revision to the revision under test. A
+line that the diff touches is gone and the row is not applied.
+
+Each mutant ends in one of the states in the following table.
+
+=============== ======= =====================================================
+State           Counted Meaning
+=============== ======= =====================================================
+killed          yes     the test failed
+survived        yes     the test passed
+not applied     no      the old text is not at the line
+build error     no      Verilator or the C++ compiler reported an error
+timeout         no      the test ran past four times its unmutated time, and
+                        at least 600 s
+baseline failed no      the test fails without the mutant
+=============== ======= =====================================================
+
+The target fails when a survivor is not in ``dv/mutants/waivers.tsv`` or
+when any row is not counted. At most two waivers are accepted.
+
+4 Results
+=========
+
+The first run used the committed table at revision 8e138468, started with
+``make -f Makefile -f dv/mutants/mutants.mk mutants`` because the
+top-level Makefile does not include the fragment yet. Every unit test
+passed unmutated. The run took 1611 s of wall time with three mutants at a
+time, including about 7 minutes of unmutated runs, on a shared 8-core
+machine. The tally was 27 killed, 3 survived, 0 not counted. The results
+are given in the following table.
+
+=== =================================== ======== ============== ============ ============================================
+ID  Line                                Class    Operator       Test         Result
+=== =================================== ======== ============== ============ ============================================
+M01 rtl/launch/oc_launch_alloc.sv:257   datapath land_to_lor    test-launch  killed: second completion for one tag
+M02 rtl/launch/oc_launch_apb.sv:154     control  land_to_lor    test-launch  killed: interrupt status wrong after a clear
+M03 rtl/launch/oc_launch_contain.sv:110 datapath eq_to_ne       test-launch  killed: wrong fault cause in the completion
+M04 rtl/launch/oc_launch_contain.sv:119 control  invert_cond    test-launch  killed: wrong fault record
+M05 rtl/launch/oc_launch_intake.sv:274  control  eq_to_ne       test-launch  killed: unexpected error record
+M06 rtl/fetch/oc_fetch.sv:353           datapath sub_to_add     test-icache  survived, equivalent (section 5)
+M07 rtl/fetch/oc_fetch.sv:366           control  swap_ternary   test-icache  killed: fetch checker redirect assertion
+M08 rtl/fetch/oc_icache.sv:192          control  invert_cond    test-icache  killed: wrong warp on a port
+M09 rtl/fetch/oc_icache.sv:227          datapath land_to_lor    test-icache  killed: miss-table checker assertion
+M10 rtl/fetch/oc_icache_miss.sv:283     datapath land_to_lor    test-icache  killed: wrong instruction data
+M11 rtl/issue/oc_issue.sv:351           control  land_to_lor    test-issue   killed: warp did not retire
+M12 rtl/issue/oc_issue.sv:475           control  lor_to_land    test-issue   killed: fault count wrong
+M13 rtl/issue/oc_scoreboard.sv:254      datapath sub_to_add     test-issue   killed: warp did not retire
+M14 rtl/issue/oc_scoreboard.sv:270      datapath land_to_lor    test-issue   killed: quiet flag wrong
+M15 rtl/collect/oc_opcoll.sv:270        datapath and_to_or      test-collect killed: bank arbiter checker assertion
+M16 rtl/collect/oc_writeback.sv:170     control  land_to_lor    test-collect killed: wrong operand value
+M17 rtl/collect/oc_writeback.sv:239     datapath or_to_and      test-collect killed: wrong operand value
+M18 rtl/collect/oc_writeback.sv:317     control  land_to_lor    test-collect killed: wrong operand value
+M19 rtl/exec/oc_fma.sv:309              datapath add_to_sub     test-alu     killed: result mismatch
+M20 rtl/exec/oc_int_unit.sv:68          datapath swap_ternary   test-alu     killed: result mismatch
+M21 rtl/exec/oc_sfu.sv:80               control  invert_cond    test-sfu     killed: control fields differ
+M22 rtl/exec/oc_sfu_lane.sv:52          control  const_plus_one test-sfu     killed: result mismatch
+M23 rtl/lsu/oc_lsu_arb.sv:99            control  lor_to_land    test-lsu     killed: no progress (watchdog)
+M24 rtl/lsu/oc_lsu_coalesce.sv:201      datapath eq_to_ne       test-lsu     killed: wrong bank enable
+M25 rtl/lsu/oc_lsu_return.sv:179        datapath swap_ternary   test-lsu     killed: unexpected fault cause
+M26 rtl/lsu/oc_lsu_return.sv:199        control  eq_to_ne       test-lsu     killed: response to the wrong sub-core
+M27 rtl/l1/oc_l1.sv:282                 control  invert_cond    test-l1      killed: no drain (watchdog)
+M28 rtl/l1/oc_l1.sv:656                 datapath eq_to_ne       test-l1      killed: error without a failed fill
+M29 rtl/l1/oc_l1.sv:717                 datapath land_to_lor    test-l1      survived, killed after section 5
+M30 rtl/l1/oc_l1_wr.sv:161              control  eq_to_ne       test-l1      survived, killed after section 5
+=== =================================== ======== ============== ============ ============================================
+
+Line numbers are those of the draw. ``oc_sfu.sv`` changed between the draw
+and the run, and M21 was applied at its carried-forward line 104.
+
+5 Survivors
+===========
+
+M29 changes the L1 idle output (``l1_lc_idle_m``) so that it is asserted
+whenever the serve and write paths are empty, even with a request in the
+pipeline or a line fill outstanding. The L1 testbench never looked at idle.
+The checker ``rtl/chk/oc_l1_order_chk.sv`` now asserts that idle is never
+asserted with a line read outstanding or requested on AR, a write accepted
+and not yet answered on B, a write request on AW or W, or a response to
+the load-store unit. Instruction-cache refills share the read channel and
+are told apart by the top AXI ID bit.
+
+M30 makes the write tracker report a pending write only for other lines,
+so a load miss can allocate an MSHR and read a line whose write has not
+been answered. The same checker keeps its own list of written lines, from
+acceptance of the store in m2 to its B response, and asserts that no miss
+allocates on a listed line.
+
+Both were run again at revision 1c65115e, which adds the checker, with
+``make -f Makefile -f dv/mutants/mutants.mk mutants MUTANT_IDS="M29 M30"``.
+The unmutated ``test-l1`` passed, and both mutants were killed, M29 by
+``a_idle_no_read`` and M30 by ``a_miss_after_write``. The run took 143 s.
+
+M06 is waived as equivalent. The fetch hold count is two bits wide, is
+loaded with 2 when a bundle returns and is otherwise only compared with
+zero. Counting down it runs 2, 1, 0, and with the mutant it runs 2, 3, 0,
+so it is non-zero for the same two cycles in both cases, a reload gives 2
+in both, and no other logic reads the count. This is argued by hand. It has
+not been proved by eqy or mcy.
+
+6 Table upkeep
+==============
+
+A row leaves the table only when it does not build or when its line is
+gone. Later draws use a new seed and only add rows, with the next free
+identifiers and a new draw comment that records the seed and revision.
