@@ -48,6 +48,7 @@ include $(wildcard dv/model/model.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
+include $(wildcard dv/mutants/mutants.mk)
 
 # Shared binaries are built once before the tests run side by side
 TEST_PREREQS :=
