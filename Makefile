@@ -13,9 +13,10 @@ SIM_MODELS    := rtl/oc_sim_models.f
 CHECKERS      := rtl/oc_sm_chk.f
 LINT_WAIVERS  := rtl/oc_lint.vlt
 
-UNIT_TESTS :=
-TOP_TESTS  :=
-FORMAL     :=
+UNIT_TESTS   :=
+TOP_TESTS    :=
+FORMAL       :=
+TEST_PREREQS :=
 
 .PHONY: all lint elab test formal model synth pnr clean
 all: lint elab test
@@ -51,10 +52,8 @@ include $(wildcard dv/protocol/model.mk)
 include $(wildcard dv/mutants/mutants.mk)
 
 # Shared binaries are built once before the tests run side by side
-TEST_PREREQS :=
-
 test:
-	$(MAKE) -j3 $(TEST_PREREQS)
+	$(if $(TEST_PREREQS),$(MAKE) -j3 $(TEST_PREREQS))
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 formal:
