@@ -321,14 +321,22 @@ module oc_issue
   // Issue conditions per warp
   // ==========================================================================
 
-  oc_lane_mask_t [WARP_SLOTS-1:0] exec;
-  logic          [WARP_SLOTS-1:0] faulting;
-  logic          [WARP_SLOTS-1:0] to_coll;
-  logic          [WARP_SLOTS-1:0] stack_ovf;
-  logic          [WARP_SLOTS-1:0] live;
-  logic          [WARP_SLOTS-1:0] ready;
-  logic          [WARP_SLOTS-1:0] candidate;
-  logic          [WARP_SLOTS-1:0] waiting;
+  oc_lane_mask_t [   WARP_SLOTS-1:0] exec;
+  logic          [   WARP_SLOTS-1:0] faulting;
+  logic          [   WARP_SLOTS-1:0] to_coll;
+  logic          [   WARP_SLOTS-1:0] stack_ovf;
+  logic          [   WARP_SLOTS-1:0] live;
+  logic          [   WARP_SLOTS-1:0] ready;
+  logic          [OC_CU_CLASSES-1:0] coll_free;
+  logic          [   WARP_SLOTS-1:0] candidate;
+  logic          [   WARP_SLOTS-1:0] waiting;
+
+  // A unit taken by the instruction presented now is still shown free, so
+  // that class waits a cycle.
+  always_comb begin
+    coll_free = co_is_free_c;
+    if (is_co_issue_valid_i) coll_free[is_co_issue_i.instr.unit_class[1:0]] = 1'b0;
+  end
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
@@ -363,7 +371,7 @@ module oc_issue
 
       live[w] = alive_q[w] && !stopped_q[w] && !killed[w];
       ready[w] = live[w] && head_valid[w] && !ss_busy[w] && (faulting[w] || stack_ovf[w] || op_ok);
-      candidate[w] = ready[w] && (!to_coll[w] || co_is_free_c[head[w].unit_class[1:0]] ||
+      candidate[w] = ready[w] && (!to_coll[w] || coll_free[head[w].unit_class[1:0]] ||
                                   faulting[w] || stack_ovf[w]);
       waiting[w]   = live[w] && (ss_bar_wait[w] || (idle_q[w] == IDLE_LIMIT) ||
                                  (head_valid[w] && !faulting[w] && (head_load_wait[w] || mem_wait)));
