@@ -41,6 +41,27 @@ K7    A stream of ALU results to one bank can  The ALU result always wins its ba
 K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores.
       ready low stalls the load returns of
       every sub-core.
-K9    CI runs no coverage, formal or mutant    make formal runs the operand-collector, scoreboard and SIMT proofs
-      target yet.                              outside CI; coverage is not collected; see doc/verification_plan.rst.
+K9    CI runs no coverage, formal or mutant    make formal (operand-collector, scoreboard and SIMT proofs) and make
+      target yet.                              mutants (30 mutants, last run 29 killed and 1 waived, doc/mutants.rst)
+                                               run outside CI, because a full mutant run took 27 minutes on this
+                                               machine and was not yet tried on a clean clone. Coverage is not
+                                               collected.
+K10   An error record read through APB after   Seen in top-bar_rules and top-stack_ovf: the second record's ERR_TAG
+      an ERR_POP write can show tag 0.         reads 0 while its ERR_INFO, ERR_PC and ERR_LANES are right. The
+                                               completion of the same CTA carries the right tag. The cause has not
+                                               been found.
+K11   The SIMT stack overflows at a different  In top-stack_ovf the CTA that the model runs with exactly eight
+      depth from the model.                    entries also faults with STACK_OVF. The overflow count of the issue
+                                               unit and the model's count differ by one in this case.
+K12   The block stops completing CTAs in two   top-desc_reject (21 descriptors, most rejected) and top-faults (many
+      long fault and rejection runs.           faulting CTAs beside clean ones) end at the testbench's cycle
+                                               watchdog. Shorter fault cases (top-bus_ld_lines, top-bus_st_lines,
+                                               top-bar_timeout) pass. The cause has not been found.
+K13   The ISSUED, FP32_BUSY, L1_HIT, L1_MISS   The CYCLES counter counts, and the launch unit test sees every counter
+      and SMEM_PASS counters read zero in top- count. Without FP32_BUSY, top-fma_loop cannot measure the 90%
+      level runs.                              occupancy target, so that target is unmeasured; the kernel's results
+                                               match the model.
+K14   The vector-add case reaches 32 AXI reads top-vadd results match the model, but the AXI memory model saw at most
+      in flight, not 64.                       32 outstanding reads. The load-store unit's load table holds 32
+                                               instructions, which may limit the misses in flight for one-line loads.
 ===== ======================================== ======================================================================
