@@ -86,9 +86,7 @@ so the draw repeats exactly for one seed, revision and coreutils ``shuf``
 (9.7 was used). Lines are then taken from the shuffled lists in turn, one
 unit after another, so every unit receives four or five rows. The table
 was drawn at revision ffa449b0 from 1261 candidate lines with the
-following command.
-
-.. code-block:: sh
+following command::
 
    python3 dv/mutants/draw.py --seed "ocotea-sm mutants 1"
 
