@@ -33,8 +33,7 @@ module oc_lsu_ldtable
 );
 
   localparam int unsigned WOFS_BITS = OC_LANES * LSU_WOFS_W;
-  localparam int unsigned RAM_DEPTH = 64;  // smallest register-file macro
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_DEPTH = OC_LDT_ENTRIES;
 
   // ==========================================================================
   // Entry state
@@ -52,7 +51,8 @@ module oc_lsu_ldtable
   assign ldt_busy_q = busy_q;
 
   // ---- lowest free entry ----
-  assign free_onehot_m2 = oc_lsu_first_one(~busy_q);
+  // lowest clear bit of busy_q as a one-hot
+  assign free_onehot_m2 = ~busy_q & (busy_q + 1'b1);
   assign ldt_co_free_m2 = busy_q != '1;
 
   always_comb begin
@@ -116,10 +116,10 @@ module oc_lsu_ldtable
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (ret_ldt_valid_m4),
-      .rd_addr(RAM_ADDR_W'(ret_ldt_idx_m4)),
+      .rd_addr(ret_ldt_idx_m4),
       .rd_data(wofs_rd_m5),
       .wr_en  (co_ldt_alloc_m2),
-      .wr_addr(RAM_ADDR_W'(ldt_co_free_idx_m2)),
+      .wr_addr(ldt_co_free_idx_m2),
       .wr_data(co_ldt_wofs_m2),
       .wr_mask('1)
   );

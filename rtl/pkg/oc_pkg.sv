@@ -621,8 +621,8 @@ package oc_pkg;
   localparam int unsigned OC_ARRAY_ROW_W = 10;  // rows per bank, full configuration 1024
   localparam int unsigned OC_MSHRS = 64;
   localparam int unsigned OC_MSHR_W = 6;
-  localparam int unsigned OC_LDT_ENTRIES = 32;  // load-table entries
-  localparam int unsigned OC_LDT_W = 5;
+  localparam int unsigned OC_LDT_ENTRIES = 64;  // load-table entries, one per miss in flight
+  localparam int unsigned OC_LDT_W = 6;
 
   typedef enum logic [2:0] {
     OC_L1_LOAD       = 3'd0,  // global line load
