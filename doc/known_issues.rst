@@ -61,7 +61,4 @@ K13   The ISSUED, FP32_BUSY, L1_HIT, L1_MISS   The CYCLES counter counts, and th
       and SMEM_PASS counters read zero in top- count. Without FP32_BUSY, top-fma_loop cannot measure the 90%
       level runs.                              occupancy target, so that target is unmeasured; the kernel's results
                                                match the model.
-K14   The vector-add case reaches 32 AXI reads top-vadd results match the model, but the AXI memory model saw at most
-      in flight, not 64.                       32 outstanding reads. The load-store unit's load table holds 32
-                                               instructions, which may limit the misses in flight for one-line loads.
 ===== ======================================== ======================================================================

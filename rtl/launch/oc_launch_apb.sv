@@ -181,15 +181,12 @@ module oc_launch_apb
   assign ap_dn_rec_pop_l    = write_en && (s_apb_paddr == OC_REG_ERR_POP) && dn_ap_rec_valid_l;
 
   // ---- counters ----
-  always_comb begin
-    cnt_inc                   = '0;
-    cnt_inc[OC_CNT_CYCLES]    = 3'd1;
-    cnt_inc[OC_CNT_ISSUED]    = 3'($countones(sc_lc_issued_i));
-    cnt_inc[OC_CNT_FP32_BUSY] = 3'($countones(sc_lc_fp32_busy_e1));
-    cnt_inc[OC_CNT_L1_HIT]    = 3'(l1_lc_hit_m);
-    cnt_inc[OC_CNT_L1_MISS]   = 3'(l1_lc_miss_m);
-    cnt_inc[OC_CNT_SMEM_PASS] = 3'(lsu_lc_smem_pass_m);
-  end
+  assign cnt_inc[OC_CNT_CYCLES]    = 3'd1;
+  assign cnt_inc[OC_CNT_ISSUED]    = 3'($countones(sc_lc_issued_i));
+  assign cnt_inc[OC_CNT_FP32_BUSY] = 3'($countones(sc_lc_fp32_busy_e1));
+  assign cnt_inc[OC_CNT_L1_HIT]    = 3'(l1_lc_hit_m);
+  assign cnt_inc[OC_CNT_L1_MISS]   = 3'(l1_lc_miss_m);
+  assign cnt_inc[OC_CNT_SMEM_PASS] = 3'(lsu_lc_smem_pass_m);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
