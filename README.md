@@ -82,7 +82,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Top-level cases that match the model | 22 of 30 full-compute cases | `make test` (`top-*`) |
+| Top-level cases that match the model | 24 of 32 (both builds and the pnr configuration) | `make test` (`top-*`) |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
