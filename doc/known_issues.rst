@@ -46,10 +46,11 @@ K9    CI runs no coverage, formal or mutant    make formal (operand-collector, s
                                                run outside CI, because a full mutant run took 27 minutes on this
                                                machine and was not yet tried on a clean clone. Coverage is not
                                                collected.
-K10   An error record read through APB after   Seen in top-bar_rules and top-stack_ovf: the second record's ERR_TAG
-      an ERR_POP write can show tag 0.         reads 0 while its ERR_INFO, ERR_PC and ERR_LANES are right. The
-                                               completion of the same CTA carries the right tag. The cause has not
-                                               been found.
+K10   top-desc_reject_pnr has not been rerun   Its last run failed because the testbench's APB driver left psel low
+      since a testbench fix.                   in the access phase of a read that followed another transfer, so that
+                                               read returned 0. The driver now leaves an idle cycle between
+                                               transfers; top-bar_rules, which failed the same way, passes since. The
+                                               pnr-configuration binary was not rebuilt in the session.
 K11   The SIMT stack overflows at a different  In top-stack_ovf the CTA that the model runs with exactly eight
       depth from the model.                    entries also faults with STACK_OVF. The overflow count of the issue
                                                unit and the model's count differ by one in this case.
@@ -57,8 +58,8 @@ K12   The block stops completing CTAs in two   top-desc_reject (21 descriptors, 
       long fault and rejection runs.           faulting CTAs beside clean ones) end at the testbench's cycle
                                                watchdog. Shorter fault cases (top-bus_ld_lines, top-bus_st_lines,
                                                top-bar_timeout) pass. The cause has not been found.
-K13   The ISSUED, FP32_BUSY, L1_HIT, L1_MISS   The CYCLES counter counts, and the launch unit test sees every counter
-      and SMEM_PASS counters read zero in top- count. Without FP32_BUSY, top-fma_loop cannot measure the 90%
-      level runs.                              occupancy target, so that target is unmeasured; the kernel's results
-                                               match the model.
+K13   FP32 lane occupancy of the dependent-FMA Measured by top-fma_loop from the FP32_BUSY counter over the window in
+      kernel is 81.8%, below the 90% target.   which the counter changes (37,440 half-warp cycles in 11,444 cycles on
+                                               four sub-cores). The window includes the ramp at start and end of the
+                                               kernel; the steady-state figure has not been separated.
 ===== ======================================== ======================================================================

@@ -321,6 +321,9 @@ module oc_tb_top;
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
+    // One idle cycle between transfers, so the next setup phase never shares
+    // a time step with this deassertion.
+    @(posedge clk);
   endtask
 
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
@@ -335,6 +338,9 @@ module oc_tb_top;
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
+    // One idle cycle between transfers, so the next setup phase never shares
+    // a time step with this deassertion.
+    @(posedge clk);
   endtask
 
   task automatic apb_read64(logic [11:0] addr, output longint unsigned value);

@@ -82,13 +82,13 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Top-level cases that match the model | 24 of 32 (both builds and the pnr configuration) | `make test` (`top-*`) |
+| Top-level cases that match the model | 25 of 32 (both builds and the pnr configuration) | `make test` (`top-*`) |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | Misses in flight, L1 alone | 64 lines, four targets each | `make test-l1` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
-| FP32 lane occupancy, dependent FMA | not measured at the top level (target 90%) | `make top-fma_loop` |
+| FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 81.8% (target 90%) | `make top-fma_loop` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | Mutants | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Worst slack at 2.5 ns, slow corner, before placement | oc_alu -37 ps, oc_variant -72 ps, oc_issue -1,532 ps | `make -C syn synth TOP=...` |
