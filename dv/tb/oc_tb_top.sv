@@ -309,15 +309,17 @@ module oc_tb_top;
   // APB driver
   // ==========================================================================
 
-  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+  task automatic apb_transfer(logic write, logic [11:0] addr, logic [31:0] wdata,
+                              output logic [31:0] rdata);
     psel    <= 1'b1;
     penable <= 1'b0;
-    pwrite  <= 1'b1;
+    pwrite  <= write;
     paddr   <= addr;
-    pwdata  <= data;
+    pwdata  <= wdata;
     @(posedge clk);
     penable <= 1'b1;
     do @(negedge clk); while (!pready);
+    rdata = prdata;
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -326,21 +328,13 @@ module oc_tb_top;
     @(posedge clk);
   endtask
 
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    apb_transfer(1'b1, addr, data, unused);
+  endtask
+
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= addr;
-    @(posedge clk);
-    penable <= 1'b1;
-    do @(negedge clk); while (!pready);
-    data = prdata;
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    // One idle cycle between transfers, so the next setup phase never shares
-    // a time step with this deassertion.
-    @(posedge clk);
+    apb_transfer(1'b0, addr, 32'h0, data);
   endtask
 
   task automatic apb_read64(logic [11:0] addr, output longint unsigned value);
