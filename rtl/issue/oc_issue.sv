@@ -47,12 +47,9 @@ module oc_issue
     input  oc_mem_event_t                                lsu_sc_event_m,
     output logic                                         is_lsu_stack_req_valid_i,
     output oc_lsu_req_t                                  is_lsu_stack_req_i,
-    // Stack spill and fill are not built yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                         lsu_is_stack_req_ready_i,
     input  logic                                         wb_is_fill_valid_w,
     input  oc_ld_rsp_t                                   wb_is_fill_w,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         sc_lc_bar_valid_i,
     output oc_bar_arrive_t                               sc_lc_bar_i,
     input  logic             [      WARP_SLOTS-1:0]      lc_sc_bar_release_l,
@@ -117,6 +114,15 @@ module oc_issue
           ctaid_z: lc_all_cta_cfg_l.desc.ctaid_z,
           threads: lc_all_cta_cfg_l.desc.threads
       };
+    end
+  end
+
+  logic [OC_CTA_SLOTS-1:0][15:0] cta_stack_bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cta_stack_bytes_q <= '0;
+    else if (lc_all_cta_cfg_valid_l) begin
+      cta_stack_bytes_q[lc_all_cta_cfg_slot_l] <= lc_all_cta_cfg_l.desc.stack_bytes;
     end
   end
 
@@ -279,11 +285,17 @@ module oc_issue
       head_rpc[w]    = head[w].imm[31:16];
     end
   end
-  logic          ss_op_valid;
-  oc_ss_op_e     ss_op;
-  oc_lane_mask_t pick_exec;
-  logic          retire_valid;
-  oc_wslot_t     retire_wslot;
+  logic                                 ss_op_valid;
+  oc_ss_op_e                            ss_op;
+  oc_lane_mask_t                        pick_exec;
+  logic                                 retire_valid;
+  oc_wslot_t                            retire_wslot;
+
+  logic          [WARP_SLOTS-1:0][15:0] stack_bytes;
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) stack_bytes[w] = cta_stack_bytes_q[cta_q[w]];
+  end
 
   oc_simt_stack #(
       .WARP_SLOTS(WARP_SLOTS)
@@ -305,6 +317,18 @@ module oc_issue
       .is_ss_head_target_i   (head_target),
       .is_ss_head_rpc_i      (head_rpc),
       .lc_sc_bar_release_l   (lc_sc_bar_release_l),
+      .is_ss_op_seq_i        (seq_q[pick_slot]),
+      .is_ss_cta_i           (cta_q),
+      .is_ss_epoch_i         (epoch_q),
+      .is_ss_cta_warp_i      (cta_warp_q),
+      .is_ss_stack_bytes_i   (stack_bytes),
+      .ss_lsu_req_valid_i    (is_lsu_stack_req_valid_i),
+      .ss_lsu_req_i          (is_lsu_stack_req_i),
+      .lsu_ss_req_ready_i    (lsu_is_stack_req_ready_i),
+      .wb_ss_fill_valid_w    (wb_is_fill_valid_w),
+      .wb_ss_fill_w          (wb_is_fill_w),
+      .lsu_ss_event_valid_m  (lsu_sc_event_valid_m),
+      .lsu_ss_event_m        (lsu_sc_event_m),
       .ss_is_active_i        (active),
       .ss_is_busy_i          (ss_busy),
       .ss_is_bar_wait_i      (ss_bar_wait),
@@ -570,10 +594,5 @@ module oc_issue
       sc_lc_warp_busy_i[w] = sb_busy[w] || (is_co_issue_valid_i && (is_co_issue_i.wslot == oc_wslot_t'(w)));
     end
   end
-
-  // Stack spill and fill are not built: a push past the on-chip entries
-  // faults instead, so the local-memory port stays idle.
-  assign is_lsu_stack_req_valid_i = 1'b0;
-  assign is_lsu_stack_req_i       = '0;
 
 endmodule

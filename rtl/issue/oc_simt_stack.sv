@@ -34,6 +34,22 @@ module oc_simt_stack
     // barrier release
     input logic [WARP_SLOTS-1:0] lc_sc_bar_release_l,
 
+    // stack region and local-memory traffic
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  oc_seq_t                              is_ss_op_seq_i,
+    input  oc_cta_t       [WARP_SLOTS-1:0]       is_ss_cta_i,
+    input  oc_epoch_t     [WARP_SLOTS-1:0]       is_ss_epoch_i,
+    input  oc_cta_warp_t  [WARP_SLOTS-1:0]       is_ss_cta_warp_i,
+    input  logic          [WARP_SLOTS-1:0][15:0] is_ss_stack_bytes_i,
+    output logic                                 ss_lsu_req_valid_i,
+    output oc_lsu_req_t                          ss_lsu_req_i,
+    input  logic                                 lsu_ss_req_ready_i,
+    input  logic                                 wb_ss_fill_valid_w,
+    input  oc_ld_rsp_t                           wb_ss_fill_w,
+    input  logic                                 lsu_ss_event_valid_m,
+    input  oc_mem_event_t                        lsu_ss_event_m,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // per-warp state
     output oc_lane_mask_t [WARP_SLOTS-1:0] ss_is_active_i,
     output logic          [WARP_SLOTS-1:0] ss_is_busy_i,
@@ -410,5 +426,9 @@ module oc_simt_stack
       ss_fe_rpc_i[w]       = tos_rpc_q[w];
     end
   end
+
+  // Spill and fill are not built: the local-memory port stays idle.
+  assign ss_lsu_req_valid_i = 1'b0;
+  assign ss_lsu_req_i       = '0;
 
 endmodule

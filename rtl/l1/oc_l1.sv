@@ -665,6 +665,7 @@ module oc_l1
   assign m4_rsp.smem    = m4_smem_q;
   assign m4_rsp.err     = m4_err_q;
   assign m4_rsp.decerr  = 1'b0;
+  assign m4_rsp.exokay  = 1'b0;
   assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(m4_rdata) : '0;
 
   oc_fifo #(

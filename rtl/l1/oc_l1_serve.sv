@@ -114,6 +114,7 @@ module oc_l1_serve
   assign sv_rsp_m.smem = 1'b0;
   assign sv_rsp_m.err = err_q[head_q];
   assign sv_rsp_m.decerr = decerr_q[head_q];
+  assign sv_rsp_m.exokay = 1'b0;
   assign sv_rsp_m.data = buffer_q;
 
   // ---- queue ----

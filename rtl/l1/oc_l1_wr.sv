@@ -207,6 +207,7 @@ module oc_l1_wr
       if (b_fire) begin
         wr_rsp_q.err    <= b_bad;
         wr_rsp_q.decerr <= (m_axi_bresp == OC_AXI_DECERR);
+        wr_rsp_q.exokay <= (m_axi_bresp == OC_AXI_EXOKAY);
       end
     end
   end

@@ -20,7 +20,10 @@ module oc_lsu_wrtrack
     input  oc_lsu_wr_t                       l1q_wt_m4,
     // write responses, in order
     input  logic                             l1_lsu_wr_rsp_valid_a,
+    // The exclusive flag belongs to global atomics, which are not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                             wt_fault_fire_a,
     output oc_fault_t                        wt_fault_a,
     // store-done events

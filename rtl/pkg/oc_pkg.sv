@@ -627,9 +627,10 @@ package oc_pkg;
   typedef enum logic [2:0] {
     OC_L1_LOAD       = 3'd0,  // global line load
     OC_L1_STORE      = 3'd1,  // global line store with byte enables
-    OC_L1_ATOM       = 3'd2,  // global atomic line, later work
+    OC_L1_ATOM_READ  = 3'd2,  // exclusive line read of a global atomic
     OC_L1_SMEM_READ  = 3'd3,  // shared-memory pass read
-    OC_L1_SMEM_WRITE = 3'd4   // shared-memory pass write
+    OC_L1_SMEM_WRITE = 3'd4,  // shared-memory pass write
+    OC_L1_ATOM_WRITE = 3'd5   // exclusive line write of a global atomic
   } oc_l1_kind_e;
 
   // In-order request from the load-store unit
@@ -652,6 +653,7 @@ package oc_pkg;
     logic                 smem;     // shared pass read
     logic                 err;
     logic                 decerr;
+    logic                 exokay;   // exclusive read answered EXOKAY
     logic [OC_LINE_W-1:0] data;     // line words or per-bank read words
   } oc_l1_rsp_t;
 
@@ -659,6 +661,7 @@ package oc_pkg;
   typedef struct packed {
     logic err;
     logic decerr;
+    logic exokay;  // exclusive write answered EXOKAY
   } oc_l1_wr_rsp_t;
 
   // Instruction-cache refill through the L1's AXI master
