@@ -51,10 +51,10 @@ include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
 include $(wildcard dv/mutants/mutants.mk)
 
-# Shared binaries are built once before the tests run side by side
+# The top-level binaries build once, beside the unit tests
 test:
-	$(if $(TEST_PREREQS),$(MAKE) -j3 $(TEST_PREREQS))
-	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
+	  --prereq "$(TEST_PREREQS)" $(UNIT_TESTS) $(TOP_TESTS)
 
 formal:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)

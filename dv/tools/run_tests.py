@@ -7,33 +7,41 @@ import concurrent.futures
 import os
 import subprocess
 import sys
+import threading
 import time
 
 
-def run_one(target, log_dir):
-    log_path = os.path.join(log_dir, target + ".log")
+def run_make(targets, log_path, extra=()):
     start = time.time()
     with open(log_path, "w") as log:
-        proc = subprocess.run(["make", "--no-print-directory", target],
+        proc = subprocess.run(["make", "--no-print-directory", *extra, *targets],
                               stdout=log, stderr=subprocess.STDOUT)
-    return target, proc.returncode, time.time() - start, log_path
+    return proc.returncode, time.time() - start
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--known", default="")
+    parser.add_argument("--prereq", default="",
+                        help="targets built once, before any target that starts with --after")
+    parser.add_argument("--prereq-jobs", type=int, default=3)
+    parser.add_argument("--after", default="top-")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
-    known = {}
-    if args.known and os.path.exists(args.known):
-        for line in open(args.known):
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-
+    known = read_known(args.known)
     if not args.targets:
         print("no test targets defined")
         print("0 passed, 1 failed")
@@ -42,19 +50,58 @@ def main():
     log_dir = os.path.join(os.environ.get("BUILD", "build"), "results")
     os.makedirs(log_dir, exist_ok=True)
 
+    # Shared binaries build beside the tests that do not need them
+    prereq_done = threading.Event()
+    prereq_state = {"code": 0}
+    prereqs = args.prereq.split()
+
+    def build_prereqs():
+        if prereqs:
+            code, seconds = run_make(prereqs, os.path.join(log_dir, "prereq.log"),
+                                     [f"-j{args.prereq_jobs}"])
+            prereq_state["code"] = code
+            state = "built" if code == 0 else "FAILED"
+            print(f"{state:10s} {'shared binaries':32s} {seconds:7.1f} s  "
+                  f"{os.path.join(log_dir, 'prereq.log')}", flush=True)
+        prereq_done.set()
+
+    builder = threading.Thread(target=build_prereqs)
+    builder.start()
+
+    def run_one(target):
+        log_path = os.path.join(log_dir, target + ".log")
+        if target.startswith(args.after):
+            prereq_done.wait()
+            if prereq_state["code"] != 0:
+                with open(log_path, "w") as log:
+                    log.write("shared binaries failed to build, see prereq.log\n")
+                return target, 1, 0.0, log_path
+        code, seconds = run_make([target], log_path)
+        return target, code, seconds, log_path
+
+    # Targets that wait for the shared binaries go last, so the others fill the wait
+    ordered = ([t for t in args.targets if not t.startswith(args.after)] +
+               [t for t in args.targets if t.startswith(args.after)])
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, code, seconds, log_path in pool.map(lambda t: run_one(t, log_dir), args.targets):
+        futures = [pool.submit(run_one, t) for t in ordered]
+        for future in concurrent.futures.as_completed(futures):
+            target, code, seconds, log_path = future.result()
             results.append((target, code))
             if code == 0:
                 state = "PASS" if target not in known else "PASS (listed as known failure)"
             else:
                 state = "KNOWN FAIL" if target in known else "FAIL"
             print(f"{state:10s} {target:32s} {seconds:7.1f} s  {log_path}", flush=True)
+    builder.join()
 
     passed = sum(1 for t, c in results if c == 0)
-    failed = [t for t, c in results if c != 0 and t not in known]
-    known_failed = [t for t, c in results if c != 0 and t in known]
+    failed = sorted(t for t, c in results if c != 0 and t not in known)
+    known_failed = sorted(t for t, c in results if c != 0 and t in known)
+    if prereq_state["code"] != 0:
+        print("--- tail of prereq ---")
+        with open(os.path.join(log_dir, "prereq.log")) as log:
+            print("".join(log.readlines()[-25:]))
     for t in failed:
         print(f"--- tail of {t} ---")
         with open(os.path.join(log_dir, t + ".log")) as log:
