@@ -135,7 +135,9 @@ SR13  medium   A killed and a live CTA share an MSHR. The   A kill marks its tar
                line waits in the serve queue behind 20      the serve queue and the line buffers, and    test-launch (drain with dead targets
                four-target lines, so the dead target        clears its load counters. A dead target      queued); the drain bound is not measured
                leaves, and the drain ends, about 80 cycles  keeps its load-table entry until it is       yet
-               after the last beat.                         served, and the epoch drops its data.
+               after the last beat.                         served, and the epoch drops its data. A
+                                                            split change also waits for an empty serve
+                                                            queue.
 SR14  medium   In the pnr array with split 1, macro 0 of    Bank access is granted per quarter of banks, test-l1 (pnr array, splits 1 and 3, LDS
                each bank holds the shared rows and one L1   and a pass or hit replays the quarters it    and hit during a fill stream);
                slice. A stream of 32 lines of that slice    missed like a bank conflict. A pass deferred top-smem_stride under fill traffic in
