@@ -146,4 +146,11 @@ SR14  medium   In the pnr array with split 1, macro 0 of    Bank access is grant
                every request behind it. A 32-bank hit to
                the slice being filled waits the same way in
                both arrays.
+SR15  high     Warps G and S both stream independent MUFU   The starvation count runs while the head     test-issue (two warps streaming SFU
+               instructions, and G is older. When the SFU   entry waits only for the scheduler, the SR7  instructions, the younger issues within
+               collector unit frees, both become ready in   hold or a collector unit, and is cleared     the bound)
+               the same cycle and G wins. S then loses its  only when the warp issues.
+               ready bit with the class availability, so a
+               count of cycles ready restarts and S never
+               reaches the starvation bound.
 ===== ======== ============================================ ============================================ ========================================
