@@ -6,8 +6,9 @@ MUTANT_DIR  := dv/mutants
 MUTANT_REV  ?= HEAD
 MUTANT_JOBS ?= 3
 MUTANT_IDS  ?=
+MUTANT_FLAGS ?=
 
 .PHONY: mutants
 mutants:
 	$(or $(PYTHON),python3) $(MUTANT_DIR)/run_mutants.py --rev $(MUTANT_REV) --jobs $(MUTANT_JOBS) \
-	  --work $(or $(BUILD),build)/mutants $(MUTANT_IDS)
+	  --work $(or $(BUILD),build)/mutants $(MUTANT_FLAGS) $(MUTANT_IDS)
