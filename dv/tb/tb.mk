@@ -5,7 +5,9 @@
 TB_DIR    := dv/tb
 case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/tests/cases/$(1).run),full-compute)
 TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
-TB_VFLAGS := --binary --timing --assert -j $(shell nproc) -O2 -Wno-fatal -Wno-lint -Wno-style \
+# The three configurations build side by side, so each takes half the cores
+TB_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -CFLAGS -O1
 
 # build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
