@@ -79,7 +79,8 @@ Stage         Cycles   Work
 ============= ======== ===============================================================
 fetch         2        warp selection, tag lookup, one 32-byte sector read
 decode        1        two decoders, encoding and register-range checks, I-buffer write
-issue         1        warp selection, guard predicates, control instructions
+issue         2        select from the ready flops, then guard predicates,
+                       control instructions and the collector request
 collect       2 or     collector unit allocation, bank arbitration, register read
               more
 dispatch      2        lanes 0 to 15, then 16 to 31 (8 chunks of 4 for SFU and FP64)
@@ -120,23 +121,55 @@ It writes the cause into the I-buffer entry, and the fault is raised when that
 entry reaches issue, so the record carries the exact PC and active mask. Each
 warp has two I-buffer entries with valid and ready bits.
 
-The ready bit holds the scoreboard term only. It is recomputed every cycle from
-the registered scoreboard, and in the cycle an entry issues, the warp's other
-entry is also checked against the destination that issue reserves. Barrier
-wait, fence wait and collector availability are separate per-warp and
-per-class terms that the issue stage ANDs in. An instruction is issued when
-its sources and destination hit no pending write of its warp, the warp has a
-free scoreboard entry if it writes, no older instruction of the warp still has
-operand reads outstanding, the warp waits at no barrier or fence, and a
-collector unit of its class is free.
+Issue takes two stages, select and issue. Select picks one warp from
+registered bits only. Issue reads the picked warp's head entry, its guard
+predicates and SIMT stack top, resolves control instructions and hands the
+instruction to a collector unit in the following cycle.
 
-The issue stage reads the guard predicates and forms the execution mask.
-An instruction whose guard is false on every active lane advances the PC
-without a collector unit. Control instructions are resolved at issue and
-never reach a collector. S2R becomes an ALU operation whose immediate holds
-the value, with the lane index added for TID and LANEID. The issue stage also
-computes the physical bank and row of every register operand from the warp's
-granule map.
+Each warp has a ready flop for its head entry, written every cycle. The ready
+bit is set when all of the following hold for the head entry:
+
+- the entry is valid and the warp is live and not stopped
+- its sources, guard, select predicate and destination hit no pending write
+  of the warp, including the allocation made at issue in the cycle before
+- the warp has a free scoreboard entry if the instruction writes
+- no older instruction of the warp still has operand reads outstanding
+- the warp waits for no barrier, stack redirect or stack pop, and an EXIT,
+  BAR or FENCE finds the memory counters that the instruction set requires
+  at zero
+- the warp is not in the issue stage
+
+A head entry that carries a fault cause is ready without the hazard terms. A
+branch that would overflow the stack is ready once its guard has no pending
+write, so the overflow is judged on the final predicate. Beside the ready
+flop, each warp has a flop that says whether the head needs a collector unit
+and one that holds its unit class.
+
+A warp picked in cycle t is in issue in t + 1 and its ready flop is cleared
+at the end of t + 1, so it cannot be picked in t + 1 or t + 2. Its scoreboard
+allocation, outstanding reads, memory counters and stack state are all in
+flops by t + 2, when its ready bit is formed again. This covers an entry that
+decode writes in the cycle of the producer's issue. The outstanding-read rule
+already keeps a warp that used a collector from issuing again before t + 3.
+
+Select uses the collector's free flag per class, with the class of the
+instruction presented to the collector in that cycle masked, because the
+collector shows that unit free for one more cycle. The single-unit classes
+(SFU and variant) are also masked while the issue stage holds an instruction
+for them. Issue checks the class again against the same flags and refuses
+the pick when the last unit has been taken. A refused pick changes no state,
+and the warp is picked again once a unit is free. The starvation count
+restarts when a warp issues, not when it is picked, so a refused pick does
+not reset it.
+
+The issue stage drops a pick whose warp was killed, freed or restarted since
+select. It forms the execution mask from the guard predicate and the top
+stack entry. An instruction whose guard is false on every active lane
+advances the PC without a collector unit. Control instructions are resolved
+at issue and never reach a collector. S2R becomes an ALU operation whose
+immediate holds the value, with the lane index added for TID and LANEID. The
+issue stage also computes the physical bank and row of every register operand
+from the warp's granule map.
 
 3.4 Scoreboard
 --------------

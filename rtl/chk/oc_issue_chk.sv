@@ -43,6 +43,13 @@ module oc_issue_chk
   a_grant_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & killed) == '0);
 
+  // A picked warp is held for the two cycles its own issue takes to reach
+  // the ready flops.
+  for (genvar w = 0; w < WARP_SLOTS; w++) begin : g_warp
+    a_pick_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[w] |=> !grant[w] ##1 !grant[w]);
+  end
+
   a_active_set_size :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(active_q) <= ACTIVE_MAX);
 

@@ -175,8 +175,6 @@ module oc_issue
   oc_wslot_t                                pick;
   logic      [    SLOT_W-1:0]               pick_slot;
 
-  assign pick_slot = SLOT_W'(pick);
-
   oc_ibuffer #(
       .WARP_SLOTS(WARP_SLOTS)
   ) u_ibuffer (
@@ -342,24 +340,35 @@ module oc_issue
   );
 
   // ==========================================================================
-  // Issue conditions per warp
+  // Ready flops per warp
   // ==========================================================================
 
-  oc_lane_mask_t [   WARP_SLOTS-1:0] exec;
-  logic          [   WARP_SLOTS-1:0] faulting;
-  logic          [   WARP_SLOTS-1:0] to_coll;
-  logic          [   WARP_SLOTS-1:0] stack_ovf;
-  logic          [   WARP_SLOTS-1:0] live;
-  logic          [   WARP_SLOTS-1:0] ready;
-  logic          [OC_CU_CLASSES-1:0] coll_free;
-  logic          [   WARP_SLOTS-1:0] candidate;
-  logic          [   WARP_SLOTS-1:0] waiting;
+  // Every term is formed from flops and registered, so select reads only the
+  // ready, class and wait flops. The scoreboard term is the head's ready bit
+  // checked against the allocation of the cycle before.
 
-  // A unit taken by the instruction presented now is still shown free, so
-  // that class waits a cycle.
+  oc_lane_mask_t [WARP_SLOTS-1:0]      exec;
+  logic          [WARP_SLOTS-1:0]      faulting;
+  logic          [WARP_SLOTS-1:0]      to_coll;
+  logic          [WARP_SLOTS-1:0]      stack_ovf;
+  logic          [WARP_SLOTS-1:0]      live;
+  logic          [WARP_SLOTS-1:0]      in_issue;
+  logic          [WARP_SLOTS-1:0]      ready_d;
+  logic          [WARP_SLOTS-1:0]      waiting_d;
+  logic          [WARP_SLOTS-1:0]      ready_q;
+  logic          [WARP_SLOTS-1:0]      coll_q;
+  logic          [WARP_SLOTS-1:0][1:0] class_q;
+  logic          [WARP_SLOTS-1:0]      waiting_q;
+  logic                                issue_valid_q;
+  oc_wslot_t                           issue_wslot_q;
+  logic          [    SLOT_W-1:0]      issue_slot;
+
+  assign issue_slot = SLOT_W'(issue_wslot_q);
+
   always_comb begin
-    coll_free = co_is_free_c;
-    if (is_co_issue_valid_i) coll_free[is_co_issue_i.instr.unit_class[1:0]] = 1'b0;
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      in_issue[w] = issue_valid_q && (issue_wslot_q == oc_wslot_t'(w));
+    end
   end
 
   always_comb begin
@@ -389,24 +398,70 @@ module oc_issue
         default:     mem_wait = 1'b0;
       endcase
 
-      op_ok = sb_clear[w] && sb_reads_idle[w] && !mem_wait &&
+      op_ok = sb_reads_idle[w] && !mem_wait &&
               !(to_coll[w] && (head[w].rd_wr || head[w].pd_wr) && !sb_has_free[w]) &&
               !(to_coll[w] && mem && sb_mem_full[w]);
 
+      // The guard must be clear before an overflow is judged from it. A warp
+      // in issue is held one more cycle, so its own allocation, counters and
+      // reads reach these terms before its next pick.
       live[w] = alive_q[w] && !stopped_q[w] && !killed[w];
-      ready[w] = live[w] && head_valid[w] && !ss_busy[w] && (faulting[w] || stack_ovf[w] || op_ok);
-      candidate[w] = ready[w] && (!to_coll[w] || coll_free[head[w].unit_class[1:0]] ||
-                                  faulting[w] || stack_ovf[w]);
-      waiting[w]   = live[w] && (ss_bar_wait[w] || (idle_q[w] == IDLE_LIMIT) ||
+      ready_d[w] = live[w] && head_valid[w] && !ss_busy[w] && !in_issue[w] &&
+                   (faulting[w] || (sb_clear[w] && (stack_ovf[w] || op_ok)));
+      waiting_d[w] = live[w] && (ss_bar_wait[w] || (idle_q[w] == IDLE_LIMIT) ||
                                  (head_valid[w] && !faulting[w] && (head_load_wait[w] || mem_wait)));
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q   <= '0;
+      coll_q    <= '0;
+      class_q   <= '0;
+      waiting_q <= '0;
+    end else begin
+      ready_q   <= ready_d;
+      waiting_q <= waiting_d;
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        coll_q[w]  <= to_coll[w];
+        class_q[w] <= head[w].unit_class[1:0];
+      end
+    end
+  end
+
   // ==========================================================================
-  // Warp scheduler
+  // Select
   // ==========================================================================
 
-  logic [WARP_SLOTS-1:0] grant;
+  // The collector shows a unit taken by the presented instruction as still
+  // free, so that class is masked for a cycle. A single-unit class is also
+  // masked while the issue stage holds an instruction for it. Issue refuses
+  // a pick that finds its class full, and the warp is picked again later.
+  logic      [OC_CU_CLASSES-1:0] coll_free;
+  logic      [OC_CU_CLASSES-1:0] select_free;
+  logic      [   WARP_SLOTS-1:0] ready;
+  logic      [   WARP_SLOTS-1:0] candidate;
+  logic      [   WARP_SLOTS-1:0] grant;
+  logic      [   WARP_SLOTS-1:0] issued;
+  logic                          grant_valid;
+  oc_wslot_t                     grant_wslot;
+
+  always_comb begin
+    coll_free = co_is_free_c;
+    if (is_co_issue_valid_i) coll_free[is_co_issue_i.instr.unit_class[1:0]] = 1'b0;
+    select_free = coll_free;
+    if (issue_valid_q && coll_q[issue_slot] && (class_q[issue_slot] != 2'(OC_CLASS_ALU)) &&
+        (class_q[issue_slot] != 2'(OC_CLASS_LSU))) begin
+      select_free[class_q[issue_slot]] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      ready[w]     = ready_q[w] && live[w] && !in_issue[w];
+      candidate[w] = ready[w] && (!coll_q[w] || select_free[class_q[w]]);
+    end
+  end
 
   oc_warp_sched #(
       .WARP_SLOTS(WARP_SLOTS)
@@ -419,15 +474,26 @@ module oc_issue
       .is_ws_live_i         (live),
       .is_ws_ready_i        (ready),
       .is_ws_candidate_i    (candidate),
-      .is_ws_wait_i         (waiting),
-      .ws_is_grant_valid_i  (pick_valid),
+      .is_ws_wait_i         (waiting_q),
+      .is_ws_issued_i       (issued),
+      .ws_is_grant_valid_i  (grant_valid),
       .ws_is_grant_i        (grant)
   );
 
   always_comb begin
-    pick = '0;
+    grant_wslot = '0;
     for (int w = 0; w < WARP_SLOTS; w++) begin
-      if (grant[w]) pick = oc_wslot_t'(w);
+      if (grant[w]) grant_wslot = oc_wslot_t'(w);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      issue_wslot_q <= '0;
+    end else begin
+      issue_valid_q <= grant_valid;
+      if (grant_valid) issue_wslot_q <= grant_wslot;
     end
   end
 
@@ -435,23 +501,34 @@ module oc_issue
   // Issue of the picked warp
   // ==========================================================================
 
+  // A pick is dropped when its warp was killed or restarted since select, or
+  // when its collector class filled up.
   logic pick_fault;
   logic pick_ovf;
   logic pick_coll;
   logic pick_bar;
 
+  assign pick = issue_wslot_q;
+  assign pick_slot = issue_slot;
   assign pick_instr = head[pick_slot];
   assign pick_exec = exec[pick_slot];
+  assign pick_valid = issue_valid_q && live[pick_slot] && !flush[pick_slot] &&
+                      head_valid[pick_slot] &&
+                      (!to_coll[pick_slot] || coll_free[pick_instr.unit_class[1:0]]);
   assign pick_fault = pick_valid && faulting[pick_slot];
   assign pick_ovf = pick_valid && !faulting[pick_slot] && stack_ovf[pick_slot];
   assign pick_coll = pick_valid && to_coll[pick_slot];
   assign pick_bar   = pick_valid && !faulting[pick_slot] && (pick_instr.opcode == OC_OP_BAR) &&
                       (pick_exec != '0);
 
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) issued[w] = pick_valid && (pick_slot == SLOT_W'(w));
+  end
+
   assign alloc_valid = pick_coll && (pick_instr.rd_wr || pick_instr.pd_wr);
-  assign coll_valid = pick_coll;
-  assign coll_load = (pick_instr.opcode == OC_OP_LD) || (pick_instr.opcode == OC_OP_ATOM);
-  assign coll_store = (pick_instr.opcode == OC_OP_ST);
+  assign coll_valid  = pick_coll;
+  assign coll_load   = (pick_instr.opcode == OC_OP_LD) || (pick_instr.opcode == OC_OP_ATOM);
+  assign coll_store  = (pick_instr.opcode == OC_OP_ST);
 
   always_comb begin
     ss_op_valid = pick_valid && !pick_fault && !pick_ovf;
@@ -591,7 +668,8 @@ module oc_issue
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
-      sc_lc_warp_busy_i[w] = sb_busy[w] || (is_co_issue_valid_i && (is_co_issue_i.wslot == oc_wslot_t'(w)));
+      sc_lc_warp_busy_i[w] = sb_busy[w] || in_issue[w] ||
+                             (is_co_issue_valid_i && (is_co_issue_i.wslot == oc_wslot_t'(w)));
     end
   end
 

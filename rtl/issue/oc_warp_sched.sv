@@ -19,6 +19,7 @@ module oc_warp_sched
     input logic [WARP_SLOTS-1:0] is_ws_ready_i,      // could issue but for its unit class
     input logic [WARP_SLOTS-1:0] is_ws_candidate_i,  // can issue this cycle
     input logic [WARP_SLOTS-1:0] is_ws_wait_i,       // waiting on memory, barrier or refill
+    input logic [WARP_SLOTS-1:0] is_ws_issued_i,     // picked in the cycle before and issued now
 
     output logic                  ws_is_grant_valid_i,
     output logic [WARP_SLOTS-1:0] ws_is_grant_i
@@ -152,13 +153,16 @@ module oc_warp_sched
   end
 
   // ---- ready-but-not-issued cycles ----
+  // The count restarts at issue, not at the pick, because issue can refuse a
+  // pick whose collector class filled up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_cnt_q <= '0;
     end else begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
-        if (ws_is_grant_i[w] || !is_ws_live_i[w]) wait_cnt_q[w] <= '0;
-        else if (is_ws_ready_i[w] && (wait_cnt_q[w] != '1)) wait_cnt_q[w] <= wait_cnt_q[w] + 1'b1;
+        if (is_ws_issued_i[w] || !is_ws_live_i[w]) wait_cnt_q[w] <= '0;
+        else if (is_ws_ready_i[w] && !ws_is_grant_i[w] && (wait_cnt_q[w] != '1))
+          wait_cnt_q[w] <= wait_cnt_q[w] + 1'b1;
       end
     end
   end

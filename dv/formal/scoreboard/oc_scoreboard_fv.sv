@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_scoreboard_fv.sv : formal harness, no issue across RAW or WAW
+// oc_scoreboard_fv.sv : formal harness, no issue across RAW, WAW or WAR
 // ============================================================================
 
 module oc_scoreboard_fv
@@ -51,6 +51,8 @@ module oc_scoreboard_fv
   oc_mem_event_t                                  no_event;
 
   oc_instr_t      [   IB_SLOTS-1:0]               wr_instr;
+  logic                                           pick_valid_q;
+  oc_wslot_t                                      pick_wslot_q;
 
   // Register indices span R0 to R7 and the other fields stay zero, which
   // keeps the solver fast; the compare logic does not depend on the index.
@@ -75,7 +77,7 @@ module oc_scoreboard_fv
     end
   end
 
-  assign issue_instr = head[issue_wslot_i[0]];
+  assign issue_instr = head[pick_wslot_q[0]];
   assign rdone.wslot = rdone_wslot_i;
   assign no_event    = '0;
 
@@ -96,7 +98,7 @@ module oc_scoreboard_fv
       .sb_ib_ready_d         (ready_d),
       .sb_ib_load_wait_d     (load_wait_d),
       .is_ib_pop_valid_i     (issue),
-      .is_ib_pop_wslot_i     (issue_wslot_i),
+      .is_ib_pop_wslot_i     (pick_wslot_q),
       .is_ib_flush_i         (flush),
       .ib_is_head_valid_i    (head_valid),
       .ib_is_head_i          (head),
@@ -123,12 +125,12 @@ module oc_scoreboard_fv
       .ib_sb_head_ready_i      (head_ready),
       .sb_is_clear_i           (clear),
       .is_sb_alloc_valid_i     (alloc),
-      .is_sb_alloc_wslot_i     (issue_wslot_i),
+      .is_sb_alloc_wslot_i     (pick_wslot_q),
       .is_sb_alloc_instr_i     (issue_instr),
       .sb_is_alloc_idx_i       (alloc_idx),
       .sb_is_has_free_i        (has_free),
       .is_sb_coll_valid_i      (issue),
-      .is_sb_coll_wslot_i      (issue_wslot_i),
+      .is_sb_coll_wslot_i      (pick_wslot_q),
       .is_sb_coll_load_i       (1'b0),
       .is_sb_coll_store_i      (1'b0),
       .co_is_reads_done_valid_c(rdone_valid_i),
@@ -144,12 +146,37 @@ module oc_scoreboard_fv
       .sb_is_busy_i            ()
   );
 
-  // ---- issue rule of the issue stage ----
-  assign issue = rst_n && issue_req_i && !init_valid_i && head_valid[issue_wslot_i[0]] &&
-                 clear[issue_wslot_i[0]] && reads_idle[issue_wslot_i[0]] &&
-                 (issue_instr.cause == OC_CAUSE_NONE) &&
-                 (!(issue_instr.rd_wr || issue_instr.pd_wr) || has_free[issue_wslot_i[0]]);
-  assign alloc = issue && (issue_instr.rd_wr || issue_instr.pd_wr);
+  // ---- issue rule of the issue stage: select, then issue ----
+  // Select reads only the ready flops and masks the warp in issue. The ready
+  // flop of a warp in issue is cleared, so its own allocation and reads reach
+  // the flop before it can be picked again.
+  logic [WARPS-1:0] ready_q;
+  logic [WARPS-1:0] in_issue;
+  logic             select;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) in_issue[w] = pick_valid_q && (pick_wslot_q == oc_wslot_t'(w));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q      <= '0;
+      pick_valid_q <= 1'b0;
+      pick_wslot_q <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        ready_q[w] <= head_valid[w] && clear[w] && reads_idle[w] && !in_issue[w] && !flush[w] &&
+                      (head[w].cause == OC_CAUSE_NONE) &&
+                      (!(head[w].rd_wr || head[w].pd_wr) || has_free[w]);
+      end
+      pick_valid_q <= select;
+      if (select) pick_wslot_q <= issue_wslot_i;
+    end
+  end
+
+  assign select = rst_n && issue_req_i && ready_q[issue_wslot_i[0]] && !in_issue[issue_wslot_i[0]];
+  assign issue  = rst_n && pick_valid_q && !flush[pick_wslot_q[0]] && head_valid[pick_wslot_q[0]];
+  assign alloc  = issue && (issue_instr.rd_wr || issue_instr.pd_wr);
 
   // ---- environment ----
   always_comb begin
@@ -169,7 +196,7 @@ module oc_scoreboard_fv
     if (wr_valid_i) assume (wr_count_i <= ibuf_free[wr_wslot_i[0]]);
     // reads complete only for an instruction that issued
     if (rdone_valid_i)
-      assume (!reads_idle[rdone_wslot_i[0]] && !(issue && (issue_wslot_i == rdone_wslot_i)));
+      assume (!reads_idle[rdone_wslot_i[0]] && !(issue && (pick_wslot_q == rdone_wslot_i)));
   end
 
   // ---- reference: pending writes as register and predicate sets ----
@@ -181,6 +208,7 @@ module oc_scoreboard_fv
 
   pend_t     [WARPS-1:0][OC_SB_ENTRIES-1:0] pend_q;
   oc_epoch_t [WARPS-1:0]                    epoch_q;
+  logic      [WARPS-1:0][              1:0] reads_ref_q;
 
   function automatic logic [OC_NUM_REGS-1:0] regs_of(input oc_reg_t r, input logic pair);
     logic [OC_NUM_REGS-1:0] set;
@@ -209,15 +237,21 @@ module oc_scoreboard_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_q  <= '0;
-      epoch_q <= '0;
+      pend_q      <= '0;
+      epoch_q     <= '0;
+      reads_ref_q <= '0;
     end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        reads_ref_q[w] <= reads_ref_q[w] + 2'(issue && (pick_wslot_q == oc_wslot_t'(w))) -
+                          2'(rdone_valid_i && (rdone_wslot_i == oc_wslot_t'(w)));
+        if (init_valid_i && (init_wslot_i == oc_wslot_t'(w))) reads_ref_q[w] <= '0;
+      end
       for (int p = 0; p < OC_RELEASE_PORTS; p++) begin
         if (rel_valid_i[p] && (rel_i[p].epoch == epoch_q[rel_i[p].wslot[0]]) &&
             (32'(rel_i[p].sb_idx) < OC_SB_ENTRIES))
           pend_q[rel_i[p].wslot[0]][rel_i[p].sb_idx].valid <= 1'b0;
       end
-      if (alloc) pend_q[issue_wslot_i[0]][alloc_idx] <= dest;
+      if (alloc) pend_q[pick_wslot_q[0]][alloc_idx] <= dest;
       if (init_valid_i) begin
         pend_q[init_wslot_i[0]]  <= '0;
         epoch_q[init_wslot_i[0]] <= init_epoch_i;
@@ -233,11 +267,11 @@ module oc_scoreboard_fv
     raw = 1'b0;
     waw = 1'b0;
     for (int e = 0; e < OC_SB_ENTRIES; e++) begin
-      if (pend_q[issue_wslot_i[0]][e].valid) begin
-        raw = raw || ((pend_q[issue_wslot_i[0]][e].regs & use_regs) != '0) ||
-              ((pend_q[issue_wslot_i[0]][e].preds & use_preds) != '0);
-        waw = waw || ((pend_q[issue_wslot_i[0]][e].regs & dest.regs) != '0) ||
-              ((pend_q[issue_wslot_i[0]][e].preds & dest.preds) != '0);
+      if (pend_q[pick_wslot_q[0]][e].valid) begin
+        raw = raw || ((pend_q[pick_wslot_q[0]][e].regs & use_regs) != '0) ||
+              ((pend_q[pick_wslot_q[0]][e].preds & use_preds) != '0);
+        waw = waw || ((pend_q[pick_wslot_q[0]][e].regs & dest.regs) != '0) ||
+              ((pend_q[pick_wslot_q[0]][e].preds & dest.preds) != '0);
       end
     end
   end
@@ -246,9 +280,10 @@ module oc_scoreboard_fv
     if (rst_n && issue) begin
       a_no_raw : assert (!raw);
       a_no_waw : assert (!waw);
+      a_no_war : assert (reads_ref_q[pick_wslot_q[0]] == '0);
     end
     if (rst_n && alloc) begin
-      a_alloc_free : assert (!pend_q[issue_wslot_i[0]][alloc_idx].valid);
+      a_alloc_free : assert (!pend_q[pick_wslot_q[0]][alloc_idx].valid);
     end
   end
 

@@ -1,5 +1,6 @@
-# The scoreboard never lets an instruction issue across a pending RAW or WAW:
-# I-buffer and scoreboard of two warps, four release ports, random releases,
+# The scoreboard never lets an instruction issue across a pending RAW, WAW or WAR:
+# I-buffer, scoreboard, ready flops and the select and issue stages of two
+# warps, four release ports, random releases,
 # warp restarts and fetch writes. Bounded model check to depth 16.
 [options]
 mode bmc

@@ -235,6 +235,16 @@ module oc_issue_tb;
   int errors = 0;
   int n_issue = 0;
 
+  // Collector units per class, modelled only while unit_model is set: a unit
+  // is taken when the issue is presented and returned a few cycles after its
+  // reads, and the free flags follow the collector's one-cycle lag.
+  bit unit_model = 0;
+  int wb_extra = 0;
+  int units_free[OC_CU_CLASSES];
+  int unit_release_q[$];
+  int n_free_and_pick = 0;
+  int n_refused = 0;
+
   task automatic fail(input string msg);
     errors++;
     if (errors < 30) $display("ERROR @%0d: %s", cycle, msg);
@@ -277,6 +287,11 @@ module oc_issue_tb;
     end
     if (tb_reads[w] != 0) fail($sformatf("w%0d pc %0d issued with reads outstanding", w, in.pc));
     if (busy_class[in.unit_class[1:0]]) fail($sformatf("w%0d issued to a busy class", w));
+    if (unit_model) begin
+      if (units_free[in.unit_class[1:0]] == 0)
+        fail($sformatf("w%0d pc %0d found no free unit of class %0d", w, in.pc, in.unit_class));
+      else units_free[in.unit_class[1:0]]--;
+    end
     if (in.rd_wr || in.pd_wr) begin
       if (tb_pend[w][is.sb_idx]) fail($sformatf("w%0d entry %0d reused", w, is.sb_idx));
       tb_pend[w][is.sb_idx]  = 1;
@@ -301,7 +316,9 @@ module oc_issue_tb;
       tb_reads[p.is.wslot]--;
       lat = (p.is.instr.unit_class == OC_CLASS_LSU) ? $urandom_range(10, 40) :
           $urandom_range(4, 10);
+      lat += wb_extra;
       if (p.is.instr.unit_class == OC_CLASS_LSU) mem_q.push_back('{due: cycle + 2, is: p.is});
+      if (unit_model) unit_release_q.push_back(int'(p.is.instr.unit_class[1:0]));
       if (p.is.instr.rd_wr || p.is.instr.pd_wr) wb_q.push_back('{due: cycle + lat, is: p.is});
     end
 
@@ -331,6 +348,16 @@ module oc_issue_tb;
           break;
         end
       end
+    end
+
+    // one unit returned per cycle, and the free flags of the next cycle
+    if (unit_model) begin
+      if ((unit_release_q.size() != 0) && ($urandom_range(1) == 0)) begin
+        units_free[unit_release_q.pop_front()]++;
+        if (issue_valid) n_free_and_pick++;
+      end
+      for (int c = 0; c < OC_CU_CLASSES; c++) coll_free[c] = (units_free[c] != 0);
+      if (u_dut.issue_valid_q && !u_dut.pick_valid) n_refused++;
     end
 
     // memory events: entered, then done
@@ -683,6 +710,114 @@ module oc_issue_tb;
         fail($sformatf("case 7 pending warp issued %0d of 20 in %0d cycles", issue_count[7], waited
              ));
       else $display("case 7: pending warp issued 20 instructions in %0d cycles", waited);
+    end
+
+
+    // ---- 8: dependent pairs at every distance, register and predicate ----
+    // Warp 7 + d keeps d - 1 independent instructions between each producer
+    // and its consumer, alternating collector adds and adds whose guard is
+    // false. Collector units are modelled per class.
+    begin
+      kill[1] = 1;
+      for (int w = 7; w < 16; w++) fetch_run[w] = 0;
+      run(100);
+      for (int w = 7; w < 16; w++) begin
+        @(negedge clk);
+        free_valid = 1;
+        free_wslot = oc_wslot_t'(w);
+      end
+      @(negedge clk);
+      free_valid   = 0;
+      kill[1]      = 0;
+      starve_bound = 16'd64;
+      wb_extra     = 12;
+      units_free   = '{4, 1, 1, 2};
+      unit_model   = 1;
+      for (int w = 8; w < 16; w++) begin
+        int d;
+        int pc;
+        d  = w - 7;
+        pc = 0;
+        expect_q[w].delete();
+        pred_value[w][1] = 32'h0F0F_0F0F;
+        pred_value[w][2] = 32'hFFFF_FFFF;
+        pred_value[w][3] = 32'hFFFF_FFFF;
+        for (int pair = 0; pair < 7; pair++) begin
+          // the warp at distance 1 also fills its six scoreboard entries
+          if ((pair == 6) && (d == 1)) begin
+            for (int k = 0; k < 7; k++) begin
+              prog[w][pc] = enc(OC_OP_IADD, 30 + k, 24, 25);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+              pc++;
+            end
+          end
+          // producer
+          case (pair)
+            0: prog[w][pc] = enc(OC_OP_IADD, 1, 20, 21);
+            1: prog[w][pc] = enc(OC_OP_IADD, 1, 22, 23);
+            2: prog[w][pc] = enc(OC_OP_ISETP, 1, 20, 21, 0, 4'(OC_CMP_LT));
+            3: prog[w][pc] = enc(OC_OP_ISETP, 2, 20, 21, 0, 4'(OC_CMP_LT));
+            4: prog[w][pc] = enc(OC_OP_ISETP, 3, 20, 21, 0, 4'(OC_CMP_LT));
+            5: prog[w][pc] = enc(OC_OP_ST, 0, 20, 8, 0, 0, 4);
+            default: prog[w][pc] = enc(OC_OP_LD, 7, 20, 0, 0, 0, 0);
+          endcase
+          expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+          pc++;
+          // independent instructions in between
+          for (int k = 0; k < d - 1; k++) begin
+            if (k % 2 == 0) begin
+              prog[w][pc] = enc(OC_OP_IADD, 10 + (k / 2) % 8, 24, 25);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+            end else begin
+              prog[w][pc] = enc(OC_OP_IADD, 9, 24, 25, 0, 0, 0, 0, G_P0);
+            end
+            pc++;
+          end
+          // consumer
+          case (pair)
+            0: begin  // read after write, register
+              prog[w][pc] = enc(OC_OP_IADD, 2, 1, 1);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+            end
+            1: begin  // write after write, register
+              prog[w][pc] = enc(OC_OP_IADD, 1, 24, 25);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+            end
+            2: begin  // guard predicate
+              prog[w][pc] = enc(OC_OP_IADD, 3, 20, 21, 0, 0, 0, 0, G_P1);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: 32'h0F0F_0F0F});
+            end
+            3: begin  // select predicate
+              prog[w][pc] = enc(OC_OP_SEL, 4, 20, 21, 0, 0, 2);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+            end
+            4: begin  // branch on the new predicate, taken by every lane
+              prog[w][pc]   = bra(pc + 2, pc + 2, 4'b1011);
+              prog[w][pc+1] = enc(OC_OP_IADD, 5, 20, 21);
+              pc++;
+            end
+            5: begin  // overwrite of the store's data register
+              prog[w][pc] = enc(OC_OP_IADD, 8, 24, 25);
+              expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
+            end
+            default: begin  // exit behind a load
+              prog[w][pc] = enc(OC_OP_EXIT);
+            end
+          endcase
+          pc++;
+        end
+      end
+      for (int w = 8; w < 16; w++) start_warp(w, 1, '1, w);
+      for (int w = 8; w < 16; w++) begin
+        wait_retire(w, 4000);
+        if (expect_q[w].size() != 0)
+          fail($sformatf("case 8 w%0d stopped with %0d instructions left", w, expect_q[w].size()));
+      end
+      $display(
+          "case 8: %0d cycles with a unit freed while an issue was presented, %0d picks refused",
+          n_free_and_pick, n_refused);
+      unit_model = 0;
+      wb_extra   = 0;
     end
 
     run(100);
