@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_simt_stack_chk.sv : SIMT stack split and depth assertions
+// oc_simt_stack_chk.sv : SIMT stack split, depth and spill assertions
 // ============================================================================
 
 module oc_simt_stack_chk
@@ -9,25 +9,45 @@ module oc_simt_stack_chk
     // Checkers watch whole structs and read a few fields.
     /* verilator lint_off UNUSEDSIGNAL */
     parameter int unsigned WARP_SLOTS = 16,
-    parameter int unsigned SP_W       = 3
+    parameter int unsigned SP_W       = 4,
+    parameter int unsigned GRP_W      = 11
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     is_ss_op_valid_i,
-    input oc_wslot_t                                is_ss_op_wslot_i,
-    input logic                                     op_split,
-    input oc_lane_mask_t                            op_active,
-    input oc_lane_mask_t                            op_taken,
-    input oc_lane_mask_t                            op_not_taken,
-    input oc_ss_split_t                             op_plan,
-    input logic          [      SP_W-1:0]           op_sp,
-    input logic          [           1:0]           ram_wr_en,
-    input logic          [           1:0][    63:0] ram_wr_data,
-    input logic          [WARP_SLOTS-1:0]           ss_is_busy_i,
-    input oc_lane_mask_t [WARP_SLOTS-1:0]           live_q,
-    input oc_lane_mask_t [WARP_SLOTS-1:0]           tos_mask_q,
-    input logic          [WARP_SLOTS-1:0][SP_W-1:0] sp_q,
-    input logic          [WARP_SLOTS-1:0]           pop_busy_q
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      is_ss_op_valid_i,
+    input oc_wslot_t                                 is_ss_op_wslot_i,
+    input logic                                      op_split,
+    input oc_lane_mask_t                             op_active,
+    input oc_lane_mask_t                             op_taken,
+    input oc_lane_mask_t                             op_not_taken,
+    input oc_ss_split_t                              op_plan,
+    input logic          [      SP_W-1:0]            op_sp,
+    input logic                                      op_deep,
+    input logic                                      op_spill,
+    input logic          [WARP_SLOTS-1:0]            room,
+    input logic          [           1:0]            op_wr_en,
+    input logic          [           1:0][     63:0] op_wr_data,
+    input logic          [           1:0]            fill_wr_en,
+    input logic          [           1:0][      0:0] fill_wr_row,
+    input oc_ss_entry_t  [           1:0]            fill_wr_data,
+    input logic                                      fill_done,
+    input oc_wslot_t                                 fill_wslot,
+    input logic                                      lc_ss_init_valid_l,
+    input oc_wslot_t                                 lc_ss_init_wslot_l,
+    input logic                                      ss_lsu_req_valid_i,
+    input oc_lsu_req_t                               ss_lsu_req_i,
+    input logic                                      lsu_ss_req_ready_i,
+    input logic                                      wb_ss_fill_valid_w,
+    input logic                                      fill_out_q,
+    input logic          [WARP_SLOTS-1:0]            is_ss_flush_i,
+    input logic          [WARP_SLOTS-1:0]            spill_pend_q,
+    input logic          [WARP_SLOTS-1:0]            fill_wait_q,
+    input logic          [WARP_SLOTS-1:0][GRP_W-1:0] groups_q,
+    input logic          [WARP_SLOTS-1:0]            ss_is_busy_i,
+    input oc_lane_mask_t [WARP_SLOTS-1:0]            live_q,
+    input oc_lane_mask_t [WARP_SLOTS-1:0]            tos_mask_q,
+    input logic          [WARP_SLOTS-1:0][ SP_W-1:0] sp_q,
+    input logic          [WARP_SLOTS-1:0]            pop_busy_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -55,20 +75,20 @@ module oc_simt_stack_chk
   assign keep_both = op_plan.keep_taken && op_plan.keep_not_taken;
   assign keep_any  = op_plan.keep_taken || op_plan.keep_not_taken;
   assign lo_bank   = op_sp[0];
-  assign stored_lo = ram_wr_data[lo_bank][MASK_W-1:0];
-  assign stored_hi = ram_wr_data[!lo_bank][MASK_W-1:0];
+  assign stored_lo = op_wr_data[lo_bank][MASK_W-1:0];
+  assign stored_hi = op_wr_data[!lo_bank][MASK_W-1:0];
 
   a_split_stored_lo :
   assert property (@(posedge clk) disable iff (!rst_n)
       (is_ss_op_valid_i && op_split) |->
-      (ram_wr_en[lo_bank] == ((!op_plan.replace && keep_any) || keep_both)) &&
-      (!ram_wr_en[lo_bank] || (stored_lo == (op_plan.replace ? op_not_taken : op_active))));
+      (op_wr_en[lo_bank] == ((!op_plan.replace && keep_any) || keep_both)) &&
+      (!op_wr_en[lo_bank] || (stored_lo == (op_plan.replace ? op_not_taken : op_active))));
 
   a_split_stored_hi :
   assert property (@(posedge clk) disable iff (!rst_n)
       (is_ss_op_valid_i && op_split) |->
-      (ram_wr_en[!lo_bank] == (!op_plan.replace && keep_both)) &&
-      (!ram_wr_en[!lo_bank] || (stored_hi == op_not_taken)));
+      (op_wr_en[!lo_bank] == (!op_plan.replace && keep_both)) &&
+      (!op_wr_en[!lo_bank] || (stored_hi == op_not_taken)));
 
   a_split_top :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,20 +103,87 @@ module oc_simt_stack_chk
   for (genvar b = 0; b < 2; b++) begin : g_bank
     a_stored_not_at_rpc :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (ram_wr_en[b] && ((b == 1) || (op_sp != '0))) |->
-        (ram_wr_data[b][63:48] != ram_wr_data[b][47:32]));
+        (op_wr_en[b] && ((b == 1) || op_deep)) |-> (op_wr_data[b][63:48] != op_wr_data[b][47:32]));
   end
 
   a_write_only_split :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ram_wr_en != '0) |-> (is_ss_op_valid_i && op_split));
+      (op_wr_en != '0) |-> (is_ss_op_valid_i && op_split));
+
+  // A fill writes only the banks that the split leaves free.
+  a_fill_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_wr_en & op_wr_en) == '0);
 
   // ---- depth and issue ----
   a_no_split_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       (is_ss_op_valid_i && op_split) |-> !oc_ss_split_ovf(
-      op_plan, op_sp
+      op_plan, op_sp, room[is_ss_op_wslot_i]
   ));
+
+  a_spill_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (is_ss_op_valid_i && op_spill) |-> room[is_ss_op_wslot_i]);
+
+  // ---- local memory ----
+  // A request holds until accepted unless its warp is flushed.
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ss_lsu_req_valid_i && !lsu_ss_req_ready_i && !is_ss_flush_i[ss_lsu_req_i.wslot]) |=>
+      (ss_lsu_req_valid_i && $stable(
+      ss_lsu_req_i
+  )));
+
+  a_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_lsu_req_valid_i |-> ((ss_lsu_req_i.space == OC_SPACE_LOCAL) &&
+                              (ss_lsu_req_i.op inside {OC_MEM_SPILL, OC_MEM_FILL}) &&
+                              (ss_lsu_req_i.offset[4:0] == '0)));
+
+  // ---- entries that went out come back unchanged ----
+  // Each warp's spilled groups are kept here in order; a fill writes the last
+  // one back. A kill or a new warp clears the warp's list.
+  typedef oc_ss_entry_t [3:0] group_t;
+
+  group_t       spilled      [WARP_SLOTS][$];
+  logic   [1:0] fill_bad;
+  logic         fill_unknown;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ss_lsu_req_valid_i && lsu_ss_req_ready_i && (ss_lsu_req_i.op == OC_MEM_SPILL)) begin
+        group_t g;
+        for (int k = 0; k < 4; k++) begin
+          g[k] = '{
+              pc: ss_lsu_req_i.data[2*k][15:0],
+              rpc: ss_lsu_req_i.data[2*k][31:16],
+              mask: ss_lsu_req_i.data[2*k+1]
+          };
+        end
+        spilled[ss_lsu_req_i.wslot].push_back(g);
+      end
+      if (fill_done && (spilled[fill_wslot].size() != 0)) void'(spilled[fill_wslot].pop_back());
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (is_ss_flush_i[w] || (lc_ss_init_valid_l && (lc_ss_init_wslot_l == oc_wslot_t'(w))))
+          spilled[w].delete();
+      end
+    end
+  end
+
+  always_comb begin
+    fill_unknown = (fill_wr_en != '0) && (spilled[fill_wslot].size() == 0);
+    for (int b = 0; b < 2; b++) begin
+      fill_bad[b] = fill_wr_en[b] && (spilled[fill_wslot].size() != 0) &&
+                    (fill_wr_data[b] != spilled[fill_wslot][$][{fill_wr_row[b], b[0]}]);
+    end
+  end
+
+  a_fill_returns_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_unknown && (fill_bad == '0));
+
+  // Fill data arrives only for the one fill in flight.
+  a_fill_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_ss_fill_valid_w |-> fill_out_q);
 
   a_no_op_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,6 +196,14 @@ module oc_simt_stack_chk
 
     a_sp_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(sp_q[w]) <= 7);
+
+    // A fill is asked for only when the on-chip entries are gone.
+    a_fill_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_wait_q[w] |-> ((sp_q[w] == '0) && (groups_q[w] != '0) && !spill_pend_q[w]));
+
+    a_spill_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) spill_pend_q[w] |-> ss_is_busy_i[w]);
   end
 
 endmodule

@@ -13,8 +13,20 @@ package oc_issue_pkg;
     SS_OP_BAR  = 3'd4   // wait for the barrier release, then pc + 1
   } oc_ss_op_e;
 
-  localparam int unsigned SS_DEPTH = 8;  // entries per warp, bottom included
-  localparam int unsigned SS_SP_W = 3;  // entries below the top
+  localparam int unsigned SS_DEPTH = 8;  // on-chip entries per warp, top included
+  localparam int unsigned SS_SP_W = 4;  // on-chip entries below the top, 0 to 8
+  localparam int unsigned SS_GROUP = 4;  // entries per spill or fill
+  localparam int unsigned SS_GROUP_SHIFT = 5;  // 32 bytes per group
+  localparam int unsigned SS_GRP_W = 11;  // spilled groups, stack bytes / 32
+
+  // One stack entry. In local memory it takes two words: the PC in bits
+  // [15:0] and the reconvergence PC in [31:16] of the first, the mask in the
+  // second.
+  typedef struct packed {
+    oc_pkg::oc_pc_t        pc;
+    oc_pkg::oc_pc_t        rpc;
+    oc_pkg::oc_lane_mask_t mask;
+  } oc_ss_entry_t;
 
   // ---- stack growth of a diverging branch ----
   typedef struct packed {
@@ -36,12 +48,25 @@ package oc_issue_pkg;
     return plan;
   endfunction
 
-  // Entries after the split, counted against the stack depth
-  function automatic logic oc_ss_split_ovf(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp);
-    logic [SS_SP_W:0] after;
-    after = {1'b0, sp} + (SS_SP_W + 1)'(!plan.replace) + (SS_SP_W + 1)'(plan.keep_taken) +
-            (SS_SP_W + 1)'(plan.keep_not_taken);
-    return after > (SS_SP_W + 1)'(SS_DEPTH);
+  // On-chip entries after the split, top included
+  function automatic logic [SS_SP_W:0] oc_ss_split_after(input oc_ss_split_t plan,
+                                                         input logic [SS_SP_W-1:0] sp);
+    return {1'b0, sp} + (SS_SP_W + 1)'(!plan.replace) + (SS_SP_W + 1)'(plan.keep_taken) +
+        (SS_SP_W + 1)'(plan.keep_not_taken);
+  endfunction
+
+  // A split overflows when it leaves more than the on-chip entries and the
+  // stack region has no room for another group.
+  function automatic logic oc_ss_split_ovf(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp,
+                                           input logic room);
+    return !room && (oc_ss_split_after(plan, sp) > (SS_SP_W + 1)'(SS_DEPTH));
+  endfunction
+
+  // With room in the region, a split that leaves the on-chip entries full
+  // spills its oldest group, so the RAM always has a level for a second child.
+  function automatic logic oc_ss_split_spill(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp,
+                                             input logic room);
+    return room && (oc_ss_split_after(plan, sp) >= (SS_SP_W + 1)'(SS_DEPTH));
   endfunction
 
 endpackage

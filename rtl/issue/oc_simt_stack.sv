@@ -35,7 +35,6 @@ module oc_simt_stack
     input logic [WARP_SLOTS-1:0] lc_sc_bar_release_l,
 
     // stack region and local-memory traffic
-    /* verilator lint_off UNUSEDSIGNAL */
     input  oc_seq_t                              is_ss_op_seq_i,
     input  oc_cta_t       [WARP_SLOTS-1:0]       is_ss_cta_i,
     input  oc_epoch_t     [WARP_SLOTS-1:0]       is_ss_epoch_i,
@@ -45,6 +44,8 @@ module oc_simt_stack
     output oc_lsu_req_t                          ss_lsu_req_i,
     input  logic                                 lsu_ss_req_ready_i,
     input  logic                                 wb_ss_fill_valid_w,
+    // Memory events belong to the scoreboard; the stack follows its own requests.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  oc_ld_rsp_t                           wb_ss_fill_w,
     input  logic                                 lsu_ss_event_valid_m,
     input  oc_mem_event_t                        lsu_ss_event_m,
@@ -65,16 +66,13 @@ module oc_simt_stack
     output oc_pc_t       [WARP_SLOTS-1:0] ss_fe_rpc_i
 );
 
-  typedef struct packed {
-    oc_pc_t        pc;
-    oc_pc_t        rpc;
-    oc_lane_mask_t mask;
-  } ss_entry_t;
+  typedef oc_ss_entry_t ss_entry_t;
 
-  localparam int unsigned DEPTH = SS_DEPTH;
   localparam int unsigned SP_W = SS_SP_W;
+  localparam int unsigned GRP_W = SS_GRP_W;
   localparam int unsigned SLOT_W = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1;
-  localparam int unsigned BANK_LEVELS = DEPTH / 2;
+  localparam int unsigned LEVELS = 8;
+  localparam int unsigned BANK_LEVELS = LEVELS / 2;
   localparam int unsigned ROWS_USED = WARP_SLOTS * BANK_LEVELS;
   // The wrapper tiles 64-row macros, so a smaller configuration still takes 64 rows.
   localparam int unsigned RAM_DEPTH = (ROWS_USED < 64) ? 64 : ROWS_USED;
@@ -82,18 +80,34 @@ module oc_simt_stack
   localparam int unsigned ENTRY_W = $bits(ss_entry_t);
 
   // ---- per-warp state ----
-  oc_lane_mask_t [WARP_SLOTS-1:0]           live_q;
-  oc_lane_mask_t [WARP_SLOTS-1:0]           tos_mask_q;
-  oc_pc_t        [WARP_SLOTS-1:0]           tos_rpc_q;
-  logic          [WARP_SLOTS-1:0][SP_W-1:0] sp_q;
-  logic          [WARP_SLOTS-1:0]           pop_pend_q;
-  logic          [WARP_SLOTS-1:0]           pop_busy_q;
-  logic          [WARP_SLOTS-1:0]           redir_q;
-  oc_pc_t        [WARP_SLOTS-1:0]           redir_pc_q;
-  logic          [WARP_SLOTS-1:0]           bar_wait_q;
+  oc_lane_mask_t [WARP_SLOTS-1:0]            live_q;
+  oc_lane_mask_t [WARP_SLOTS-1:0]            tos_mask_q;
+  oc_pc_t        [WARP_SLOTS-1:0]            tos_rpc_q;
+  logic          [WARP_SLOTS-1:0][ SP_W-1:0] sp_q;
+  logic          [WARP_SLOTS-1:0]            pop_pend_q;
+  logic          [WARP_SLOTS-1:0]            pop_busy_q;
+  logic          [WARP_SLOTS-1:0]            redir_q;
+  oc_pc_t        [WARP_SLOTS-1:0]            redir_pc_q;
+  logic          [WARP_SLOTS-1:0]            bar_wait_q;
+  logic          [WARP_SLOTS-1:0][GRP_W-1:0] groups_q;
+  logic          [WARP_SLOTS-1:0]            spill_pend_q;
+  logic          [WARP_SLOTS-1:0]            fill_wait_q;
+  oc_pc_t        [WARP_SLOTS-1:0]            last_pc_q;
+  oc_seq_t       [WARP_SLOTS-1:0]            last_seq_q;
+  logic          [WARP_SLOTS-1:0]            deep;
+  logic          [WARP_SLOTS-1:0]            room;
+
+  // The top is the bottom entry only with nothing below it on chip or in
+  // memory. A region has room while another group fits below its end.
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      deep[w] = (sp_q[w] != '0) || (groups_q[w] != '0);
+      room[w] = (16'(groups_q[w]) < (is_ss_stack_bytes_i[w] >> SS_GROUP_SHIFT));
+    end
+  end
 
   // ---- operation decode ----
-  logic          [    SLOT_W-1:0]           op_slot;
+  logic [SLOT_W-1:0] op_slot;
 
   assign op_slot = SLOT_W'(is_ss_op_wslot_i);
 
@@ -102,8 +116,11 @@ module oc_simt_stack
   oc_lane_mask_t            op_not_taken;
   logic                     op_split;
   logic          [SP_W-1:0] op_sp;
+  logic          [SP_W-1:0] op_sp_next;
+  logic                     op_deep;
   oc_pc_t                   op_next_pc;
   logic                     op_pop_now;
+  logic                     op_spill;
   oc_ss_split_t             op_plan;
   logic                     op_wr_reconv;
   logic                     op_wr_not_taken;
@@ -112,12 +129,13 @@ module oc_simt_stack
 
   assign op_active = tos_mask_q[op_slot];
   assign op_sp = sp_q[op_slot];
+  assign op_deep = deep[op_slot];
   assign op_taken = is_ss_op_mask_i & op_active;
   assign op_not_taken = op_active & ~is_ss_op_mask_i;
   assign op_split = (is_ss_op_i == SS_OP_BRA) && (op_taken != '0) && (op_not_taken != '0);
 
   assign op_plan = oc_ss_split_plan(
-      is_ss_op_pc_i, is_ss_op_target_i, is_ss_op_rpc_i, op_sp != '0, tos_rpc_q[op_slot]
+      is_ss_op_pc_i, is_ss_op_target_i, is_ss_op_rpc_i, op_deep, tos_rpc_q[op_slot]
   );
 
   // ---- split writes ----
@@ -129,6 +147,8 @@ module oc_simt_stack
   assign op_wr_not_taken = op_split && op_plan.keep_taken && op_plan.keep_not_taken;
   assign op_wr_lo = op_wr_reconv || op_wr_not_taken;
   assign op_wr_hi = op_wr_reconv && op_wr_not_taken;
+  assign op_sp_next = op_sp + SP_W'(op_wr_lo) + SP_W'(op_wr_hi);
+  assign op_spill = op_split && oc_ss_split_spill(op_plan, op_sp, room[op_slot]);
 
   always_comb begin
     op_next_pc = is_ss_op_pc_i + oc_pc_t'(1);
@@ -144,25 +164,34 @@ module oc_simt_stack
   // PC, which pops a replaced top.
   assign op_pop_now = op_split ?
       (op_plan.replace && !op_plan.keep_taken && !op_plan.keep_not_taken) :
-      ((op_sp != '0) && (op_next_pc == tos_rpc_q[op_slot]));
+      (op_deep && (op_next_pc == tos_rpc_q[op_slot]));
 
   // ---- stack RAM, even and odd levels ----
-  // Level L of warp w sits in bank L[0] at row {w, L[2:1]}. A split writes at
-  // most the top level and the one above, which always fall in different banks.
+  // On-chip entry i of warp w (0 is the oldest) sits at level i + 4 x groups
+  // modulo 8, so a spill or fill moves the four levels of one half. Level L
+  // is in bank L[0] at row {w, L[2:1]}. A split writes at most the top level
+  // and the one above, which always fall in different banks.
   logic      [1:0]                 ram_wr_en;
   logic      [1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   ss_entry_t [1:0]                 ram_wr_data;
+  logic      [1:0]                 op_wr_en;
+  logic      [1:0][RAM_ADDR_W-1:0] op_wr_addr;
+  ss_entry_t [1:0]                 op_wr_data;
   logic      [1:0]                 ram_rd_en;
   logic      [1:0][RAM_ADDR_W-1:0] ram_rd_addr;
   logic      [1:0][   ENTRY_W-1:0] ram_rd_data;
+  ss_entry_t [1:0]                 ram_rd_entry;
 
   ss_entry_t                       entry_reconv;
   ss_entry_t                       entry_not_taken;
 
   // Bit 0 of the level selects the bank, not the row.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RAM_ADDR_W-1:0] row_of(input oc_wslot_t w, input logic [SP_W-1:0] lvl);
-    return {w, lvl[SP_W-1:1]};
+  function automatic logic [RAM_ADDR_W-1:0] row_of(input oc_wslot_t w, input logic grp_odd,
+                                                   input logic [2:0] idx);
+    logic [2:0] level;
+    level = idx + {grp_odd, 2'b00};
+    return {w, level[2:1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -176,13 +205,13 @@ module oc_simt_stack
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       if (op_sp[0] == b[0]) begin
-        ram_wr_en[b]   = is_ss_op_valid_i && op_wr_lo;
-        ram_wr_addr[b] = row_of(is_ss_op_wslot_i, op_sp);
-        ram_wr_data[b] = op_wr_reconv ? entry_reconv : entry_not_taken;
+        op_wr_en[b]   = is_ss_op_valid_i && op_wr_lo;
+        op_wr_addr[b] = row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[2:0]);
+        op_wr_data[b] = op_wr_reconv ? entry_reconv : entry_not_taken;
       end else begin
-        ram_wr_en[b]   = is_ss_op_valid_i && op_wr_hi;
-        ram_wr_addr[b] = row_of(is_ss_op_wslot_i, op_sp + SP_W'(1));
-        ram_wr_data[b] = entry_not_taken;
+        op_wr_en[b]   = is_ss_op_valid_i && op_wr_hi;
+        op_wr_addr[b] = row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[2:0] + 3'd1);
+        op_wr_data[b] = entry_not_taken;
       end
     end
   end
@@ -202,18 +231,91 @@ module oc_simt_stack
         .wr_data(ram_wr_data[b]),
         .wr_mask({ENTRY_W{1'b1}})
     );
+
+    assign ram_rd_entry[b] = ss_entry_t'(ram_rd_data[b]);
+  end
+
+  // ==========================================================================
+  // Spill and fill
+  // ==========================================================================
+
+  logic                                       spill_rd_en;
+  logic      [RAM_ADDR_W-1:0]                 spill_rd_addr;
+  logic      [           1:0]                 fill_wr_en;
+  logic      [           1:0][RAM_ADDR_W-1:0] fill_wr_addr;
+  ss_entry_t [           1:0]                 fill_wr_data;
+  logic                                       spill_done;
+  logic                                       fill_sent;
+  logic                                       fill_done;
+  oc_wslot_t                                  spill_wslot;
+  oc_wslot_t                                  fill_wslot;
+  logic      [WARP_SLOTS-1:0]                 fill_req;
+
+  oc_simt_spill #(
+      .WARP_SLOTS(WARP_SLOTS),
+      .RAM_ADDR_W(RAM_ADDR_W)
+  ) u_spill (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ss_sp_spill_req_i  (spill_pend_q),
+      .ss_sp_fill_req_i   (fill_req),
+      .ss_sp_groups_i     (groups_q),
+      .is_ss_flush_i      (is_ss_flush_i),
+      .is_ss_cta_i        (is_ss_cta_i),
+      .is_ss_epoch_i      (is_ss_epoch_i),
+      .is_ss_cta_warp_i   (is_ss_cta_warp_i),
+      .is_ss_stack_bytes_i(is_ss_stack_bytes_i),
+      .ss_sp_seq_i        (last_seq_q),
+      .ss_sp_pc_i         (last_pc_q),
+      .sp_ss_rd_en_i      (spill_rd_en),
+      .sp_ss_rd_addr_i    (spill_rd_addr),
+      .ss_sp_rd_data_i    (ram_rd_entry),
+      .ss_sp_wr_busy_i    (op_wr_en),
+      .sp_ss_wr_en_i      (fill_wr_en),
+      .sp_ss_wr_addr_i    (fill_wr_addr),
+      .sp_ss_wr_data_i    (fill_wr_data),
+      .sp_ss_spill_done_i (spill_done),
+      .sp_ss_fill_sent_i  (fill_sent),
+      .sp_ss_fill_done_i  (fill_done),
+      .sp_ss_wslot_i      (spill_wslot),
+      .sp_ss_fill_wslot_i (fill_wslot),
+      .ss_lsu_req_valid_i (ss_lsu_req_valid_i),
+      .ss_lsu_req_i       (ss_lsu_req_i),
+      .lsu_ss_req_ready_i (lsu_ss_req_ready_i),
+      .wb_ss_fill_valid_w (wb_ss_fill_valid_w),
+      .wb_ss_fill_w       (wb_ss_fill_w)
+  );
+
+  // ---- RAM write ports ----
+  // A fill writes only in cycles that the split leaves free in its bank.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ram_wr_en[b]   = op_wr_en[b] || fill_wr_en[b];
+      ram_wr_addr[b] = op_wr_en[b] ? op_wr_addr[b] : fill_wr_addr[b];
+      ram_wr_data[b] = op_wr_en[b] ? op_wr_data[b] : fill_wr_data[b];
+    end
   end
 
   // ---- pop read arbitration ----
+  // A spill reads both banks and goes first; pops wait for it.
   logic      [WARP_SLOTS-1:0] pop_req;
   logic      [WARP_SLOTS-1:0] pop_grant;
   oc_wslot_t                  pop_wslot;
-  logic      [      SP_W-1:0] pop_level;
+  logic      [           2:0] pop_idx;
+  logic                       pop_go;
   logic                       rd_valid_q;
   oc_wslot_t                  rd_wslot_q;
   logic                       rd_bank_q;
 
-  assign pop_req = pop_pend_q & ~pop_busy_q;
+  always_comb begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      pop_req[w] = pop_pend_q[w] && !pop_busy_q[w] && (sp_q[w] != '0) && !spill_rd_en;
+      fill_req[w] = pop_pend_q[w] && !pop_busy_q[w] && (sp_q[w] == '0) && (groups_q[w] != '0) &&
+                    !fill_wait_q[w];
+    end
+  end
+
+  assign pop_go = (pop_req != '0);
 
   oc_rr_arb #(
       .N(WARP_SLOTS)
@@ -230,10 +332,11 @@ module oc_simt_stack
     for (int w = 0; w < WARP_SLOTS; w++) begin
       if (pop_grant[w]) pop_wslot = oc_wslot_t'(w);
     end
-    pop_level = sp_q[SLOT_W'(pop_wslot)] - SP_W'(1);
+    pop_idx = 3'(sp_q[SLOT_W'(pop_wslot)] - SP_W'(1));
     for (int b = 0; b < 2; b++) begin
-      ram_rd_en[b]   = (pop_req != '0) && (pop_level[0] == b[0]);
-      ram_rd_addr[b] = row_of(pop_wslot, pop_level);
+      ram_rd_en[b] = spill_rd_en || (pop_go && (pop_idx[0] == b[0]));
+      ram_rd_addr[b] = spill_rd_en ? spill_rd_addr :
+          row_of(pop_wslot, groups_q[SLOT_W'(pop_wslot)][0], pop_idx);
     end
   end
 
@@ -243,10 +346,10 @@ module oc_simt_stack
       rd_wslot_q <= '0;
       rd_bank_q  <= 1'b0;
     end else begin
-      rd_valid_q <= (pop_req != '0);
-      if (pop_req != '0) begin
+      rd_valid_q <= pop_go;
+      if (pop_go) begin
         rd_wslot_q <= pop_wslot;
-        rd_bank_q  <= pop_level[0];
+        rd_bank_q  <= pop_idx[0];
       end
     end
   end
@@ -257,7 +360,7 @@ module oc_simt_stack
   logic          rd_apply;
   logic          rd_empty;
 
-  assign rd_entry = ss_entry_t'(ram_rd_data[rd_bank_q]);
+  assign rd_entry = ram_rd_entry[rd_bank_q];
   assign rd_mask = rd_entry.mask & live_q[SLOT_W'(rd_wslot_q)];
   assign rd_apply = rd_valid_q && pop_busy_q[SLOT_W'(rd_wslot_q)] && !is_ss_flush_i[SLOT_W'(rd_wslot_q)];
   // Pop again when the revealed entry lost every lane to EXIT.
@@ -300,34 +403,57 @@ module oc_simt_stack
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q     <= '0;
-      tos_mask_q <= '0;
-      tos_rpc_q  <= '0;
-      sp_q       <= '0;
-      pop_pend_q <= '0;
-      pop_busy_q <= '0;
-      redir_q    <= '0;
-      redir_pc_q <= '0;
-      bar_wait_q <= '0;
+      live_q       <= '0;
+      tos_mask_q   <= '0;
+      tos_rpc_q    <= '0;
+      sp_q         <= '0;
+      groups_q     <= '0;
+      pop_pend_q   <= '0;
+      pop_busy_q   <= '0;
+      redir_q      <= '0;
+      redir_pc_q   <= '0;
+      bar_wait_q   <= '0;
+      spill_pend_q <= '0;
+      fill_wait_q  <= '0;
+      last_pc_q    <= '0;
+      last_seq_q   <= '0;
     end else begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
         if (redir_grant[w]) redir_q[w] <= 1'b0;
-        if (pop_grant[w]) pop_busy_q[w] <= 1'b1;
+        if (pop_grant[w] && pop_go) pop_busy_q[w] <= 1'b1;
+        if (op_here[w]) begin
+          last_pc_q[w]  <= is_ss_op_pc_i;
+          last_seq_q[w] <= is_ss_op_seq_i;
+        end
 
         if (lc_ss_init_valid_l && (lc_ss_init_wslot_l == oc_wslot_t'(w))) begin
-          live_q[w]     <= lc_ss_init_live_l;
-          tos_mask_q[w] <= lc_ss_init_live_l;
-          tos_rpc_q[w]  <= '0;
-          sp_q[w]       <= '0;
-          pop_pend_q[w] <= 1'b0;
-          pop_busy_q[w] <= 1'b0;
-          redir_q[w]    <= 1'b0;
-          bar_wait_q[w] <= 1'b0;
+          live_q[w]       <= lc_ss_init_live_l;
+          tos_mask_q[w]   <= lc_ss_init_live_l;
+          tos_rpc_q[w]    <= '0;
+          sp_q[w]         <= '0;
+          groups_q[w]     <= '0;
+          pop_pend_q[w]   <= 1'b0;
+          pop_busy_q[w]   <= 1'b0;
+          redir_q[w]      <= 1'b0;
+          bar_wait_q[w]   <= 1'b0;
+          spill_pend_q[w] <= 1'b0;
+          fill_wait_q[w]  <= 1'b0;
         end else if (is_ss_flush_i[w]) begin
-          pop_pend_q[w] <= 1'b0;
-          pop_busy_q[w] <= 1'b0;
-          redir_q[w]    <= 1'b0;
-          bar_wait_q[w] <= 1'b0;
+          pop_pend_q[w]   <= 1'b0;
+          pop_busy_q[w]   <= 1'b0;
+          redir_q[w]      <= 1'b0;
+          bar_wait_q[w]   <= 1'b0;
+          spill_pend_q[w] <= 1'b0;
+          fill_wait_q[w]  <= 1'b0;
+        end else if (spill_done && (spill_wslot == oc_wslot_t'(w))) begin
+          spill_pend_q[w] <= 1'b0;
+        end else if (fill_sent && (spill_wslot == oc_wslot_t'(w))) begin
+          fill_wait_q[w] <= 1'b1;
+        end else if (fill_done && (fill_wslot == oc_wslot_t'(w))) begin
+          // The pop still pending reads the top of the filled group.
+          fill_wait_q[w] <= 1'b0;
+          groups_q[w]    <= groups_q[w] - GRP_W'(1);
+          sp_q[w]        <= SP_W'(SS_GROUP);
         end else if (rd_apply && (rd_wslot_q == oc_wslot_t'(w))) begin
           tos_mask_q[w] <= rd_mask;
           tos_rpc_q[w]  <= rd_entry.rpc;
@@ -340,7 +466,7 @@ module oc_simt_stack
           end
         end else if (bar_wait_q[w] && lc_sc_bar_release_l[w]) begin
           bar_wait_q[w] <= 1'b0;
-          if ((sp_q[w] != '0) && (redir_pc_q[w] == tos_rpc_q[w])) pop_pend_q[w] <= 1'b1;
+          if (deep[w] && (redir_pc_q[w] == tos_rpc_q[w])) pop_pend_q[w] <= 1'b1;
           else redir_q[w] <= 1'b1;
         end else if (op_here[w]) begin
           case (is_ss_op_i)
@@ -349,7 +475,13 @@ module oc_simt_stack
               if (op_split && (op_plan.keep_taken || op_plan.keep_not_taken)) begin
                 tos_mask_q[w] <= op_plan.keep_taken ? op_taken : op_not_taken;
                 tos_rpc_q[w]  <= is_ss_op_rpc_i;
-                sp_q[w]       <= sp_q[w] + SP_W'(op_wr_lo) + SP_W'(op_wr_hi);
+                if (op_spill) begin
+                  sp_q[w]         <= op_sp_next - SP_W'(SS_GROUP);
+                  groups_q[w]     <= groups_q[w] + GRP_W'(1);
+                  spill_pend_q[w] <= 1'b1;
+                end else begin
+                  sp_q[w] <= op_sp_next;
+                end
               end
               if (op_pop_now) begin
                 pop_pend_q[w] <= 1'b1;
@@ -407,28 +539,27 @@ module oc_simt_stack
   end
 
   // ---- outputs ----
+  // A warp with a spill waits until the request is accepted, so it never
+  // reaches EXIT with a spill unsent, and a warp with a fill until it is written.
   oc_ss_split_t [WARP_SLOTS-1:0] head_plan;
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
       head_plan[w] = oc_ss_split_plan(is_ss_head_pc_i[w], is_ss_head_target_i[w],
-                                      is_ss_head_rpc_i[w], sp_q[w] != '0, tos_rpc_q[w]);
+                                      is_ss_head_rpc_i[w], deep[w], tos_rpc_q[w]);
     end
   end
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
-      ss_is_active_i[w]    = tos_mask_q[w];
-      ss_is_busy_i[w]      = pop_pend_q[w] || pop_busy_q[w] || redir_q[w] || bar_wait_q[w];
-      ss_is_bar_wait_i[w]  = bar_wait_q[w];
-      ss_is_ovf_i[w]       = oc_ss_split_ovf(head_plan[w], sp_q[w]);
-      ss_fe_rpc_valid_i[w] = (sp_q[w] != '0);
-      ss_fe_rpc_i[w]       = tos_rpc_q[w];
+      ss_is_active_i[w] = tos_mask_q[w];
+      ss_is_busy_i[w]      = pop_pend_q[w] || pop_busy_q[w] || redir_q[w] || bar_wait_q[w] ||
+                             spill_pend_q[w];
+      ss_is_bar_wait_i[w] = bar_wait_q[w];
+      ss_is_ovf_i[w] = oc_ss_split_ovf(head_plan[w], sp_q[w], room[w]);
+      ss_fe_rpc_valid_i[w] = deep[w];
+      ss_fe_rpc_i[w] = tos_rpc_q[w];
     end
   end
-
-  // Spill and fill are not built: the local-memory port stays idle.
-  assign ss_lsu_req_valid_i = 1'b0;
-  assign ss_lsu_req_i       = '0;
 
 endmodule

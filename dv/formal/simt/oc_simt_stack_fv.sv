@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_simt_stack_fv.sv : formal harness, split masks and stored entries
+// oc_simt_stack_fv.sv : formal harness, split masks, spill and fill
 // ============================================================================
 
 module oc_simt_stack_fv
@@ -20,10 +20,15 @@ module oc_simt_stack_fv
     input oc_lane_mask_t             op_mask_i,
     input oc_pc_t                    op_target_i,
     input oc_pc_t                    op_rpc_i,
-    input logic          [WARPS-1:0] bar_release_i
+    input logic          [WARPS-1:0] bar_release_i,
+    input oc_seq_t                   op_seq_i,
+    input logic                      lsu_ready_i,
+    input logic                      fill_answer_i,
+    input logic                      fill_err_i
 );
 
-  localparam int unsigned DEPTH = 8;
+  // Every warp has one group of region, so twelve entries in all.
+  localparam int unsigned DEPTH = 12;
 
   // ---- reset in the first cycle ----
   logic rst_n = 1'b0;
@@ -35,6 +40,10 @@ module oc_simt_stack_fv
   logic          [WARPS-1:0] busy;
   logic          [WARPS-1:0] ovf;
   logic                      op_valid;
+  logic                      req_valid;
+  oc_lsu_req_t               req;
+  logic                      fill_valid;
+  oc_ld_rsp_t                fill_rsp;
 
   oc_simt_stack #(
       .WARP_SLOTS(WARPS)
@@ -56,6 +65,18 @@ module oc_simt_stack_fv
       .is_ss_head_target_i   ({WARPS{op_target_i}}),
       .is_ss_head_rpc_i      ({WARPS{op_rpc_i}}),
       .lc_sc_bar_release_l   (bar_release_i),
+      .is_ss_op_seq_i        (op_seq_i),
+      .is_ss_cta_i           ('0),
+      .is_ss_epoch_i         ('0),
+      .is_ss_cta_warp_i      ('0),
+      .is_ss_stack_bytes_i   ({WARPS{16'd32}}),
+      .ss_lsu_req_valid_i    (req_valid),
+      .ss_lsu_req_i          (req),
+      .lsu_ss_req_ready_i    (lsu_ready_i),
+      .wb_ss_fill_valid_w    (fill_valid),
+      .wb_ss_fill_w          (fill_rsp),
+      .lsu_ss_event_valid_m  (1'b0),
+      .lsu_ss_event_m        ('0),
       .ss_is_active_i        (active),
       .ss_is_busy_i          (busy),
       .ss_is_bar_wait_i      (),
@@ -89,8 +110,40 @@ module oc_simt_stack_fv
   // read from the design, the proof is about the masks.
   assign keep_taken = (op_target_i != op_rpc_i);
   assign keep_not_taken = ((op_pc_i + 1'b1) != op_rpc_i);
-  assign replace = (u_dut.sp_q[op_wslot_i[0]] != '0) &&
-                   (u_dut.tos_rpc_q[op_wslot_i[0]] == op_rpc_i);
+  assign replace = u_dut.deep[op_wslot_i[0]] && (u_dut.tos_rpc_q[op_wslot_i[0]] == op_rpc_i);
+
+  // ---- local memory: the one group of each warp ----
+  // A spill is kept per warp slot and a fill answered from it after a free
+  // delay, with or without a bus error.
+  logic      [WARPS-1:0][7:0][OC_WORD_W-1:0] region_q;
+  logic                                      fill_pend_q;
+  oc_wslot_t                                 fill_wslot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_pend_q <= 1'b0;
+    end else begin
+      if (req_valid && lsu_ready_i && (req.op == OC_MEM_SPILL)) begin
+        for (int lane = 0; lane < 8; lane++) region_q[req.wslot[0]][lane] <= req.data[lane];
+      end
+      if (req_valid && lsu_ready_i && (req.op == OC_MEM_FILL)) begin
+        fill_pend_q  <= 1'b1;
+        fill_wslot_q <= req.wslot;
+      end else if (fill_valid) begin
+        fill_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    fill_valid         = fill_pend_q && fill_answer_i;
+    fill_rsp           = '0;
+    fill_rsp.mask      = fill_err_i ? '0 : 32'h0000_00FF;
+    fill_rsp.last      = 1'b1;
+    fill_rsp.to_stack  = 1'b1;
+    fill_rsp.tag.wslot = fill_wslot_q;
+    for (int lane = 0; lane < 8; lane++) fill_rsp.data[lane] = region_q[fill_wslot_q[0]][lane];
+  end
 
   always_comb begin
     assume (init_wslot_i < oc_wslot_t'(WARPS));
@@ -121,12 +174,12 @@ module oc_simt_stack_fv
   // at the top level unless it is replaced, stores the not-taken child above
   // it when the taken child is kept too, and the first kept child becomes the
   // new top.
-  localparam int unsigned LVL_W = 3;
+  localparam int unsigned LVL_W = 4;
 
   oc_lane_mask_t [WARPS-1:0][DEPTH-1:0]            level_q;
   logic          [WARPS-1:0][DEPTH-1:0][LVL_W-1:0] parent_q;
   logic          [WARPS-1:0][LVL_W-1:0]            top_parent_q;
-  logic          [WARPS-1:0][      3:0]            depth_q;  // entries below the top
+  logic          [WARPS-1:0][LVL_W-1:0]            depth_q;  // entries below the top
   logic                                            split_q;
   logic          [      0:0]                       split_w_q;
   oc_lane_mask_t                                   split_taken_q;
@@ -212,7 +265,7 @@ module oc_simt_stack_fv
       end
 
       for (int w = 0; w < WARPS; w++) begin
-        assert (depth_q[w] == 4'(u_dut.sp_q[w]));
+        assert (depth_q[w] == (4'(u_dut.sp_q[w]) + 4'({u_dut.groups_q[w], 2'b00})));
         assert (depth_q[w] < 4'(DEPTH));
         assert ((u_dut.tos_mask_q[w] & ~u_dut.live_q[w]) == '0);
 
