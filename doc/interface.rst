@@ -127,6 +127,54 @@ memory takes a contiguous range of 1 KB granules, first fit. The CTA's
 registers and shared memory are written with zeros and its predicates are
 cleared before any of its warps fetches.
 
+3.4 Stack region
+----------------
+
+Each warp of a CTA owns a stack region of S bytes, the descriptor's stack
+bytes per warp, starting at stack base + w x S for warp w of the CTA. The SIMT
+stack keeps at most eight entries of a warp on chip and moves the others to
+and from the region in groups of four. A region of S bytes holds S / 8
+entries, so a warp's stack holds 8 + S / 8 entries in all, the bottom entry
+included.
+
+Stack position p (0 is the bottom entry) is stored in the 8 bytes at offset
+8p of the region, in the two words listed in the following table.
+
+====== ======== ================================================================
+Offset Bits     Content
+====== ======== ================================================================
+8p     [15:0]   PC at which the entry continues
+8p     [31:16]  reconvergence PC, 0 for the bottom entry
+8p + 4 [31:0]   lane mask of the entry when it was stored below the top: the
+                active lanes of the branch for the entry that the branch turned
+                into its reconvergence entry, the active lanes whose guard was
+                false for a not-taken entry
+====== ======== ================================================================
+
+Let T be the number of entries on the stack and N the number held in the
+region, always a multiple of four. The entries at positions N to T - 1 are on
+chip. Groups move by the following rules, which decide the region's final
+image.
+
+* After a diverging branch has updated the stack, if T - N is 8 or more and
+  N + 4 is at most S / 8, positions N to N + 3 are written to the region and N
+  grows by four. The branch issues its write before the warp issues another
+  instruction.
+* When a pop leaves T equal to N, positions N - 4 to N - 1 are read back
+  before the warp continues, and N drops by four. A warp whose last lane exits
+  reads nothing back.
+* A diverging branch that would make T larger than 8 + S / 8, counted after
+  any replacement of the top entry, faults with STACK_OVF instead. Its record
+  holds the branch PC and the lanes active at the branch.
+
+A write or read of a group is one access of eight words in one 32-byte block
+through the local window. It passes the same checks as a data access. A
+bus error on it faults the CTA with SLVERR or DECERR, and the record holds the
+PC of the warp's last issued instruction (the branch for a write, the
+instruction whose pop needed the read) and lanes 0x000000FF, the eight words
+of the group. A read answered with a bus error writes nothing, and the warp
+does not continue.
+
 4 Completion record
 ===================
 
@@ -165,11 +213,13 @@ Code  Name          Raised by
 4     ADDR_RANGE    an access outside its window or shared size
 5     MISALIGNED    an access whose offset is not a multiple of 4
 6     PERMISSION    an access without the window's permission
-7     SLVERR        an AXI SLVERR on a data read, a write, or a refill
-8     DECERR        an AXI DECERR on a data read, a write, or a refill
+7     SLVERR        an AXI SLVERR on a data read, a write, a refill, or a
+                    stack spill or fill
+8     DECERR        an AXI DECERR on a data read, a write, a refill, or a
+                    stack spill or fill
 9     BAR_MISMATCH  a barrier count exceeded, or counts differing in a phase
 10    BAR_TIMEOUT   no barrier progress for the watchdog limit
-11    STACK_OVF     a SIMT stack push beyond its capacity
+11    STACK_OVF     a SIMT stack push beyond its capacity, section 3.4
 12    KILLED        a KILL_TAG write naming the CTA
 13    ATOMIC        a global atomic without an exclusive monitor, or past the
                     retry limit

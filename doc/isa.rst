@@ -283,10 +283,12 @@ one therefore needs no more entries than its first divergence.
 
 When a warp's next PC equals the reconvergence PC of its top entry, that
 entry is popped and the warp continues with the entry below it. The stack
-holds eight entries per warp, the bottom entry included. A push that would
-make a ninth entry, counted after any replacement, is a stack overflow fault
-(cause STACK_OVF) until spilling to local memory is built. Its record holds
-the branch's PC and the lanes active at the branch. When both pushed entries
+holds 8 + S / 8 entries per warp, the bottom entry included, where S is the
+CTA's stack bytes per warp, and entries beyond eight live in the warp's stack
+region as the interface specification describes. A push that would make the
+stack larger, counted after any replacement, is a stack overflow fault
+(cause STACK_OVF). Its record holds the branch's PC and the lanes active at
+the branch. When both pushed entries
 are left out, the warp continues at the reconvergence PC. The bottom entry
 has no reconvergence PC and is never popped.
 

@@ -151,8 +151,8 @@ responses have not all returned.
 3.5 SIMT stack
 --------------
 
-Each warp has a stack of eight entries holding target PC, reconvergence PC
-and active mask. A diverging branch turns the top entry into the
+Each warp has a stack of entries holding target PC, reconvergence PC and
+active mask. A diverging branch turns the top entry into the
 reconvergence entry and pushes the not-taken and then the taken entry, with
 the two exceptions of the instruction set's branch rules: an entry that would
 start at its own reconvergence PC is left out, and a top entry that already
@@ -162,8 +162,55 @@ PC equals the top entry's reconvergence PC, the entry is popped. EXIT removes
 its lanes from the live mask, which is applied to each entry as it reaches the
 top, and the warp retires when its live mask is empty. EXIT issues only when
 the warp's load and store counters are zero, so a warp never retires with a
-memory access in flight. A ninth entry is a stack overflow fault until spilling
-to local memory is built.
+memory access in flight.
+
+The top entry's mask and reconvergence PC are kept in flops, and its PC is the
+fetch PC. The entries below it are kept in two 1R1W RAM banks with eight
+levels per warp. Between instructions a warp uses at most seven levels, eight
+entries with the top, and the eighth level takes the second child of a branch
+until the spill has read the oldest group. On-chip
+entry i of a warp, counted from the oldest, is placed at level (i + 4g)
+modulo 8, where g is the number of groups of four entries that the warp has
+spilled. Level L is in bank L[0] at row {warp, L[2:1]}, so a split writes
+its two entries into different banks. A pop reads one level and applies the
+entry in the next cycle.
+
+A warp spills and fills groups of four entries through its stack region in
+local memory. The layout of the region and the rules that decide when a
+group moves are those of the interface specification (stack region), which
+the reference model follows. The events are summarized in the following table.
+
+=================================== ==========================================
+Event                               Action
+=================================== ==========================================
+a split leaves eight or more        the four oldest on-chip entries are read
+entries on chip and the region      from the RAM and written to the region as
+has room for another group          one local-memory request of eight words
+a pop needs an entry and no entry   the most recently spilled group is read
+is left on chip                     from the region, written into the RAM,
+                                    and the pop then reads its top entry
+a split would leave more than       STACK_OVF at issue, with the branch PC and
+eight entries on chip and the       the lanes active at the branch
+region is full
+=================================== ==========================================
+
+One engine per sub-core forms the requests, one at a time, on the sub-core's
+local-memory port of the load-store unit (op SPILL or FILL, space LOCAL).
+The load-store unit applies the stack window, alignment and bus-error checks
+as for data, and a bus error faults the CTA through the load-store unit. A
+spill takes two RAM read cycles, which go ahead of pops, and the warp waits
+until its request is accepted, so no later branch of the warp can overwrite a
+level before it is read. One fill is in flight per sub-core. Its data returns
+through write-back with the fill flag, is checked against the warp slot and
+epoch, and is written into the RAM in cycles in which no split writes that
+bank. A fill answered with a bus error writes nothing and leaves the warp
+waiting for its kill. Other warps keep issuing during every spill and fill.
+
+A kill drops a request that has not been accepted and marks a fill in flight
+as dead. The dead fill's response is still consumed, and nothing is written.
+The drain bound covers spills and fills only if the scoreboard's memory
+counters include the stack's requests, which the current scoreboard does not
+do (see the known issues).
 
 3.6 Warp scheduler
 ------------------
