@@ -215,6 +215,14 @@ module oc_issue
   logic                        coll_store;
   oc_instr_t                   pick_instr;
 
+  // Spills and fills count in the memory counters like loads and stores, so
+  // EXIT, BAR, FENCE and the drain wait for their responses.
+  logic stack_go;
+  logic stack_fill;
+
+  assign stack_go   = is_lsu_stack_req_valid_i && lsu_is_stack_req_ready_i;
+  assign stack_fill = (is_lsu_stack_req_i.op == OC_MEM_FILL);
+
   oc_scoreboard #(
       .WARP_SLOTS(WARP_SLOTS)
   ) u_scoreboard (
@@ -240,6 +248,9 @@ module oc_issue
       .is_sb_coll_wslot_i      (pick),
       .is_sb_coll_load_i       (coll_load),
       .is_sb_coll_store_i      (coll_store),
+      .is_sb_stack_valid_i     (stack_go),
+      .is_sb_stack_wslot_i     (is_lsu_stack_req_i.wslot),
+      .is_sb_stack_fill_i      (stack_fill),
       .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
       .co_is_reads_done_c      (co_is_reads_done_c),
       .wb_is_release_valid_w   (wb_is_release_valid_w),

@@ -42,6 +42,11 @@ module oc_scoreboard
     input logic      is_sb_coll_load_i,
     input logic      is_sb_coll_store_i,
 
+    // stack spill or fill accepted by the load-store unit
+    input logic      is_sb_stack_valid_i,
+    input oc_wslot_t is_sb_stack_wslot_i,
+    input logic      is_sb_stack_fill_i,
+
     // completions
     input logic                                  co_is_reads_done_valid_c,
     input oc_reads_done_t                        co_is_reads_done_c,
@@ -220,12 +225,14 @@ module oc_scoreboard
   logic [WARP_SLOTS-1:0] issue_here;
   logic [WARP_SLOTS-1:0] done_here;
   logic [WARP_SLOTS-1:0] event_here;
+  logic [WARP_SLOTS-1:0] stack_here;
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
       issue_here[w] = is_sb_coll_valid_i && (is_sb_coll_wslot_i == oc_wslot_t'(w));
       done_here[w]  = co_is_reads_done_valid_c && (co_is_reads_done_c.wslot == oc_wslot_t'(w));
       event_here[w] = lsu_sc_event_valid_m && (lsu_sc_event_m.wslot == oc_wslot_t'(w));
+      stack_here[w] = is_sb_stack_valid_i && (is_sb_stack_wslot_i == oc_wslot_t'(w));
     end
   end
 
@@ -247,10 +254,13 @@ module oc_scoreboard
           reads_q[w] <= reads_q[w] + READS_W'(issue_here[w]) - READS_W'(done_here[w]);
           not_entered_q[w] <= not_entered_q[w]
               + MEM_CNT_W'(issue_here[w] && (is_sb_coll_load_i || is_sb_coll_store_i))
+              + MEM_CNT_W'(stack_here[w])
               - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.entered);
           loads_q[w] <= loads_q[w] + MEM_CNT_W'(issue_here[w] && is_sb_coll_load_i)
+              + MEM_CNT_W'(stack_here[w] && is_sb_stack_fill_i)
               - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.load_done);
           stores_q[w] <= stores_q[w] + MEM_CNT_W'(issue_here[w] && is_sb_coll_store_i)
+              + MEM_CNT_W'(stack_here[w] && !is_sb_stack_fill_i)
               - MEM_CNT_W'(event_here[w] && lsu_sc_event_m.store_done);
         end
       end
