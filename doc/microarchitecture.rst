@@ -267,10 +267,20 @@ The L1 is 4-way and write-through with no write allocate, 128-byte lines and
 pseudo-LRU replacement. A load miss allocates one of 64 MSHRs (one per line)
 and reserves the victim way, which is neither hit nor evicted until its
 targets are served. A later miss to the same line merges as another target.
-Fill beats are written as they arrive, the MSHR is freed at the last beat,
-and its targets pass to a serve queue that reads the line once into a
-one-row buffer and serves every target from it. Fills have priority at the
-banks, and ``rready`` drops only while the serve queue is full.
+Fill beats are written as they arrive, the MSHR stops matching at the last
+beat, and its index passes to a serve queue that reads the line once into
+one of two 1024-bit line buffers and serves every target from it, one a
+cycle. The next line is read into the other buffer while the current line's
+targets leave, so a line with up to four targets is served in four cycles.
+The serve queue has an entry for every MSHR, so it never refuses a last beat.
+
+Fills have priority at the banks. The serve read takes, in each cycle, every
+word group of its line (the eight banks of one beat) that the fill beat of
+that cycle leaves free, so a line is read in one or two cycles while R
+streams. A reader can still lose a whole fill stream to the macro it needs,
+so after m3 or a serve read that the targets wait for has lost banks to a
+fill in two cycles in a row, ``rready`` is held low for one cycle. This is
+the only time ``rready`` drops.
 
 The L1 pipeline has four stages: request and tag read (m1), lookup and
 decision (m2), array access (m3) and response (m4). A request that waits reads
@@ -279,9 +289,10 @@ read; a line with an MSHR takes the load as another target (up to four, and
 never in the cycle of that MSHR's last beat); a line with a reserved way or
 an outstanding write waits; any other load allocates an MSHR and reserves the
 pseudo-LRU victim, or the lowest unreserved way when the victim is reserved.
-A line becomes valid when the serve queue reads it, and a failed or
-invalidated fill releases its way invalid. An MSHR stops matching at its last
-beat, and its index is reused after the serve queue has read its last target.
+A line becomes valid when the serve queue has read its last word group, and a
+failed or invalidated fill releases its way invalid. An MSHR stops matching at
+its last beat, and its index is reused after the serve queue has read its last
+target.
 Every line write sends all four W beats, with zero strobes on unused words.
 Read addresses alternate between MSHRs and instruction refills.
 
@@ -291,6 +302,35 @@ the fill is done, and then updates the line if the fill installed it. A fill
 answered with SLVERR or DECERR installs nothing and returns the error to
 every target. A write answered with an error faults the storing CTA and
 invalidates the line.
+
+The MSHRs and the serve queue lose and duplicate no response. The L1 checker
+asserts this in every simulation, and ``make formal-l1`` proves it with
+SymbiYosys at the sizes in the following table, where targets come from two
+CTAs, one of which can be killed, and AXI timing, errors, invalidates and the
+response port are free. The proof is a bounded model check to depth 10, which
+holds one miss from allocation through a merge, a kill before its read
+address and both beats to its last response. A cover run reaches each case of
+the proof within the same depth.
+
+=========================  =====
+size                       proof
+=========================  =====
+MSHRs                      2
+targets per line           2
+beats per line             2
+serve queue entries        2
+line buffers               2
+=========================  =====
+
+The properties are the following: a miss takes a free MSHR and a merge an
+open one with room; each MSHR sends one read address for its own line; every
+R beat is taken once and written to its own way in order; a line is read whole
+after its last beat and installed only when every beat was good and no
+invalidate came between the miss and the install; each target is read once,
+after its line; an MSHR is released together with its last target; every
+response carries its target with the line's data or the fill's error; and a
+target that is owed waits in its MSHR or is offered on the port. A killed
+CTA's target is answered like any other, as section 7.3 states.
 
 7 Launch and containment
 ========================

@@ -4,7 +4,13 @@
 
 module oc_l1_chk
   import oc_pkg::*;
-(
+#(
+    parameter  int unsigned TARGETS = 4,
+    localparam int unsigned SLOT_W  = $clog2(TARGETS),
+    localparam int unsigned COUNT_W = $clog2(TARGETS + 1),
+    localparam int unsigned BEAT_W  = $clog2(OC_AXI_BEATS),
+    localparam int unsigned TGT_W   = OC_LDT_W + OC_LANES
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           lsu_l1_req_valid_m1,
@@ -34,7 +40,7 @@ module oc_l1_chk
     input logic                           m_axi_rready,
     input logic       [  OC_AXI_ID_W-1:0] m_axi_rid,
     input logic                           m_axi_rlast,
-    input logic                           sv_ready,
+    input logic       [              1:0] m_axi_rresp,
     input logic                           m4_valid_q,
     input logic                           rsp_in_ready,
     input logic       [              3:0] valid_m2,
@@ -47,7 +53,31 @@ module oc_l1_chk
     input logic                           mshr_hit_m2,
     input logic                           mshr_full_m2,
     input logic                           wr_pending_m2,
-    input logic                           m2_reserved
+    input logic                           m2_reserved,
+    // ---- MSHRs and serve queue ----
+    input logic                           lc_l1_inval_req_l,
+    input logic       [    OC_MSHR_W-1:0] mshr_idx,
+    input logic       [        TGT_W-1:0] mshr_target,
+    input logic                           mshr_busy,
+    input logic                           fill_valid,
+    input logic       [       BEAT_W-1:0] fill_beat,
+    input logic                           sv_push,
+    input logic       [    OC_MSHR_W-1:0] sv_idx,
+    input logic                           sv_upd,
+    input logic       [    OC_MSHR_W-1:0] sv_upd_idx,
+    input logic                           sv_install,
+    input logic                           sv_tgt_rd,
+    input logic       [    OC_MSHR_W-1:0] sv_tgt_idx,
+    input logic       [       SLOT_W-1:0] sv_tgt_slot,
+    input logic                           sv_release,
+    input logic       [    OC_MSHR_W-1:0] sv_release_idx,
+    input logic                           sv_rsp_valid,
+    input logic                           sv_rsp_accept,
+    input logic       [        TGT_W-1:0] sv_rsp_tgt,
+    input logic                           sv_rsp_err,
+    input logic                           sv_busy,
+    input logic                           fill_starve,
+    input logic                           fill_yield_q
 );
 
   localparam int unsigned IDS = 1 << OC_AXI_ID_W;
@@ -112,7 +142,8 @@ module oc_l1_chk
     if (rst_n && m_axi_rvalid && m_axi_rready) begin
       a_r_id_known :
       assert (id_busy_q[m_axi_rid])
-      else $error("R beat with id %02x, no read outstanding on it (last %0d)", m_axi_rid, m_axi_rlast);
+      else
+        $error("R beat with id %02x, no read outstanding on it (last %0d)", m_axi_rid, m_axi_rlast);
     end
   end
 
@@ -122,8 +153,9 @@ module oc_l1_chk
   a_bready :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready);
 
-  a_rready_serve :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready == sv_ready);
+  // rready drops only for one cycle after a reader lost two cycles in a row to fills.
+  a_rready_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready == !fill_yield_q);
 
   // ---- tables ----
   a_valid_reserved :
@@ -140,6 +172,133 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m2_go && m2_store |-> !mshr_hit_m2 && !m2_reserved);
 
+  // ==========================================================================
+  // MSHR and serve queue: every target answered once
+  // ==========================================================================
+
+  // ---- mirror of every MSHR from allocation to release ----
+  // A target is read at most once and only after its line was read, the MSHR
+  // is released with its last target, a served response carries the target
+  // that was read, and nothing is owed once both units are idle.
+  logic [ OC_MSHRS-1:0]                         busy_m;
+  logic [ OC_MSHRS-1:0][COUNT_W-1:0]            count_m;
+  logic [ OC_MSHRS-1:0][TARGETS-1:0][TGT_W-1:0] target_m;
+  logic [ OC_MSHRS-1:0][TARGETS-1:0]            issued_m;
+  logic [ OC_MSHRS-1:0][ BEAT_W-1:0]            beats_m;
+  logic [ OC_MSHRS-1:0]                         last_m;
+  logic [ OC_MSHRS-1:0]                         err_m;
+  logic [ OC_MSHRS-1:0]                         inval_m;
+  logic [ OC_MSHRS-1:0]                         upd_m;
+  logic                                         expect_valid_q;
+  logic [    TGT_W-1:0]                         expect_tgt_q;
+  logic                                         expect_err_q;
+  logic [          1:0]                         starve_run_q;
+  logic                                         mshr_alloc;
+  logic                                         mshr_merge;
+  logic [OC_MSHR_W-1:0]                         r_idx;
+  logic                                         r_bad;
+  logic [  TARGETS-1:0]                         issued_after;
+  logic [  TARGETS-1:0]                         count_mask;
+
+  assign mshr_alloc = m2_go && m2_alloc;
+  assign mshr_merge = m2_go && m2_merge;
+  assign r_idx = OC_MSHR_W'(m_axi_rid);
+  assign r_bad = (m_axi_rresp == OC_AXI_SLVERR) || (m_axi_rresp == OC_AXI_DECERR);
+  assign issued_after = issued_m[sv_tgt_idx] | (TARGETS'(1) << sv_tgt_slot);
+  assign count_mask = TARGETS'((1 << count_m[sv_tgt_idx]) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_m         <= '0;
+      count_m        <= '0;
+      issued_m       <= '0;
+      beats_m        <= '0;
+      last_m         <= '0;
+      err_m          <= '0;
+      inval_m        <= '0;
+      upd_m          <= '0;
+      expect_valid_q <= 1'b0;
+      expect_tgt_q   <= '0;
+      expect_err_q   <= 1'b0;
+      starve_run_q   <= '0;
+    end else begin
+      if (lc_l1_inval_req_l) inval_m <= inval_m | (busy_m & ~upd_m);
+      if (mshr_alloc) begin
+        busy_m[mshr_idx]      <= 1'b1;
+        count_m[mshr_idx]     <= COUNT_W'(1);
+        target_m[mshr_idx][0] <= mshr_target;
+        issued_m[mshr_idx]    <= '0;
+        beats_m[mshr_idx]     <= '0;
+        last_m[mshr_idx]      <= 1'b0;
+        err_m[mshr_idx]       <= 1'b0;
+        inval_m[mshr_idx]     <= lc_l1_inval_req_l;
+        upd_m[mshr_idx]       <= 1'b0;
+      end
+      if (mshr_merge) begin
+        target_m[mshr_idx][SLOT_W'(count_m[mshr_idx])] <= mshr_target;
+        count_m[mshr_idx] <= count_m[mshr_idx] + COUNT_W'(1);
+      end
+      if (fill_valid) begin
+        beats_m[r_idx] <= beats_m[r_idx] + BEAT_W'(1);
+        if (r_bad) err_m[r_idx] <= 1'b1;
+        if (m_axi_rlast) last_m[r_idx] <= 1'b1;
+      end
+      if (sv_upd) upd_m[sv_upd_idx] <= 1'b1;
+      if (sv_tgt_rd) issued_m[sv_tgt_idx] <= issued_after;
+      if (sv_release) busy_m[sv_release_idx] <= 1'b0;
+      if (sv_tgt_rd) begin
+        expect_valid_q <= 1'b1;
+        expect_tgt_q   <= target_m[sv_tgt_idx][sv_tgt_slot];
+        expect_err_q   <= err_m[sv_tgt_idx];
+      end else if (sv_rsp_accept) begin
+        expect_valid_q <= 1'b0;
+      end
+      starve_run_q <= fill_starve ? starve_run_q + 2'd1 : 2'd0;
+    end
+  end
+
+  a_mshr_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> !busy_m[mshr_idx]);
+
+  a_mshr_merge_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_merge |-> busy_m[mshr_idx] && !last_m[mshr_idx]
+      && (count_m[mshr_idx] < COUNT_W'(TARGETS)));
+
+  a_fill_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> busy_m[r_idx] && !last_m[r_idx] && (fill_beat == beats_m[r_idx])
+      && (m_axi_rlast == (beats_m[r_idx] == BEAT_W'(OC_AXI_BEATS - 1))));
+
+  a_serve_push_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_push |-> fill_valid && m_axi_rlast && (sv_idx == r_idx));
+
+  a_install_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_upd |-> busy_m[sv_upd_idx] && last_m[sv_upd_idx] && !upd_m[sv_upd_idx]
+      && (sv_install == !(err_m[sv_upd_idx] || inval_m[sv_upd_idx] || lc_l1_inval_req_l)));
+
+  a_target_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_tgt_rd |-> busy_m[sv_tgt_idx] && upd_m[sv_tgt_idx]
+      && (COUNT_W'(sv_tgt_slot) < count_m[sv_tgt_idx]) && !issued_m[sv_tgt_idx][sv_tgt_slot]);
+
+  a_release_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_release |-> sv_tgt_rd && (sv_release_idx == sv_tgt_idx) && (issued_after == count_mask));
+
+  a_response_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_rsp_valid |-> expect_valid_q && (sv_rsp_tgt == expect_tgt_q) && (sv_rsp_err == expect_err_q));
+
+  a_starve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (starve_run_q == 2'd2) |-> !fill_starve);
+
+  a_nothing_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mshr_busy && !sv_busy |-> (busy_m == '0) && !expect_valid_q);
+
   // ---- coverage of the waits ----
   c_merge :
   cover property (@(posedge clk) disable iff (!rst_n) m2_go && m2_merge);
@@ -149,6 +308,9 @@ module oc_l1_chk
 
   c_rready_low :
   cover property (@(posedge clk) disable iff (!rst_n) !m_axi_rready);
+
+  c_fill_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_yield_q && m_axi_rvalid);
 
   c_ready_port :
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);

@@ -88,6 +88,7 @@ module oc_l1
   localparam int unsigned TARGETS = 4;
   localparam int unsigned TGT_W = OC_LDT_W + OC_LANES;
   localparam int unsigned RSP_DEPTH = 2;
+  localparam int unsigned GROUPS = OC_AXI_BEATS;
   localparam int unsigned BEAT_WORDS = OC_AXI_DATA_W / OC_WORD_W;
   localparam int unsigned MACRO_ROWS = 256;
   localparam int unsigned MACRO_ROW_W = $clog2(MACRO_ROWS);
@@ -174,6 +175,7 @@ module oc_l1
   logic                                                                  mshr_hit_m2;
   logic                                                                  mshr_full_m2;
   logic                                                                  mshr_free_m2;
+  logic          [          OC_MSHR_W-1:0]                               mshr_idx_m2;
   logic                                                                  mshr_busy;
   logic                                                                  wr_ready_m2;
   logic                                                                  wr_pending_m2;
@@ -188,21 +190,25 @@ module oc_l1
   logic          [                    1:0]                               fill_beat;
   logic          [      OC_AXI_DATA_W-1:0]                               fill_data;
 
-  logic                                                                  sv_ready;
   logic                                                                  sv_push;
   logic          [          OC_MSHR_W-1:0]                               sv_idx;
+  logic          [          OC_MSHR_W-1:0]                               sv_load_idx;
+  logic          [              SET_W-1:0]                               sv_load_set;
+  logic          [                    1:0]                               sv_load_way;
+  logic                                                                  sv_load_err;
+  logic                                                                  sv_load_drop;
   logic          [  $clog2(TARGETS+1)-1:0]                               sv_count;
-  logic          [              SET_W-1:0]                               sv_set_in;
-  logic          [                    1:0]                               sv_way_in;
-  logic                                                                  sv_err_in;
-  logic                                                                  sv_decerr_in;
-  logic                                                                  sv_drop_in;
+  logic                                                                  sv_err;
+  logic                                                                  sv_decerr;
   logic                                                                  sv_rd_req;
+  logic          [             GROUPS-1:0]                               sv_rd_groups;
+  logic                                                                  sv_rd_urgent;
   logic          [              SET_W-1:0]                               sv_set;
   logic          [                    1:0]                               sv_way;
-  logic                                                                  sv_rd_gnt;
+  logic          [             GROUPS-1:0]                               sv_rd_gnt;
   logic                                                                  sv_upd;
   logic                                                                  sv_install;
+  logic          [          OC_MSHR_W-1:0]                               sv_upd_idx;
   logic                                                                  sv_tgt_rd;
   logic          [          OC_MSHR_W-1:0]                               sv_tgt_idx;
   logic          [    $clog2(TARGETS)-1:0]                               sv_tgt_slot;
@@ -210,6 +216,10 @@ module oc_l1
   logic                                                                  sv_release;
   logic          [          OC_MSHR_W-1:0]                               sv_release_idx;
   logic                                                                  sv_rsp_valid;
+  logic          [              TGT_W-1:0]                               sv_rsp_tgt;
+  logic          [          OC_LINE_W-1:0]                               sv_rsp_data;
+  logic                                                                  sv_rsp_err;
+  logic                                                                  sv_rsp_decerr;
   oc_l1_rsp_t                                                            sv_rsp;
   logic                                                                  sv_busy;
 
@@ -261,6 +271,10 @@ module oc_l1
   logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m3_macro;
   logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m4_macro_q;
   logic                                                                  m3_conflict;
+  logic                                                                  m3_fill_conflict;
+  logic                                                                  fill_starve;
+  logic                                                                  fill_starve_q;
+  logic                                                                  fill_yield_q;
   logic                                                                  zero_gnt;
   logic                                                                  inval_done_q;
   logic                                                                  hit_q;
@@ -388,6 +402,7 @@ module oc_l1
       .mshr_l1_hit_m2       (mshr_hit_m2),
       .mshr_l1_full_m2      (mshr_full_m2),
       .mshr_l1_free_m2      (mshr_free_m2),
+      .mshr_l1_idx_m2       (mshr_idx_m2),
       .l1_mshr_alloc_m2     (m2_go && m2_alloc),
       .l1_mshr_merge_m2     (m2_go && m2_merge),
       .l1_mshr_set_m2       (m2_set_q),
@@ -405,15 +420,17 @@ module oc_l1
       .mshr_l1_fill_way_a   (fill_way),
       .mshr_l1_fill_beat_a  (fill_beat),
       .mshr_l1_fill_data_a  (fill_data),
-      .sv_mshr_ready_a      (sv_ready),
+      .l1_mshr_r_hold_a     (fill_yield_q),
       .mshr_sv_push_a       (sv_push),
       .mshr_sv_idx_a        (sv_idx),
-      .mshr_sv_count_a      (sv_count),
-      .mshr_sv_set_a        (sv_set_in),
-      .mshr_sv_way_a        (sv_way_in),
-      .mshr_sv_err_a        (sv_err_in),
-      .mshr_sv_decerr_a     (sv_decerr_in),
-      .mshr_sv_drop_a       (sv_drop_in),
+      .sv_mshr_load_idx_m   (sv_load_idx),
+      .mshr_sv_load_set_m   (sv_load_set),
+      .mshr_sv_load_way_m   (sv_load_way),
+      .mshr_sv_load_err_m   (sv_load_err),
+      .mshr_sv_load_drop_m  (sv_load_drop),
+      .mshr_sv_count_m      (sv_count),
+      .mshr_sv_err_m        (sv_err),
+      .mshr_sv_decerr_m     (sv_decerr),
       .sv_mshr_tgt_rd_m     (sv_tgt_rd),
       .sv_mshr_tgt_idx_m    (sv_tgt_idx),
       .sv_mshr_tgt_slot_m   (sv_tgt_slot),
@@ -485,23 +502,27 @@ module oc_l1
   ) u_serve (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .sv_mshr_ready_a      (sv_ready),
       .mshr_sv_push_a       (sv_push),
       .mshr_sv_idx_a        (sv_idx),
-      .mshr_sv_count_a      (sv_count),
-      .mshr_sv_set_a        (sv_set_in),
-      .mshr_sv_way_a        (sv_way_in),
-      .mshr_sv_err_a        (sv_err_in),
-      .mshr_sv_decerr_a     (sv_decerr_in),
-      .mshr_sv_drop_a       (sv_drop_in),
+      .sv_mshr_load_idx_m   (sv_load_idx),
+      .mshr_sv_load_set_m   (sv_load_set),
+      .mshr_sv_load_way_m   (sv_load_way),
+      .mshr_sv_load_err_m   (sv_load_err),
+      .mshr_sv_load_drop_m  (sv_load_drop),
+      .mshr_sv_count_m      (sv_count),
+      .mshr_sv_err_m        (sv_err),
+      .mshr_sv_decerr_m     (sv_decerr),
       .l1_sv_inval_m        (lc_l1_inval_req_l),
       .sv_l1_rd_req_m       (sv_rd_req),
+      .sv_l1_rd_groups_m    (sv_rd_groups),
+      .sv_l1_rd_urgent_m    (sv_rd_urgent),
       .sv_l1_set_m          (sv_set),
       .sv_l1_way_m          (sv_way),
       .l1_sv_rd_gnt_m       (sv_rd_gnt),
       .l1_sv_rdata_m        (sv_rdata),
       .sv_l1_upd_m          (sv_upd),
       .sv_l1_install_m      (sv_install),
+      .sv_l1_upd_idx_m      (sv_upd_idx),
       .sv_mshr_tgt_rd_m     (sv_tgt_rd),
       .sv_mshr_tgt_idx_m    (sv_tgt_idx),
       .sv_mshr_tgt_slot_m   (sv_tgt_slot),
@@ -509,10 +530,21 @@ module oc_l1
       .sv_mshr_release_m    (sv_release),
       .sv_mshr_release_idx_m(sv_release_idx),
       .sv_rsp_valid_m       (sv_rsp_valid),
-      .sv_rsp_m             (sv_rsp),
+      .sv_rsp_tgt_m         (sv_rsp_tgt),
+      .sv_rsp_data_m        (sv_rsp_data),
+      .sv_rsp_err_m         (sv_rsp_err),
+      .sv_rsp_decerr_m      (sv_rsp_decerr),
       .sv_rsp_ready_m       (lsu_l1_rsp_ready_m4 && !rsp_pick_fifo),
       .sv_busy_m            (sv_busy)
   );
+
+  assign sv_rsp.ldt_idx = sv_rsp_tgt[OC_LANES+:OC_LDT_W];
+  assign sv_rsp.lanes   = sv_rsp_tgt[OC_LANES-1:0];
+  assign sv_rsp.smem    = 1'b0;
+  assign sv_rsp.err     = sv_rsp_err;
+  assign sv_rsp.decerr  = sv_rsp_decerr;
+  assign sv_rsp.exokay  = 1'b0;
+  assign sv_rsp.data    = sv_rsp_data;
 
   // ==========================================================================
   // m3: array access
@@ -555,7 +587,9 @@ module oc_l1
 
   // ---- bank arbitration ----
   // Fill beats first, then the serve read, then m3, then zeroing rows. Two
-  // accesses conflict only where they need one macro of one bank.
+  // accesses conflict only where they need one macro of one bank. The serve
+  // read takes every word group of its line that the fill beat leaves free,
+  // so a line streaming in at one beat a cycle never locks it out.
   assign fill_row = row_of(fill_set, fill_way, lc_l1_split_l);
   assign sv_row = row_of(sv_set, sv_way, lc_l1_split_l);
   assign fill_macro = fill_row[ROW_W-1-:MACRO_W];
@@ -563,18 +597,46 @@ module oc_l1
   assign zero_row = lc_l1_zero_row_l[ROW_W-1:0];
 
   always_comb begin
-    m3_conflict = 1'b0;
+    m3_conflict      = 1'b0;
+    m3_fill_conflict = 1'b0;
     for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
       fill_bank[bank] = fill_valid && ((bank / BEAT_WORDS) == 32'(fill_beat));
       m3_macro[bank]  = m3_rows_q[bank][ROW_W-1-:MACRO_W];
-      if (m3_banks_q[bank] && fill_bank[bank] && fill_macro == m3_macro[bank]) m3_conflict = 1'b1;
-      if (m3_banks_q[bank] && sv_rd_gnt && sv_macro == m3_macro[bank]) m3_conflict = 1'b1;
+      if (m3_banks_q[bank] && fill_bank[bank] && fill_macro == m3_macro[bank]) begin
+        m3_conflict      = 1'b1;
+        m3_fill_conflict = 1'b1;
+      end
+      if (m3_banks_q[bank] && sv_rd_gnt[bank/BEAT_WORDS] && sv_macro == m3_macro[bank])
+        m3_conflict = 1'b1;
     end
   end
 
-  assign sv_rd_gnt = sv_rd_req && !(fill_valid && fill_macro == sv_macro);
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      sv_rd_gnt[group] = sv_rd_groups[group]
+          && !(fill_valid && fill_macro == sv_macro && 32'(fill_beat) == group);
+    end
+  end
   assign m3_gnt = m3_valid_q && m3_array && !m3_conflict && (!m3_rsp || rsp_credit);
   assign m3_go = m3_valid_q && (m3_array ? m3_gnt : rsp_credit);
+  // ---- fill yield ----
+  // A stream of fill beats into one macro can hold off a full-row reader for
+  // as long as it lasts. After two cycles in a row in which m3 or a serve read
+  // that the targets wait for lost banks to a fill, rready is held low for one
+  // cycle, so the reader gets every bank.
+  assign fill_starve = (sv_rd_urgent && (sv_rd_gnt != sv_rd_groups))
+                     || (m3_valid_q && m3_array && m3_fill_conflict && (!m3_rsp || rsp_credit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_starve_q <= 1'b0;
+      fill_yield_q  <= 1'b0;
+    end else begin
+      fill_starve_q <= fill_starve && !fill_yield_q;
+      fill_yield_q  <= fill_starve && fill_starve_q;
+    end
+  end
+
   assign zero_gnt = lc_l1_zero_valid_l && !fill_valid && !sv_rd_req && !(m3_valid_q && m3_array);
   assign l1_lc_zero_ready_m = zero_gnt;
 
@@ -590,7 +652,7 @@ module oc_l1
           bank_wr[bank][macro]    = 1'b1;
           bank_row[bank][macro]   = fill_row[MACRO_ROW_W-1:0];
           bank_wdata[bank][macro] = fill_data[(bank%BEAT_WORDS)*OC_WORD_W+:OC_WORD_W];
-        end else if (sv_rd_gnt && sv_macro == MACRO_W'(macro)) begin
+        end else if (sv_rd_gnt[bank/BEAT_WORDS] && sv_macro == MACRO_W'(macro)) begin
           bank_en[bank][macro]  = 1'b1;
           bank_row[bank][macro] = sv_row[MACRO_ROW_W-1:0];
         end else if (m3_gnt && m3_banks_q[bank] && m3_macro[bank] == MACRO_W'(macro)) begin
@@ -624,7 +686,7 @@ module oc_l1
       sv_macro_q <= '0;
       m4_macro_q <= '0;
     end else begin
-      if (sv_rd_gnt) sv_macro_q <= sv_macro;
+      if (sv_rd_gnt != '0) sv_macro_q <= sv_macro;
       if (m3_gnt) m4_macro_q <= m3_macro;
     end
   end

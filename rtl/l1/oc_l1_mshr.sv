@@ -7,9 +7,13 @@ module oc_l1_mshr
 #(
     parameter  int unsigned SET_W   = 8,
     parameter  int unsigned TARGETS = 4,
+    parameter  int unsigned ENTRIES = OC_MSHRS,
+    parameter  int unsigned BEATS   = OC_AXI_BEATS,
+    parameter  int unsigned TGT_W   = OC_LDT_W + OC_LANES,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES),
+    localparam int unsigned BEAT_W  = $clog2(BEATS),
     localparam int unsigned SLOT_W  = $clog2(TARGETS),
-    localparam int unsigned COUNT_W = $clog2(TARGETS + 1),
-    localparam int unsigned TGT_W   = OC_LDT_W + OC_LANES
+    localparam int unsigned COUNT_W = $clog2(TARGETS + 1)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -18,6 +22,7 @@ module oc_l1_mshr
     output logic                                   mshr_l1_hit_m2,
     output logic                                   mshr_l1_full_m2,
     output logic                                   mshr_l1_free_m2,
+    output logic               [        IDX_W-1:0] mshr_l1_idx_m2,
     input  logic                                   l1_mshr_alloc_m2,
     input  logic                                   l1_mshr_merge_m2,
     input  logic               [        SET_W-1:0] l1_mshr_set_m2,
@@ -35,24 +40,26 @@ module oc_l1_mshr
     output logic                                   mshr_l1_fill_valid_a,
     output logic               [        SET_W-1:0] mshr_l1_fill_set_a,
     output logic               [              1:0] mshr_l1_fill_way_a,
-    output logic               [              1:0] mshr_l1_fill_beat_a,
+    output logic               [       BEAT_W-1:0] mshr_l1_fill_beat_a,
     output logic               [OC_AXI_DATA_W-1:0] mshr_l1_fill_data_a,
+    input  logic                                   l1_mshr_r_hold_a,
     // ---- serve queue ----
-    input  logic                                   sv_mshr_ready_a,
     output logic                                   mshr_sv_push_a,
-    output logic               [    OC_MSHR_W-1:0] mshr_sv_idx_a,
-    output logic               [      COUNT_W-1:0] mshr_sv_count_a,
-    output logic               [        SET_W-1:0] mshr_sv_set_a,
-    output logic               [              1:0] mshr_sv_way_a,
-    output logic                                   mshr_sv_err_a,
-    output logic                                   mshr_sv_decerr_a,
-    output logic                                   mshr_sv_drop_a,
+    output logic               [        IDX_W-1:0] mshr_sv_idx_a,
+    input  logic               [        IDX_W-1:0] sv_mshr_load_idx_m,
+    output logic               [        SET_W-1:0] mshr_sv_load_set_m,
+    output logic               [              1:0] mshr_sv_load_way_m,
+    output logic                                   mshr_sv_load_err_m,
+    output logic                                   mshr_sv_load_drop_m,
+    output logic               [      COUNT_W-1:0] mshr_sv_count_m,
+    output logic                                   mshr_sv_err_m,
+    output logic                                   mshr_sv_decerr_m,
     input  logic                                   sv_mshr_tgt_rd_m,
-    input  logic               [    OC_MSHR_W-1:0] sv_mshr_tgt_idx_m,
+    input  logic               [        IDX_W-1:0] sv_mshr_tgt_idx_m,
     input  logic               [       SLOT_W-1:0] sv_mshr_tgt_slot_m,
     output logic               [        TGT_W-1:0] mshr_sv_tgt_m,
     input  logic                                   sv_mshr_release_m,
-    input  logic               [    OC_MSHR_W-1:0] sv_mshr_release_idx_m,
+    input  logic               [        IDX_W-1:0] sv_mshr_release_idx_m,
     // ---- AXI read address and data ----
     output logic                                   m_axi_arvalid,
     input  logic                                   m_axi_arready,
@@ -72,8 +79,7 @@ module oc_l1_mshr
     input  logic                                   m_axi_rlast
 );
 
-  localparam int unsigned ENTRIES = OC_MSHRS;
-  localparam logic [7:0] BURST_LEN = 8'(OC_AXI_BEATS - 1);
+  localparam logic [7:0] BURST_LEN = 8'(BEATS - 1);
   localparam logic [2:0] BURST_SIZE = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam int unsigned IC_BIT = OC_AXI_ID_W - 1;
@@ -84,49 +90,48 @@ module oc_l1_mshr
     MS_SERVE = 2'd2
   } mshr_state_e;
 
-  mshr_state_e   [  ENTRIES-1:0]              state_q;
-  oc_line_addr_t [  ENTRIES-1:0]              line_q;
-  logic          [  ENTRIES-1:0][  SET_W-1:0] set_q;
-  logic          [  ENTRIES-1:0][        1:0] way_q;
-  logic          [  ENTRIES-1:0][        1:0] beat_q;
-  logic          [  ENTRIES-1:0][COUNT_W-1:0] count_q;
-  logic          [  ENTRIES-1:0]              err_q;
-  logic          [  ENTRIES-1:0]              decerr_q;
-  logic          [  ENTRIES-1:0]              drop_q;
-  logic          [  ENTRIES-1:0]              ar_pend_q;
+  mshr_state_e   [ENTRIES-1:0]              state_q;
+  oc_line_addr_t [ENTRIES-1:0]              line_q;
+  logic          [ENTRIES-1:0][  SET_W-1:0] set_q;
+  logic          [ENTRIES-1:0][        1:0] way_q;
+  logic          [ENTRIES-1:0][ BEAT_W-1:0] beat_q;
+  logic          [ENTRIES-1:0][COUNT_W-1:0] count_q;
+  logic          [ENTRIES-1:0]              err_q;
+  logic          [ENTRIES-1:0]              decerr_q;
+  logic          [ENTRIES-1:0]              drop_q;
+  logic          [ENTRIES-1:0]              ar_pend_q;
 
-  logic          [OC_MSHR_W-1:0]              mshr_l1_idx_m2;
-  logic          [OC_MSHR_W-1:0]              free_idx;
-  logic                                       free_any;
-  logic          [OC_MSHR_W-1:0]              ar_idx;
-  logic                                       ar_any;
-  logic                                       ar_pick_ic;
-  logic                                       ar_turn_ic_q;
-  logic                                       ar_hold_q;
-  logic                                       ar_hold_ic_q;
-  logic          [OC_MSHR_W-1:0]              ar_hold_idx_q;
-  logic          [OC_MSHR_W-1:0]              ar_sel_idx;
-  logic                                       r_accept;
-  logic                                       r_data;
-  logic          [OC_MSHR_W-1:0]              r_idx;
-  logic                                       r_bad;
-  logic                                       r_last;
+  logic          [  IDX_W-1:0]              hit_idx;
+  logic          [  IDX_W-1:0]              free_idx;
+  logic                                     free_any;
+  logic          [  IDX_W-1:0]              ar_idx;
+  logic                                     ar_any;
+  logic                                     ar_pick_ic;
+  logic                                     ar_turn_ic_q;
+  logic                                     ar_hold_q;
+  logic                                     ar_hold_ic_q;
+  logic          [  IDX_W-1:0]              ar_hold_idx_q;
+  logic          [  IDX_W-1:0]              ar_sel_idx;
+  logic                                     r_accept;
+  logic                                     r_data;
+  logic          [  IDX_W-1:0]              r_idx;
+  logic                                     r_bad;
+  logic                                     r_last;
 
   // ---- lookup ----
   always_comb begin
     mshr_l1_hit_m2 = 1'b0;
-    mshr_l1_idx_m2 = '0;
+    hit_idx = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       if (state_q[i] == MS_MISS && line_q[i] == l1_mshr_line_m2) begin
         mshr_l1_hit_m2 = 1'b1;
-        mshr_l1_idx_m2 = OC_MSHR_W'(i);
+        hit_idx = IDX_W'(i);
       end
     end
   end
 
   // A merge in the cycle of the last beat would miss the serve entry, so it waits.
-  assign mshr_l1_full_m2 = (count_q[mshr_l1_idx_m2] == COUNT_W'(TARGETS))
-                         || (r_last && r_idx == mshr_l1_idx_m2);
+  assign mshr_l1_full_m2 = (count_q[hit_idx] == COUNT_W'(TARGETS)) || (r_last && r_idx == hit_idx);
 
   always_comb begin
     free_any = 1'b0;
@@ -134,12 +139,13 @@ module oc_l1_mshr
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (state_q[i] == MS_FREE) begin
         free_any = 1'b1;
-        free_idx = OC_MSHR_W'(i);
+        free_idx = IDX_W'(i);
       end
     end
   end
 
   assign mshr_l1_free_m2 = free_any;
+  assign mshr_l1_idx_m2  = mshr_l1_hit_m2 ? hit_idx : free_idx;
 
   always_comb begin
     mshr_l1_busy_m = 1'b0;
@@ -155,7 +161,7 @@ module oc_l1_mshr
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (ar_pend_q[i]) begin
         ar_any = 1'b1;
-        ar_idx = OC_MSHR_W'(i);
+        ar_idx = IDX_W'(i);
       end
     end
   end
@@ -193,10 +199,11 @@ module oc_l1_mshr
   end
 
   // ---- read data ----
-  assign m_axi_rready = sv_mshr_ready_a;
+  // The serve queue holds every MSHR, so it never refuses a last beat.
+  assign m_axi_rready = !l1_mshr_r_hold_a;
   assign r_accept = m_axi_rvalid && m_axi_rready;
   assign r_data = r_accept && !m_axi_rid[IC_BIT];
-  assign r_idx = OC_MSHR_W'(m_axi_rid);
+  assign r_idx = IDX_W'(m_axi_rid);
   assign r_bad = (m_axi_rresp == OC_AXI_SLVERR) || (m_axi_rresp == OC_AXI_DECERR);
   assign r_last = r_data && m_axi_rlast;
 
@@ -213,14 +220,16 @@ module oc_l1_mshr
   assign mshr_l1_fill_data_a = m_axi_rdata;
 
   // ---- serve queue entry at the last beat ----
+  // The entry keeps its fields here until its last target is read.
   assign mshr_sv_push_a = r_last;
   assign mshr_sv_idx_a = r_idx;
-  assign mshr_sv_count_a = count_q[r_idx];
-  assign mshr_sv_set_a = set_q[r_idx];
-  assign mshr_sv_way_a = way_q[r_idx];
-  assign mshr_sv_err_a = err_q[r_idx] || r_bad;
-  assign mshr_sv_decerr_a = r_bad ? (m_axi_rresp == OC_AXI_DECERR) : decerr_q[r_idx];
-  assign mshr_sv_drop_a = drop_q[r_idx] || l1_mshr_inval_m;
+  assign mshr_sv_load_set_m = set_q[sv_mshr_load_idx_m];
+  assign mshr_sv_load_way_m = way_q[sv_mshr_load_idx_m];
+  assign mshr_sv_load_err_m = err_q[sv_mshr_load_idx_m];
+  assign mshr_sv_load_drop_m = drop_q[sv_mshr_load_idx_m];
+  assign mshr_sv_count_m = count_q[sv_mshr_tgt_idx_m];
+  assign mshr_sv_err_m = err_q[sv_mshr_tgt_idx_m];
+  assign mshr_sv_decerr_m = decerr_q[sv_mshr_tgt_idx_m];
 
   // ---- entry state ----
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
@@ -230,11 +239,11 @@ module oc_l1_mshr
     logic ar_here;
     logic release_here;
 
-    assign alloc_here = l1_mshr_alloc_m2 && free_idx == OC_MSHR_W'(i);
-    assign merge_here = l1_mshr_merge_m2 && mshr_l1_idx_m2 == OC_MSHR_W'(i);
-    assign beat_here = r_data && r_idx == OC_MSHR_W'(i);
-    assign ar_here = m_axi_arvalid && m_axi_arready && !ar_pick_ic && ar_sel_idx == OC_MSHR_W'(i);
-    assign release_here = sv_mshr_release_m && sv_mshr_release_idx_m == OC_MSHR_W'(i);
+    assign alloc_here = l1_mshr_alloc_m2 && free_idx == IDX_W'(i);
+    assign merge_here = l1_mshr_merge_m2 && hit_idx == IDX_W'(i);
+    assign beat_here = r_data && r_idx == IDX_W'(i);
+    assign ar_here = m_axi_arvalid && m_axi_arready && !ar_pick_ic && ar_sel_idx == IDX_W'(i);
+    assign release_here = sv_mshr_release_m && sv_mshr_release_idx_m == IDX_W'(i);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -257,9 +266,9 @@ module oc_l1_mshr
         end else begin
           if (merge_here) count_q[i] <= count_q[i] + COUNT_W'(1);
           if (ar_here) ar_pend_q[i] <= 1'b0;
-          if (l1_mshr_inval_m && state_q[i] == MS_MISS) drop_q[i] <= 1'b1;
+          if (l1_mshr_inval_m && state_q[i] != MS_FREE) drop_q[i] <= 1'b1;
           if (beat_here) begin
-            beat_q[i] <= beat_q[i] + 2'd1;
+            beat_q[i] <= beat_q[i] + BEAT_W'(1);
             if (r_bad && !err_q[i]) begin
               err_q[i]    <= 1'b1;
               decerr_q[i] <= (m_axi_rresp == OC_AXI_DECERR);
@@ -282,18 +291,38 @@ module oc_l1_mshr
   end
 
   // ---- targets ----
+  // The wrapper's smallest macro has 64 rows, which small builds leave unused.
+  localparam int unsigned TGT_ROWS = (ENTRIES * TARGETS < 64) ? 64 : ENTRIES * TARGETS;
+  localparam int unsigned TGT_ROW_W = $clog2(TGT_ROWS);
+
+  logic [IDX_W+SLOT_W-1:0] tgt_rd_slot;
+  logic [IDX_W+SLOT_W-1:0] tgt_wr_slot;
+  logic [   TGT_ROW_W-1:0] tgt_rd_row;
+  logic [   TGT_ROW_W-1:0] tgt_wr_row;
+
+  assign tgt_rd_slot = {sv_mshr_tgt_idx_m, sv_mshr_tgt_slot_m};
+  assign tgt_wr_slot = l1_mshr_alloc_m2 ? {free_idx, SLOT_W'(0)}
+                                        : {hit_idx, SLOT_W'(count_q[hit_idx])};
+
+  if (TGT_ROW_W > IDX_W + SLOT_W) begin : g_pad
+    assign tgt_rd_row = {{(TGT_ROW_W - IDX_W - SLOT_W) {1'b0}}, tgt_rd_slot};
+    assign tgt_wr_row = {{(TGT_ROW_W - IDX_W - SLOT_W) {1'b0}}, tgt_wr_slot};
+  end else begin : g_exact
+    assign tgt_rd_row = tgt_rd_slot;
+    assign tgt_wr_row = tgt_wr_slot;
+  end
+
   oc_ram_1r1w #(
-      .DEPTH(ENTRIES * TARGETS),
+      .DEPTH(TGT_ROWS),
       .WIDTH(TGT_W)
   ) u_targets (
       .clk(clk),
       .rst_n(rst_n),
       .rd_en(sv_mshr_tgt_rd_m),
-      .rd_addr({sv_mshr_tgt_idx_m, sv_mshr_tgt_slot_m}),
+      .rd_addr(tgt_rd_row),
       .rd_data(mshr_sv_tgt_m),
       .wr_en(l1_mshr_alloc_m2 || l1_mshr_merge_m2),
-      .wr_addr(l1_mshr_alloc_m2 ? {free_idx, SLOT_W'(0)}
-                                : {mshr_l1_idx_m2, SLOT_W'(count_q[mshr_l1_idx_m2])}),
+      .wr_addr(tgt_wr_row),
       .wr_data(l1_mshr_target_m2),
       .wr_mask('1)
   );

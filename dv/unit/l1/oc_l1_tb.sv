@@ -14,6 +14,8 @@ module oc_l1_tb;
   localparam int unsigned WORDS = OC_LINE_WORDS;
   localparam int unsigned IC_ENTRIES = 1 << OC_IC_MISS_W;
   localparam int unsigned TIMEOUT = 200000;
+  // Read bandwidth at 256 cycles of latency, from the architecture's memory section
+  localparam int unsigned R_ACCEPT_PERCENT = 98;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -263,6 +265,7 @@ module oc_l1_tb;
   int                n_stores = 0;
   int                n_hits = 0;
   int                n_misses = 0;
+  int                n_yields = 0;
 
   // ---- instruction-cache refills ----
   bit                ic_busy           [IC_ENTRIES];
@@ -458,6 +461,7 @@ module oc_l1_tb;
       lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
       if (l1_lc_hit_m) n_hits++;
       if (l1_lc_miss_m) n_misses++;
+      if (u_dut.fill_yield_q) n_yields++;
 
       if (l1_lsu_wr_rsp_valid_a) begin
         if (wr_expect.size() == 0) begin
@@ -733,6 +737,7 @@ module oc_l1_tb;
     int unsigned base = 1000 + split * 100;
     int saved_rvalid = p_rvalid;
     int saved_ready = p_rsp_ready;
+    int accepted;
     ar_max = 0;
     r_stall = 0;
     r_beats = 0;
@@ -748,13 +753,54 @@ module oc_l1_tb;
     end
     drain("64 misses in flight");
     if (ar_max < OC_MSHRS) fail($sformatf("only %0d misses in flight", ar_max));
+    accepted = 1000 * r_beats / (r_beats + r_stall);
     $display("split %0d: %0d line misses in flight, %0d R beats, rready low in %0d beat cycles",
              split, ar_max, r_beats, r_stall);
+    $display("split %0d: R acceptance %0d.%0d%% (target %0d%%)", split, accepted / 10,
+             accepted % 10, R_ACCEPT_PERCENT);
+    if (accepted < 10 * R_ACCEPT_PERCENT)
+      fail($sformatf(
+           "R acceptance %0d.%0d%% below %0d%%", accepted / 10, accepted % 10, R_ACCEPT_PERCENT));
     lat_min = 2;
     lat_max = 40;
     p_arready = 80;
     p_rvalid = saved_rvalid;
     p_rsp_ready = saved_ready;
+  endtask
+
+  // ---- full-row readers during a fill stream into their macro ----
+  // Hits to a line of the slice being filled and full shared passes queue
+  // behind 32 misses whose beats arrive back to back. The checker bounds the
+  // time a reader loses to fills; here the fills must have yielded.
+  task automatic fill_stream(int unsigned split);
+    int unsigned base = 3000 + split * 100;
+    longint unsigned resident = longint'(base) * SETS_Q + 40;
+    int yields_before = n_yields;
+    int saved_rvalid = p_rvalid;
+    lat_min   = 20;
+    lat_max   = 20;
+    p_arready = 100;
+    p_rvalid  = 100;
+    send_q.push_back(load_req(resident));
+    drain("line for the hits");
+    for (int line = 0; line < 32; line++) begin
+      send_q.push_back(load_req(longint'(base) * SETS_Q + line));
+    end
+    for (int n = 0; n < 24; n++) begin
+      if (n % 3 == 0) send_q.push_back(load_req(resident));
+      else send_q.push_back(smem_req(n % 3 == 1, split));
+    end
+    for (int n = 0; n < send_q.size(); n++) begin
+      if (send_q[n].kind != OC_L1_LOAD) send_q[n].bank_en = '1;
+    end
+    drain("readers during a fill stream");
+    $display("split %0d: fills yielded %0d times to waiting readers", split,
+             n_yields - yields_before);
+    if (n_yields == yields_before) fail("no fill yielded to a waiting reader");
+    lat_min   = 2;
+    lat_max   = 40;
+    p_arready = 80;
+    p_rvalid  = saved_rvalid;
   endtask
 
   // ---- random traffic on colliding lines, shared passes and refills ----
@@ -851,6 +897,7 @@ module oc_l1_tb;
       zero_rows(0, split * QUARTER_ROWS);
       directed(split);
       flight(split);
+      fill_stream(split);
       p_rerr = 2;
       p_berr = 2;
       random_traffic(split, 1500);
