@@ -187,7 +187,10 @@ lowest warp slot, is recorded. A kill stops fetch and issue for every warp of
 the CTA at once. Instructions that had already issued run to completion,
 including their address checks and AXI accesses, so no response is lost and
 no other CTA's request is disturbed. The remaining passes of a killed CTA's
-shared atomic are abandoned.
+shared atomic are abandoned. A killed CTA's global atomic sends no further
+exclusive read or write. An exclusive access that was already sent is
+answered, and the line it names is then either fully written or unchanged.
+The atomic's lanes write no register.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -285,7 +288,18 @@ Every transaction is an INCR burst of beats of 32 bytes (``awsize`` and
 name the MSHR (0 to 63) for data, and the instruction-cache miss entry with
 bit 7 set for instruction refills. Ordinary writes use ID 0, so their
 responses return in order. ``lock``, ``cache`` and ``prot`` are 0 except for
-global atomics, which use exclusive accesses (``arlock``/``awlock`` 1).
+global atomics, which use exclusive accesses (``arlock``/``awlock`` 1) with
+ID 64 on both channels. At most one exclusive read or write is outstanding.
+
+A global atomic is performed line by line. Each line is read with an
+exclusive 4-beat read, the lanes on the line are applied, and the words they
+changed are written with an exclusive write. A write answered OKAY instead of
+EXOKAY is retried from the read, up to ATOM_RETRY times. The instruction
+faults with ATOMIC and every active lane when an exclusive read is answered
+OKAY (a slave without an exclusive monitor), or when the write still fails
+after ATOM_RETRY retries. A line whose read or write is answered SLVERR or
+DECERR is not retried, and the instruction faults after its last line as a
+load does.
 Read responses may return in any order across IDs and interleave. The block
 accepts every response, and ``rready`` drops only while the L1 serve queue is
 full.
@@ -303,6 +317,18 @@ lanes of one load on one word      every lane reads the same value
 lanes of one store on one word     the highest lane's value is written
 lanes of one atomic on one word    applied in lane order, each lane returns the
                                    value before its own update
+lanes of one global atomic on      one exclusive read and write per line and
+several words of one line          attempt
+global atomic then load or store   the load or store waits until the atomic's
+to its line                        line is written, then misses in the L1
+global atomic after a load miss,   the exclusive read waits until the fill is
+fill or write of its line          done or the write answered, then
+                                   invalidates the line in the L1
+global atomic and another global   the second waits until the first has
+atomic                             finished; loads and stores to other lines
+                                   go on
+kill during a global atomic        no further exclusive access is sent; those
+                                   already sent are answered
 store then load, same warp         the load returns the stored value (program
                                    order per warp)
 two warps, no barrier or fence     order is free

@@ -250,6 +250,49 @@ Instructions enter the L1 and shared-memory pipeline in the order the unit
 accepted them. A warp's barrier arrival or fence counts only after all its
 earlier memory instructions have entered this pipeline.
 
+6.1.1 Global atomics
+~~~~~~~~~~~~~~~~~~~~
+
+A global atomic leaves the coalescer as one request without access, which
+marks its place in the request stream and sends its entered event, and the
+instruction passes to an exclusive sequencer beside the stream. The
+sequencer holds one instruction, so a second global atomic waits in the
+coalescer while ordinary loads and stores go on. The sequencer starts only
+after the marker has left the request port, so every earlier request is
+already in the L1 pipeline.
+
+The lanes are served one line at a time, lowest remaining lane first. For
+each line the sequencer sends an exclusive read (OC_L1_ATOM_READ) through
+the L1 request port, applies the lanes to the returned words, and sends an
+exclusive write (OC_L1_ATOM_WRITE) with strobes on the words it changed.
+Lanes on one word are applied one per cycle in lane order, every word of the
+line in parallel, and each lane keeps the word it saw. A line whose write is
+answered OKAY is read again and recomputed, up to ATOM_RETRY retries. After
+a line's EXOKAY the lanes' old words go to the sub-core through the load
+return path, and the last line releases the load-table entry.
+
+While the sequencer holds an instruction, a later global load or store whose
+line is the line of a lane without a result waits at the request port, with
+the stream behind it. It would otherwise either pass the exclusive write or
+refill the L1 with the word from before it. Requests to other lines pass.
+The sequencer's own requests take the port ahead of the stream, except that
+a stream request already offered keeps the port until it is accepted.
+
+The sequencer faults the instruction before its last lane result. An OKAY
+answer to an exclusive read, or an exclusive write answered OKAY after
+ATOM_RETRY retries, stops the sequence and faults with ATOMIC and every active
+lane. SLVERR or DECERR on either access fails that line only, and the fault
+follows the last line with the lanes of every failed line, as for loads.
+
+In the L1, an exclusive read waits like a store for a fill, serve or write of
+its line, invalidates the line if it is held, and is sent on the read channel
+with ID 64 and ``arlock`` set. Its four beats are gathered into one line and
+returned on a port of their own. The exclusive write goes through the store
+buffer with ID 64 and ``awlock`` set, and its response returns on its own
+port, because it may pass the responses of ordinary writes. The exclusive
+read takes the read channel ahead of the MSHRs unless a miss read is already
+waiting on it.
+
 6.2 Shared memory and L1
 ------------------------
 
@@ -320,8 +363,10 @@ lowest waiting warp.
 The first fault of a CTA kills it. Fetch and issue stop for its warps at once,
 and their I-buffer entries are dropped. Every instruction that already issued
 runs to completion, with its checks and AXI accesses, and only the remaining
-passes of a shared atomic are abandoned. No MSHR is cancelled and no
-response is dropped, so a live CTA that shares an MSHR with a killed one is
+passes of a shared atomic are abandoned. A global atomic stops before its
+next exclusive read or write. An exclusive access already sent is answered
+and its response taken, and the remaining lanes then return without data. No
+MSHR is cancelled and no response is dropped, so a live CTA that shares an MSHR with a killed one is
 served as usual. A fault of the recorded warp that is older in program order,
 by the per-warp sequence number, replaces the record until the drain ends.
 

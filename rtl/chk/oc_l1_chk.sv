@@ -112,12 +112,15 @@ module oc_l1_chk
     if (rst_n && m_axi_rvalid && m_axi_rready) begin
       a_r_id_known :
       assert (id_busy_q[m_axi_rid])
-      else $error("R beat with id %02x, no read outstanding on it (last %0d)", m_axi_rid, m_axi_rlast);
+      else
+        $error("R beat with id %02x, no read outstanding on it (last %0d)", m_axi_rid, m_axi_rlast);
     end
   end
 
+  // Ordinary writes use ID 0 and the exclusive write of an atomic the ID after the MSHRs.
   a_b_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid |-> m_axi_bid inside {'0, OC_AXI_ID_W'(OC_MSHRS)});
 
   a_bready :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready);

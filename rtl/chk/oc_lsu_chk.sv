@@ -4,33 +4,39 @@
 
 module oc_lsu_chk
   import oc_pkg::*;
+  import oc_lsu_pkg::*;
 #(
     parameter int unsigned NUM_SUBCORES = 4
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic          [  NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
-    input logic          [  NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
-    input logic          [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
-    input oc_ld_rsp_t    [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
-    input logic          [  NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
-    input logic          [  NUM_SUBCORES-1:0] lsu_sc_event_valid_m,
-    input oc_mem_event_t [  NUM_SUBCORES-1:0] lsu_sc_event_m,
-    input logic                               lsu_lc_smem_pass_m,
-    input logic                               lsu_l1_req_valid_m1,
-    input oc_l1_req_t                         lsu_l1_req_m1,
-    input logic                               l1_lsu_req_ready_m1,
-    input logic                               l1_lsu_rsp_valid_m4,
-    input oc_l1_rsp_t                         l1_lsu_rsp_m4,
-    input logic                               lsu_l1_rsp_ready_m4,
-    input logic                               l1_lsu_wr_rsp_valid_a,
-    input logic          [OC_LDT_ENTRIES-1:0] ldt_busy_q,
-    input logic                               wt_head_valid_a,
-    input logic          [  NUM_SUBCORES-1:0] wt_done_lost_a,
-    input logic                               co_ldt_alloc_m2,
-    input logic          [      OC_LDT_W-1:0] ldt_co_free_idx_m2,
-    input logic                               l1q_wt_push_m4,
-    input logic                               wt_l1q_ready_m4
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic              [  NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
+    input logic              [  NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
+    input logic              [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
+    input oc_ld_rsp_t        [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
+    input logic              [  NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
+    input logic              [  NUM_SUBCORES-1:0] lsu_sc_event_valid_m,
+    input oc_mem_event_t     [  NUM_SUBCORES-1:0] lsu_sc_event_m,
+    input logic                                   lsu_lc_smem_pass_m,
+    input logic                                   lsu_l1_req_valid_m1,
+    input oc_l1_req_t                             lsu_l1_req_m1,
+    input logic                                   l1_lsu_req_ready_m1,
+    input logic                                   l1_lsu_rsp_valid_m4,
+    input oc_l1_rsp_t                             l1_lsu_rsp_m4,
+    input logic                                   lsu_l1_rsp_ready_m4,
+    input logic                                   l1_lsu_wr_rsp_valid_a,
+    input logic              [OC_LDT_ENTRIES-1:0] ldt_busy_q,
+    input logic                                   wt_head_valid_a,
+    input logic              [  NUM_SUBCORES-1:0] wt_done_lost_a,
+    input logic                                   co_ldt_alloc_m2,
+    input logic              [      OC_LDT_W-1:0] ldt_co_free_idx_m2,
+    input logic                                   l1q_wt_push_m4,
+    input logic                                   wt_l1q_ready_m4,
+    input logic                                   l1_lsu_atom_rsp_valid_a,
+    input logic                                   l1_lsu_atom_wr_rsp_valid_a,
+    input logic                                   at_busy,
+    input logic                                   at_ret_valid_m4,
+    input oc_lsu_gatom_ret_t                      at_ret_m4
 );
 
   // ---- one instruction accepted a cycle ----
@@ -49,7 +55,8 @@ module oc_lsu_chk
   a_l1_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 |-> lsu_l1_req_m1.kind inside {OC_L1_LOAD, OC_L1_STORE, OC_L1_SMEM_READ,
-                                                           OC_L1_SMEM_WRITE});
+                                                           OC_L1_SMEM_WRITE, OC_L1_ATOM_READ,
+                                                           OC_L1_ATOM_WRITE});
 
   a_l1_req_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 |-> lsu_l1_req_m1.lanes != '0);
@@ -76,6 +83,23 @@ module oc_lsu_chk
 
   a_wr_rsp_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_wr_rsp_valid_a |-> wt_head_valid_a);
+
+  // ---- global atomic sequencer ----
+  // At most one exclusive access is outstanding, and only for the sequencer's
+  // own instruction.
+  a_atom_rsp_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_atom_rsp_valid_a |-> at_busy);
+
+  a_atom_wr_rsp_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_atom_wr_rsp_valid_a |-> at_busy);
+
+  a_atom_one_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(l1_lsu_atom_rsp_valid_a && l1_lsu_atom_wr_rsp_valid_a));
+
+  a_atom_ret_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_ret_valid_m4 |-> ldt_busy_q[at_ret_m4.ldt_idx] && (at_ret_m4.lanes != '0));
 
   // ---- sub-core returns and events ----
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc

@@ -17,6 +17,10 @@ module oc_l1
     input logic lsu_l1_rsp_ready_m4,
     output logic l1_lsu_wr_rsp_valid_a,
     output oc_l1_wr_rsp_t l1_lsu_wr_rsp_a,
+    output logic l1_lsu_atom_rsp_valid_a,
+    output oc_l1_rsp_t l1_lsu_atom_rsp_a,
+    output logic l1_lsu_atom_wr_rsp_valid_a,
+    output oc_l1_wr_rsp_t l1_lsu_atom_wr_rsp_a,
     input logic ic_l1_refill_valid_f1,
     input oc_ic_refill_req_t ic_l1_refill_f1,
     output logic l1_ic_refill_ready_a,
@@ -32,7 +36,7 @@ module oc_l1
     input logic lc_l1_inval_req_l,
     output logic l1_lc_inval_done_m,
     output logic l1_lc_idle_m,
-    // The retry limit belongs to global atomics, which are not built yet.
+    // The load-store unit counts atomic retries against its own copy.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] lc_l1_atom_retry_l,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -93,6 +97,7 @@ module oc_l1
   localparam int unsigned MACRO_ROW_W = $clog2(MACRO_ROWS);
   localparam int unsigned MACROS = ROWS / MACRO_ROWS;
   localparam int unsigned MACRO_W = $clog2(MACROS);
+  localparam logic [OC_AXI_ID_W-1:0] EXCL_ID = OC_AXI_ID_W'(OC_MSHRS);
 
   typedef enum logic [2:0] {
     ACC_NONE       = 3'd0,
@@ -266,6 +271,26 @@ module oc_l1
   logic                                                                  hit_q;
   logic                                                                  miss_q;
 
+  logic                                                                  m2_atom_read;
+  logic                                                                  m2_atom_write;
+  logic                                                                  wr_excl_ready_m2;
+  logic                                                                  ex_ready_m2;
+  logic                                                                  ex_busy;
+  logic                                                                  ex_arvalid;
+  logic                                                                  ex_arready;
+  logic          [      OC_AXI_ADDR_W-1:0]                               ex_araddr;
+  logic                                                                  ex_rbeat;
+  logic                                                                  atom_inv;
+  logic                                                                  ar_pick_excl;
+  logic                                                                  ar_hold_excl_q;
+  logic                                                                  ar_hold_mshr_q;
+  logic                                                                  mshr_arvalid;
+  logic                                                                  mshr_arready;
+  logic          [        OC_AXI_ID_W-1:0]                               mshr_arid;
+  logic          [      OC_AXI_ADDR_W-1:0]                               mshr_araddr;
+  logic                                                                  mshr_arlock;
+  logic                                                                  mshr_rvalid;
+
   // ==========================================================================
   // m1: request port and tag read
   // ==========================================================================
@@ -316,9 +341,9 @@ module oc_l1
       .sv_tag_set_m       (sv_set),
       .sv_tag_way_m       (sv_way),
       .sv_tag_install_m   (sv_install),
-      .wr_tag_inv_a       (wr_inv),
-      .wr_tag_set_a       (wr_inv_set),
-      .wr_tag_way_a       (wr_inv_way),
+      .wr_tag_inv_a       (wr_inv || atom_inv),
+      .wr_tag_set_a       (wr_inv ? wr_inv_set : m2_set_q),
+      .wr_tag_way_a       (wr_inv ? wr_inv_way : m2_hit_way),
       .l1_tag_inval_m     (lc_l1_inval_req_l)
   );
 
@@ -334,11 +359,13 @@ module oc_l1
   assign m2_reserved = |(m2_tag_eq & reserved_m2);
 
   always_comb begin
-    m2_ok     = 1'b0;
-    m2_merge  = 1'b0;
-    m2_alloc  = 1'b0;
-    m2_store  = 1'b0;
-    m2_access = ACC_NONE;
+    m2_ok         = 1'b0;
+    m2_merge      = 1'b0;
+    m2_alloc      = 1'b0;
+    m2_store      = 1'b0;
+    m2_access     = ACC_NONE;
+    m2_atom_read  = 1'b0;
+    m2_atom_write = 1'b0;
     case (m2_req_q.kind)
       OC_L1_LOAD: begin
         if (m2_hit) begin
@@ -368,7 +395,22 @@ module oc_l1
         m2_ok     = 1'b1;
         m2_access = ACC_SMEM_WRITE;
       end
-      // Global atomics are not built; they return an error response.
+      // The exclusive read of an atomic waits, like a store, for a fill or
+      // write of its line, and drops the line from the L1 as it leaves. A
+      // cycle with a write-error invalidate leaves the tag port to it.
+      OC_L1_ATOM_READ: begin
+        if (!mshr_hit_m2 && !m2_reserved && !wr_pending_m2 && ex_ready_m2 && !wr_inv) begin
+          m2_ok        = 1'b1;
+          m2_atom_read = 1'b1;
+        end
+      end
+      OC_L1_ATOM_WRITE: begin
+        if (wr_excl_ready_m2) begin
+          m2_ok         = 1'b1;
+          m2_store      = 1'b1;
+          m2_atom_write = 1'b1;
+        end
+      end
       default: begin
         m2_ok     = 1'b1;
         m2_access = ACC_ERROR;
@@ -420,17 +462,17 @@ module oc_l1
       .mshr_sv_tgt_m        (sv_tgt),
       .sv_mshr_release_m    (sv_release),
       .sv_mshr_release_idx_m(sv_release_idx),
-      .m_axi_arvalid        (m_axi_arvalid),
-      .m_axi_arready        (m_axi_arready),
-      .m_axi_arid           (m_axi_arid),
-      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arvalid        (mshr_arvalid),
+      .m_axi_arready        (mshr_arready),
+      .m_axi_arid           (mshr_arid),
+      .m_axi_araddr         (mshr_araddr),
       .m_axi_arlen          (m_axi_arlen),
       .m_axi_arsize         (m_axi_arsize),
       .m_axi_arburst        (m_axi_arburst),
-      .m_axi_arlock         (m_axi_arlock),
+      .m_axi_arlock         (mshr_arlock),
       .m_axi_arcache        (m_axi_arcache),
       .m_axi_arprot         (m_axi_arprot),
-      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rvalid         (mshr_rvalid),
       .m_axi_rready         (m_axi_rready),
       .m_axi_rid            (m_axi_rid),
       .m_axi_rdata          (m_axi_rdata),
@@ -439,44 +481,49 @@ module oc_l1
   );
 
   oc_l1_wr #(
-      .SET_W(SET_W)
+      .SET_W  (SET_W),
+      .EXCL_ID(EXCL_ID)
   ) u_wr (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .l1_wr_push_m2        (m2_go && m2_store),
-      .l1_wr_line_m2        (m2_req_q.line),
-      .l1_wr_strb_m2        (m2_req_q.byte_en),
-      .l1_wr_data_m2        (m2_req_q.data),
-      .l1_wr_hit_m2         (m2_hit),
-      .l1_wr_set_m2         (m2_set_q),
-      .l1_wr_way_m2         (m2_hit_way),
-      .wr_l1_ready_m2       (wr_ready_m2),
-      .wr_l1_pending_m2     (wr_pending_m2),
-      .wr_l1_busy_m         (wr_busy),
-      .wr_l1_inv_a          (wr_inv),
-      .wr_l1_inv_set_a      (wr_inv_set),
-      .wr_l1_inv_way_a      (wr_inv_way),
-      .l1_lsu_wr_rsp_valid_a(l1_lsu_wr_rsp_valid_a),
-      .l1_lsu_wr_rsp_a      (l1_lsu_wr_rsp_a),
-      .m_axi_awvalid        (m_axi_awvalid),
-      .m_axi_awready        (m_axi_awready),
-      .m_axi_awid           (m_axi_awid),
-      .m_axi_awaddr         (m_axi_awaddr),
-      .m_axi_awlen          (m_axi_awlen),
-      .m_axi_awsize         (m_axi_awsize),
-      .m_axi_awburst        (m_axi_awburst),
-      .m_axi_awlock         (m_axi_awlock),
-      .m_axi_awcache        (m_axi_awcache),
-      .m_axi_awprot         (m_axi_awprot),
-      .m_axi_wvalid         (m_axi_wvalid),
-      .m_axi_wready         (m_axi_wready),
-      .m_axi_wdata          (m_axi_wdata),
-      .m_axi_wstrb          (m_axi_wstrb),
-      .m_axi_wlast          (m_axi_wlast),
-      .m_axi_bvalid         (m_axi_bvalid),
-      .m_axi_bready         (m_axi_bready),
-      .m_axi_bid            (m_axi_bid),
-      .m_axi_bresp          (m_axi_bresp)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .l1_wr_push_m2             (m2_go && m2_store),
+      .l1_wr_excl_m2             (m2_atom_write),
+      .l1_wr_line_m2             (m2_req_q.line),
+      .l1_wr_strb_m2             (m2_req_q.byte_en),
+      .l1_wr_data_m2             (m2_req_q.data),
+      .l1_wr_hit_m2              (m2_hit && !m2_atom_write),
+      .l1_wr_set_m2              (m2_set_q),
+      .l1_wr_way_m2              (m2_hit_way),
+      .wr_l1_ready_m2            (wr_ready_m2),
+      .wr_l1_excl_ready_m2       (wr_excl_ready_m2),
+      .wr_l1_pending_m2          (wr_pending_m2),
+      .wr_l1_busy_m              (wr_busy),
+      .wr_l1_inv_a               (wr_inv),
+      .wr_l1_inv_set_a           (wr_inv_set),
+      .wr_l1_inv_way_a           (wr_inv_way),
+      .l1_lsu_wr_rsp_valid_a     (l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a           (l1_lsu_wr_rsp_a),
+      .l1_lsu_atom_wr_rsp_valid_a(l1_lsu_atom_wr_rsp_valid_a),
+      .l1_lsu_atom_wr_rsp_a      (l1_lsu_atom_wr_rsp_a),
+      .m_axi_awvalid             (m_axi_awvalid),
+      .m_axi_awready             (m_axi_awready),
+      .m_axi_awid                (m_axi_awid),
+      .m_axi_awaddr              (m_axi_awaddr),
+      .m_axi_awlen               (m_axi_awlen),
+      .m_axi_awsize              (m_axi_awsize),
+      .m_axi_awburst             (m_axi_awburst),
+      .m_axi_awlock              (m_axi_awlock),
+      .m_axi_awcache             (m_axi_awcache),
+      .m_axi_awprot              (m_axi_awprot),
+      .m_axi_wvalid              (m_axi_wvalid),
+      .m_axi_wready              (m_axi_wready),
+      .m_axi_wdata               (m_axi_wdata),
+      .m_axi_wstrb               (m_axi_wstrb),
+      .m_axi_wlast               (m_axi_wlast),
+      .m_axi_bvalid              (m_axi_bvalid),
+      .m_axi_bready              (m_axi_bready),
+      .m_axi_bid                 (m_axi_bid),
+      .m_axi_bresp               (m_axi_bresp)
   );
 
   oc_l1_serve #(
@@ -513,6 +560,57 @@ module oc_l1
       .sv_rsp_ready_m       (lsu_l1_rsp_ready_m4 && !rsp_pick_fifo),
       .sv_busy_m            (sv_busy)
   );
+
+  // ==========================================================================
+  // Exclusive reads of global atomics
+  // ==========================================================================
+
+  assign atom_inv = m2_go && m2_atom_read && m2_hit;
+
+  oc_l1_excl u_excl (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .l1_ex_push_m2          (m2_go && m2_atom_read),
+      .l1_ex_line_m2          (m2_req_q.line),
+      .l1_ex_ldt_m2           (m2_req_q.ldt_idx),
+      .l1_ex_lanes_m2         (m2_req_q.lanes),
+      .ex_l1_ready_m2         (ex_ready_m2),
+      .ex_l1_busy_m           (ex_busy),
+      .ex_l1_arvalid_a        (ex_arvalid),
+      .l1_ex_arready_a        (ex_arready),
+      .ex_l1_araddr_a         (ex_araddr),
+      .l1_ex_rbeat_a          (ex_rbeat),
+      .l1_ex_rdata_a          (m_axi_rdata),
+      .l1_ex_rresp_a          (m_axi_rresp),
+      .l1_ex_rlast_a          (m_axi_rlast),
+      .l1_lsu_atom_rsp_valid_a(l1_lsu_atom_rsp_valid_a),
+      .l1_lsu_atom_rsp_a      (l1_lsu_atom_rsp_a)
+  );
+
+  // ---- read address arbitration ----
+  // The exclusive read goes first unless a miss read is already waiting on
+  // the channel, which must then hold until accepted.
+  assign ar_pick_excl = ar_hold_excl_q || (ex_arvalid && !ar_hold_mshr_q);
+  assign m_axi_arvalid = ar_pick_excl || mshr_arvalid;
+  assign m_axi_arid = ar_pick_excl ? EXCL_ID : mshr_arid;
+  assign m_axi_araddr = ar_pick_excl ? ex_araddr : mshr_araddr;
+  assign m_axi_arlock = ar_pick_excl || mshr_arlock;
+  assign mshr_arready = m_axi_arready && !ar_pick_excl;
+  assign ex_arready = m_axi_arready && ar_pick_excl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_hold_excl_q <= 1'b0;
+      ar_hold_mshr_q <= 1'b0;
+    end else begin
+      ar_hold_excl_q <= m_axi_arvalid && !m_axi_arready && ar_pick_excl;
+      ar_hold_mshr_q <= m_axi_arvalid && !m_axi_arready && !ar_pick_excl;
+    end
+  end
+
+  // ---- read data by ID ----
+  assign ex_rbeat = m_axi_rvalid && m_axi_rready && (m_axi_rid == EXCL_ID);
+  assign mshr_rvalid = m_axi_rvalid && (m_axi_rid != EXCL_ID);
 
   // ==========================================================================
   // m3: array access
@@ -715,6 +813,6 @@ module oc_l1
   assign l1_lc_hit_m = hit_q;
   assign l1_lc_miss_m = miss_q;
   assign l1_lc_idle_m = !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_valid && !mshr_busy
-                      && !sv_busy && !wr_busy;
+                      && !sv_busy && !wr_busy && !ex_busy;
 
 endmodule

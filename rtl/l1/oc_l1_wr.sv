@@ -5,14 +5,16 @@
 module oc_l1_wr
   import oc_pkg::*;
 #(
-    parameter int unsigned SET_W   = 8,
-    parameter int unsigned PENDING = 16,
-    parameter int unsigned BUFFERS = 2
+    parameter int unsigned                   SET_W   = 8,
+    parameter int unsigned                   PENDING = 16,
+    parameter int unsigned                   BUFFERS = 2,
+    parameter logic        [OC_AXI_ID_W-1:0] EXCL_ID = 8'h40
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     // ---- stores from m2 ----
     input  logic                              l1_wr_push_m2,
+    input  logic                              l1_wr_excl_m2,
     input  oc_line_addr_t                     l1_wr_line_m2,
     input  logic          [OC_LINE_BYTES-1:0] l1_wr_strb_m2,
     input  logic          [    OC_LINE_W-1:0] l1_wr_data_m2,
@@ -20,6 +22,7 @@ module oc_l1_wr
     input  logic          [        SET_W-1:0] l1_wr_set_m2,
     input  logic          [              1:0] l1_wr_way_m2,
     output logic                              wr_l1_ready_m2,
+    output logic                              wr_l1_excl_ready_m2,
     output logic                              wr_l1_pending_m2,
     output logic                              wr_l1_busy_m,
     // ---- line invalidate on an error response ----
@@ -29,6 +32,8 @@ module oc_l1_wr
     // ---- write responses to the load-store unit ----
     output logic                              l1_lsu_wr_rsp_valid_a,
     output oc_l1_wr_rsp_t                     l1_lsu_wr_rsp_a,
+    output logic                              l1_lsu_atom_wr_rsp_valid_a,
+    output oc_l1_wr_rsp_t                     l1_lsu_atom_wr_rsp_a,
     // ---- AXI write channels ----
     output logic                              m_axi_awvalid,
     input  logic                              m_axi_awready,
@@ -47,10 +52,7 @@ module oc_l1_wr
     output logic                              m_axi_wlast,
     input  logic                              m_axi_bvalid,
     output logic                              m_axi_bready,
-    // Every write uses ID 0; the checker asserts the ID of each response.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [  OC_AXI_ID_W-1:0] m_axi_bid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [              1:0] m_axi_bresp
 );
 
@@ -64,6 +66,7 @@ module oc_l1_wr
     oc_line_addr_t            line;
     logic [OC_LINE_BYTES-1:0] strb;
     logic [OC_LINE_W-1:0]     data;
+    logic                     excl;
   } wr_buf_t;
 
   wr_buf_t                                          buf_in;
@@ -82,6 +85,12 @@ module oc_l1_wr
   logic                                             w_fire;
   logic                                             b_fire;
   logic                                             b_bad;
+  logic                                             b_excl;
+  logic                                             pend_push;
+  logic                                             excl_pend_q;
+  oc_line_addr_t                                    excl_line_q;
+  logic                                             excl_rsp_valid_q;
+  oc_l1_wr_rsp_t                                    excl_rsp_q;
 
   logic          [          PENDING-1:0]            pend_valid_q;
   oc_line_addr_t [          PENDING-1:0]            pend_line_q;
@@ -97,6 +106,7 @@ module oc_l1_wr
   assign buf_in.line = l1_wr_line_m2;
   assign buf_in.strb = l1_wr_strb_m2;
   assign buf_in.data = l1_wr_data_m2;
+  assign buf_in.excl = l1_wr_excl_m2;
 
   oc_fifo #(
       .T    (wr_buf_t),
@@ -113,17 +123,21 @@ module oc_l1_wr
       .count    (buf_count)
   );
 
+  // The exclusive write of an atomic is tracked on its own, because its
+  // response carries another ID and may pass the ordinary ones.
   assign wr_l1_ready_m2 = buf_ready && !pend_valid_q[pend_tail_q];
+  assign wr_l1_excl_ready_m2 = buf_ready && !excl_pend_q;
+  assign pend_push = l1_wr_push_m2 && !l1_wr_excl_m2;
 
   // ---- address and data channels ----
   // Every line write sends all four beats; beats with no byte to write carry zero strobes.
   assign m_axi_awvalid = buf_valid && !aw_done_q;
-  assign m_axi_awid = '0;
+  assign m_axi_awid = buf_head.excl ? EXCL_ID : '0;
   assign m_axi_awaddr = {buf_head.line, OC_LINE_OFS_W'(0)};
   assign m_axi_awlen = BURST_LEN;
   assign m_axi_awsize = BURST_SIZE;
   assign m_axi_awburst = BURST_INCR;
-  assign m_axi_awlock = 1'b0;
+  assign m_axi_awlock = buf_head.excl;
   assign m_axi_awcache = '0;
   assign m_axi_awprot = '0;
 
@@ -152,7 +166,8 @@ module oc_l1_wr
 
   // ---- write tracker ----
   assign m_axi_bready = 1'b1;
-  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_excl = m_axi_bid == EXCL_ID;
+  assign b_fire = m_axi_bvalid && m_axi_bready && !b_excl;
   assign b_bad = (m_axi_bresp == OC_AXI_SLVERR) || (m_axi_bresp == OC_AXI_DECERR);
 
   always_comb begin
@@ -160,9 +175,10 @@ module oc_l1_wr
     for (int unsigned i = 0; i < PENDING; i++) begin
       if (pend_valid_q[i] && pend_line_q[i] == l1_wr_line_m2) wr_l1_pending_m2 = 1'b1;
     end
+    if (excl_pend_q && excl_line_q == l1_wr_line_m2) wr_l1_pending_m2 = 1'b1;
   end
 
-  assign wr_l1_busy_m = |pend_valid_q || buf_valid;
+  assign wr_l1_busy_m = |pend_valid_q || buf_valid || excl_pend_q || excl_rsp_valid_q;
 
   // A write error drops the line from the way it hit. The way may since hold
   // another line; invalidating that one too costs only a later miss.
@@ -176,7 +192,7 @@ module oc_l1_wr
       pend_tail_q  <= '0;
       pend_valid_q <= '0;
     end else begin
-      if (l1_wr_push_m2) begin
+      if (pend_push) begin
         pend_tail_q <= pend_tail_q + PTR_W'(1);
         pend_valid_q[pend_tail_q] <= 1'b1;
       end
@@ -189,7 +205,7 @@ module oc_l1_wr
 
   // Tracker fields are read only while their valid bit is set.
   always_ff @(posedge clk) begin
-    if (l1_wr_push_m2) begin
+    if (pend_push) begin
       pend_line_q[pend_tail_q] <= l1_wr_line_m2;
       pend_hit_q[pend_tail_q]  <= l1_wr_hit_m2;
       pend_set_q[pend_tail_q]  <= l1_wr_set_m2;
@@ -214,5 +230,31 @@ module oc_l1_wr
 
   assign l1_lsu_wr_rsp_valid_a = wr_rsp_valid_q;
   assign l1_lsu_wr_rsp_a       = wr_rsp_q;
+
+  // ---- exclusive write of an atomic ----
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excl_pend_q      <= 1'b0;
+      excl_line_q      <= '0;
+      excl_rsp_valid_q <= 1'b0;
+      excl_rsp_q       <= '0;
+    end else begin
+      excl_rsp_valid_q <= m_axi_bvalid && b_excl;
+      if (l1_wr_push_m2 && l1_wr_excl_m2) begin
+        excl_pend_q <= 1'b1;
+        excl_line_q <= l1_wr_line_m2;
+      end else if (m_axi_bvalid && b_excl) begin
+        excl_pend_q <= 1'b0;
+      end
+      if (m_axi_bvalid && b_excl) begin
+        excl_rsp_q.err    <= b_bad;
+        excl_rsp_q.decerr <= (m_axi_bresp == OC_AXI_DECERR);
+        excl_rsp_q.exokay <= (m_axi_bresp == OC_AXI_EXOKAY);
+      end
+    end
+  end
+
+  assign l1_lsu_atom_wr_rsp_valid_a = excl_rsp_valid_q;
+  assign l1_lsu_atom_wr_rsp_a       = excl_rsp_q;
 
 endmodule

@@ -7,5 +7,6 @@ oc_lsu_l1req.sv
 oc_lsu_ldtable.sv
 oc_lsu_return.sv
 oc_lsu_wrtrack.sv
+oc_lsu_atom.sv
 oc_lsu_event.sv
 oc_lsu.sv

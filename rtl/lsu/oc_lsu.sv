@@ -33,80 +33,105 @@ module oc_lsu
     input oc_l1_rsp_t l1_lsu_rsp_m4,
     output logic lsu_l1_rsp_ready_m4,
     input logic l1_lsu_wr_rsp_valid_a,
-    input oc_l1_wr_rsp_t l1_lsu_wr_rsp_a
+    input oc_l1_wr_rsp_t l1_lsu_wr_rsp_a,
+    input logic l1_lsu_atom_rsp_valid_a,
+    input oc_l1_rsp_t l1_lsu_atom_rsp_a,
+    input logic l1_lsu_atom_wr_rsp_valid_a,
+    input oc_l1_wr_rsp_t l1_lsu_atom_wr_rsp_a,
+    input logic [7:0] lc_lsu_atom_retry_l
 );
 
   // ==========================================================================
   // Internal wiring
   // ==========================================================================
 
-  logic                                  arb_agu_valid_m1;
-  oc_lsu_acc_t                           arb_agu_m1;
-  logic                                  agu_arb_ready_m1;
-  oc_cta_t                               agu_cfg_cta_m1;
-  oc_space_e                             agu_cfg_space_m1;
-  oc_lsu_win_t                           cfg_agu_win_m1;
-  logic                                  agu_co_valid_m2;
-  oc_lsu_chk_t                           agu_co_m2;
-  logic                                  co_agu_ready_m2;
-  logic                                  ldt_co_free_m2;
-  logic             [      OC_LDT_W-1:0] ldt_co_free_idx_m2;
-  logic                                  co_ldt_alloc_m2;
-  oc_lsu_ldt_info_t                      co_ldt_info_m2;
-  logic                                  wt_co_credit_ok_m2;
-  logic                                  co_wt_credit_take_m2;
-  logic                                  co_l1q_valid_m3;
-  oc_lsu_beat_t                          co_l1q_m3;
-  logic                                  l1q_co_ready_m3;
-  logic                                  wt_l1q_ready_m4;
-  logic                                  l1q_wt_push_m4;
-  oc_lsu_wr_t                            l1q_wt_m4;
-  logic                                  fault_ok_m5;
-  logic                                  ret_ok_m5;
-  logic                                  l1q_fault_fire_m5;
-  oc_fault_t                             l1q_fault_m5;
-  logic                                  l1q_ret_fire_m5;
-  oc_sc_t                                l1q_ret_sc_m5;
-  oc_ld_rsp_t                            l1q_ret_m5;
-  logic                                  l1q_ev_valid_m5;
-  oc_sc_t                                l1q_ev_sc_m5;
-  oc_mem_event_t                         l1q_ev_m5;
-  logic                                  ret_ldt_valid_m4;
-  logic             [      OC_LDT_W-1:0] ret_ldt_idx_m4;
-  oc_lane_mask_t                         ret_ldt_lanes_m4;
-  logic                                  ret_ldt_err_m4;
-  oc_lsu_ldt_info_t                      ldt_ret_info_m4;
-  logic                                  ldt_ret_last_m4;
-  logic                                  ret_ldt_decerr_m4;
-  oc_lane_mask_t                         ldt_ret_err_lanes_m4;
-  logic                                  ldt_ret_decerr_m4;
-  oc_lsu_wofs_t                          ldt_ret_wofs_m5;
+  logic                                   arb_agu_valid_m1;
+  oc_lsu_acc_t                            arb_agu_m1;
+  logic                                   agu_arb_ready_m1;
+  oc_cta_t                                agu_cfg_cta_m1;
+  oc_space_e                              agu_cfg_space_m1;
+  oc_lsu_win_t                            cfg_agu_win_m1;
+  logic                                   agu_co_valid_m2;
+  oc_lsu_chk_t                            agu_co_m2;
+  logic                                   co_agu_ready_m2;
+  logic                                   ldt_co_free_m2;
+  logic              [      OC_LDT_W-1:0] ldt_co_free_idx_m2;
+  logic                                   co_ldt_alloc_m2;
+  oc_lsu_ldt_info_t                       co_ldt_info_m2;
+  logic                                   wt_co_credit_ok_m2;
+  logic                                   co_wt_credit_take_m2;
+  logic                                   co_l1q_valid_m3;
+  oc_lsu_beat_t                           co_l1q_m3;
+  logic                                   l1q_co_ready_m3;
+  logic                                   wt_l1q_ready_m4;
+  logic                                   l1q_wt_push_m4;
+  oc_lsu_wr_t                             l1q_wt_m4;
+  logic                                   fault_ok_m5;
+  logic                                   ret_ok_m5;
+  logic                                   l1q_fault_fire_m5;
+  oc_fault_t                              l1q_fault_m5;
+  logic                                   l1q_ret_fire_m5;
+  oc_sc_t                                 l1q_ret_sc_m5;
+  oc_ld_rsp_t                             l1q_ret_m5;
+  logic                                   l1q_ev_valid_m5;
+  oc_sc_t                                 l1q_ev_sc_m5;
+  oc_mem_event_t                          l1q_ev_m5;
+  logic                                   ret_ldt_valid_m4;
+  logic              [      OC_LDT_W-1:0] ret_ldt_idx_m4;
+  oc_lane_mask_t                          ret_ldt_lanes_m4;
+  logic                                   ret_ldt_err_m4;
+  oc_lsu_ldt_info_t                       ldt_ret_info_m4;
+  logic                                   ldt_ret_last_m4;
+  logic                                   ret_ldt_decerr_m4;
+  oc_lane_mask_t                          ldt_ret_err_lanes_m4;
+  logic                                   ldt_ret_decerr_m4;
+  oc_lsu_wofs_t                           ldt_ret_wofs_m5;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q;
-  logic                                  wt_head_valid_a;
-  logic             [  NUM_SUBCORES-1:0] wt_done_lost_a;
+  logic              [OC_LDT_ENTRIES-1:0] ldt_busy_q;
+  logic                                   wt_head_valid_a;
+  logic              [  NUM_SUBCORES-1:0] wt_done_lost_a;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                  ret_fault_fire_m5;
-  oc_fault_t                             ret_fault_m5;
-  logic                                  wt_fault_fire_a;
-  oc_fault_t                             wt_fault_a;
-  logic             [  NUM_SUBCORES-1:0] wt_ev_valid_a;
-  oc_wslot_t        [  NUM_SUBCORES-1:0] wt_ev_wslot_a;
-  logic             [  NUM_SUBCORES-1:0] ev_wt_pop_a;
-  logic             [  NUM_SUBCORES-1:0] ret_ev_valid_m7;
-  oc_wslot_t        [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
-  logic             [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
+  logic                                   ret_fault_fire_m5;
+  oc_fault_t                              ret_fault_m5;
+  logic                                   wt_fault_fire_a;
+  oc_fault_t                              wt_fault_a;
+  logic              [  NUM_SUBCORES-1:0] wt_ev_valid_a;
+  oc_wslot_t         [  NUM_SUBCORES-1:0] wt_ev_wslot_a;
+  logic              [  NUM_SUBCORES-1:0] ev_wt_pop_a;
+  logic              [  NUM_SUBCORES-1:0] ret_ev_valid_m7;
+  oc_wslot_t         [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
+  logic              [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
 
-  logic                                  ret_ldt_free_m5;
-  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5;
-  logic                                  ret_co_valid_m5;
-  logic             [      OC_LDT_W-1:0] ret_co_idx_m5;
-  oc_warp_data_t                         ret_co_old_m5;
-  logic                                  co_ret_abort_valid_m3;
-  logic             [      OC_LDT_W-1:0] co_ret_abort_idx_m3;
-  oc_lane_mask_t                         co_ret_abort_lanes_m3;
-  logic                                  ret_co_abort_ready_m3;
+  logic                                   ret_ldt_free_m5;
+  logic              [      OC_LDT_W-1:0] ret_ldt_free_idx_m5;
+  logic                                   ret_co_valid_m5;
+  logic              [      OC_LDT_W-1:0] ret_co_idx_m5;
+  oc_warp_data_t                          ret_co_old_m5;
+  logic                                   co_ret_abort_valid_m3;
+  logic              [      OC_LDT_W-1:0] co_ret_abort_idx_m3;
+  oc_lane_mask_t                          co_ret_abort_lanes_m3;
+  logic                                   ret_co_abort_ready_m3;
+
+  logic                                   co_at_valid_m3;
+  oc_lsu_gatom_t                          co_at_m3;
+  logic                                   at_co_ready_m3;
+  logic                                   l1q_at_enter_m5;
+  oc_line_addr_t                          l1q_at_line_m5;
+  logic                                   at_l1q_hazard_m5;
+  logic                                   at_l1q_req_valid;
+  oc_l1_req_t                             at_l1q_req;
+  logic                                   l1q_at_req_ready;
+  logic                                   at_ret_valid_m4;
+  oc_lsu_gatom_ret_t                      at_ret_m4;
+  logic                                   ret_at_ready_m4;
+  logic                                   at_fault_valid;
+  oc_fault_t                              at_fault;
+  logic                                   at_fault_ok;
+  // Read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   at_busy;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // m0-m1: arbitration
@@ -175,6 +200,9 @@ module oc_lsu
       .co_l1q_valid_m3      (co_l1q_valid_m3),
       .co_l1q_m3            (co_l1q_m3),
       .l1q_co_ready_m3      (l1q_co_ready_m3),
+      .co_at_valid_m3       (co_at_valid_m3),
+      .co_at_m3             (co_at_m3),
+      .at_co_ready_m3       (at_co_ready_m3),
       .ret_co_valid_m5      (ret_co_valid_m5),
       .ret_co_idx_m5        (ret_co_idx_m5),
       .ret_co_old_m5        (ret_co_old_m5),
@@ -201,6 +229,12 @@ module oc_lsu
       .lsu_l1_req_m1      (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1(l1_lsu_req_ready_m1),
       .lsu_lc_smem_pass_m (lsu_lc_smem_pass_m),
+      .l1q_at_enter_m5    (l1q_at_enter_m5),
+      .l1q_at_line_m5     (l1q_at_line_m5),
+      .at_l1q_hazard_m5   (at_l1q_hazard_m5),
+      .at_l1q_req_valid   (at_l1q_req_valid),
+      .at_l1q_req         (at_l1q_req),
+      .l1q_at_req_ready   (l1q_at_req_ready),
       .fault_ok_m5        (fault_ok_m5),
       .ret_ok_m5          (ret_ok_m5),
       .l1q_fault_fire_m5  (l1q_fault_fire_m5),
@@ -211,6 +245,37 @@ module oc_lsu
       .l1q_ev_valid_m5    (l1q_ev_valid_m5),
       .l1q_ev_sc_m5       (l1q_ev_sc_m5),
       .l1q_ev_m5          (l1q_ev_m5)
+  );
+
+  // ==========================================================================
+  // Global atomics
+  // ==========================================================================
+
+  oc_lsu_atom u_atom (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lc_all_kill_l             (lc_all_kill_l),
+      .lc_lsu_atom_retry_l       (lc_lsu_atom_retry_l),
+      .co_at_valid_m3            (co_at_valid_m3),
+      .co_at_m3                  (co_at_m3),
+      .at_co_ready_m3            (at_co_ready_m3),
+      .l1q_at_enter_m5           (l1q_at_enter_m5),
+      .l1q_at_line_m5            (l1q_at_line_m5),
+      .at_l1q_hazard_m5          (at_l1q_hazard_m5),
+      .at_l1q_req_valid          (at_l1q_req_valid),
+      .at_l1q_req                (at_l1q_req),
+      .l1q_at_req_ready          (l1q_at_req_ready),
+      .l1_lsu_atom_rsp_valid_a   (l1_lsu_atom_rsp_valid_a),
+      .l1_lsu_atom_rsp_a         (l1_lsu_atom_rsp_a),
+      .l1_lsu_atom_wr_rsp_valid_a(l1_lsu_atom_wr_rsp_valid_a),
+      .l1_lsu_atom_wr_rsp_a      (l1_lsu_atom_wr_rsp_a),
+      .at_ret_valid_m4           (at_ret_valid_m4),
+      .at_ret_m4                 (at_ret_m4),
+      .ret_at_ready_m4           (ret_at_ready_m4),
+      .at_fault_valid            (at_fault_valid),
+      .at_fault                  (at_fault),
+      .at_fault_ok               (at_fault_ok),
+      .at_busy                   (at_busy)
   );
 
   // ==========================================================================
@@ -272,6 +337,9 @@ module oc_lsu
       .co_ret_abort_idx_m3   (co_ret_abort_idx_m3),
       .co_ret_abort_lanes_m3 (co_ret_abort_lanes_m3),
       .ret_co_abort_ready_m3 (ret_co_abort_ready_m3),
+      .at_ret_valid_m4       (at_ret_valid_m4),
+      .at_ret_m4             (at_ret_m4),
+      .ret_at_ready_m4       (ret_at_ready_m4),
       .ret_ok_m5             (ret_ok_m5),
       .l1q_ret_fire_m5       (l1q_ret_fire_m5),
       .l1q_ret_sc_m5         (l1q_ret_sc_m5),
@@ -340,20 +408,24 @@ module oc_lsu
   // ==========================================================================
 
   // Write responses cannot wait, so the tracker wins, then fill errors, then
-  // the check faults of the in-order stream.
+  // atomic sequence faults, then the check faults of the in-order stream.
   logic      fault_valid_q;
   oc_fault_t fault_q;
+  logic      at_fault_fire;
 
-  assign fault_ok_m5 = !wt_fault_fire_a && !ret_fault_fire_m5;
+  assign at_fault_ok   = !wt_fault_fire_a && !ret_fault_fire_m5;
+  assign at_fault_fire = at_fault_valid && at_fault_ok;
+  assign fault_ok_m5   = !wt_fault_fire_a && !ret_fault_fire_m5 && !at_fault_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
     end else begin
-      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || l1q_fault_fire_m5;
+      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || at_fault_fire || l1q_fault_fire_m5;
       if (wt_fault_fire_a) fault_q <= wt_fault_a;
       else if (ret_fault_fire_m5) fault_q <= ret_fault_m5;
+      else if (at_fault_fire) fault_q <= at_fault;
       else if (l1q_fault_fire_m5) fault_q <= l1q_fault_m5;
     end
   end

@@ -164,9 +164,7 @@ module oc_lsu_agu
     agu_co_m2.data          = acc_m2_q.data;
     agu_co_m2.tag           = acc_m2_q.tag;
 
-    // Global atomics perform no access in this build.
-    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0) ||
-        ((acc_m2_q.op == OC_MEM_ATOM) && !win_m2_q.shared_space)) begin
+    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0)) begin
       agu_co_m2.path = LSU_PATH_NONE;
     end else if (win_m2_q.shared_space) begin
       agu_co_m2.path = LSU_PATH_SHARED;
@@ -174,6 +172,7 @@ module oc_lsu_agu
       agu_co_m2.path = LSU_PATH_GLOBAL;
     end
     agu_co_m2.atomic = (acc_m2_q.op == OC_MEM_ATOM) && (agu_co_m2.path == LSU_PATH_SHARED);
+    agu_co_m2.gatom  = (acc_m2_q.op == OC_MEM_ATOM) && (agu_co_m2.path == LSU_PATH_GLOBAL);
   end
 
   assign agu_co_valid_m2 = valid_m2_q;

@@ -24,6 +24,10 @@ module oc_lsu_coalesce
     output logic                             co_l1q_valid_m3,
     output oc_lsu_beat_t                     co_l1q_m3,
     input  logic                             l1q_co_ready_m3,
+    // global atomic to the exclusive sequencer
+    output logic                             co_at_valid_m3,
+    output oc_lsu_gatom_t                    co_at_m3,
+    input  logic                             at_co_ready_m3,
     // atomic read data and abort
     input  logic                             ret_co_valid_m5,
     input  logic          [    OC_LDT_W-1:0] ret_co_idx_m5,
@@ -82,7 +86,8 @@ module oc_lsu_coalesce
   assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
                           ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);
   assign beat_valid_m3  = valid_m3_q && !(instr_m3_q.atomic &&
-                                          ((atom_state_q == ATOM_WAIT) || atom_abort_m3));
+                                          ((atom_state_q == ATOM_WAIT) || atom_abort_m3)) &&
+                          !(instr_m3_q.gatom && !at_co_ready_m3);
   assign beat_m3 = beat_valid_m3 && l1q_co_ready_m3;
 
   // A beat that removes lanes: every beat except an atomic read pass
@@ -223,18 +228,21 @@ module oc_lsu_coalesce
   // the same lanes because remain_m3_q changes only after it.
   always_comb begin
     case (instr_m3_q.path)
-      LSU_PATH_GLOBAL: served_m3 = line_lanes_m3;
+      LSU_PATH_GLOBAL: served_m3 = instr_m3_q.gatom ? remain_m3_q : line_lanes_m3;
       LSU_PATH_SHARED: served_m3 = instr_m3_q.atomic ? atom_lanes_m3 : pass_lanes_m3;
       default:         served_m3 = remain_m3_q;
     endcase
   end
 
+  // A global atomic leaves the stream as one beat without access, which
+  // marks its place for the sequencer and sends its entered event.
   always_comb begin
     co_l1q_m3.id          = instr_m3_q.id;
-    co_l1q_m3.path        = instr_m3_q.path;
-    co_l1q_m3.load        = instr_m3_q.load;
+    co_l1q_m3.path        = instr_m3_q.gatom ? LSU_PATH_NONE : instr_m3_q.path;
+    co_l1q_m3.load        = instr_m3_q.load && !instr_m3_q.gatom;
     co_l1q_m3.store       = instr_m3_q.store || (instr_m3_q.atomic && (atom_state_q == ATOM_WRITE));
     co_l1q_m3.atomic      = instr_m3_q.atomic;
+    co_l1q_m3.gatom       = instr_m3_q.gatom;
     co_l1q_m3.to_stack    = instr_m3_q.to_stack;
     co_l1q_m3.tag         = instr_m3_q.tag;
     co_l1q_m3.first       = first_m3_q;
@@ -252,5 +260,24 @@ module oc_lsu_coalesce
   end
 
   assign co_l1q_valid_m3 = beat_valid_m3;
+
+  // ==========================================================================
+  // Global atomic hand-off
+  // ==========================================================================
+
+  assign co_at_valid_m3  = beat_m3 && instr_m3_q.gatom;
+
+  always_comb begin
+    co_at_m3.id            = instr_m3_q.id;
+    co_at_m3.atom          = instr_m3_q.atom;
+    co_at_m3.atom_unsigned = instr_m3_q.atom_unsigned;
+    co_at_m3.ldt_idx       = ldt_idx_m3_q;
+    co_at_m3.mask          = remain_m3_q;
+    co_at_m3.base_line     = instr_m3_q.base_line;
+    co_at_m3.key           = instr_m3_q.key;
+    co_at_m3.wofs          = instr_m3_q.wofs;
+    co_at_m3.data          = instr_m3_q.data;
+    co_at_m3.cmp           = instr_m3_q.cmp;
+  end
 
 endmodule

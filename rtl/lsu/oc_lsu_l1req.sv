@@ -21,6 +21,13 @@ module oc_lsu_l1req
     output oc_l1_req_t    lsu_l1_req_m1,
     input  logic          l1_lsu_req_ready_m1,
     output logic          lsu_lc_smem_pass_m,
+    // global atomic sequencer
+    output logic          l1q_at_enter_m5,
+    output oc_line_addr_t l1q_at_line_m5,
+    input  logic          at_l1q_hazard_m5,
+    input  logic          at_l1q_req_valid,
+    input  oc_l1_req_t    at_l1q_req,
+    output logic          l1q_at_req_ready,
     // instructions that perform no access
     input  logic          fault_ok_m5,
     input  logic          ret_ok_m5,
@@ -120,10 +127,37 @@ module oc_lsu_l1req
   logic        access_m5;
   logic        retire_m5;
   logic        noacc_go_m5;
+  logic        line_kind_m5;
+  logic        stream_go_m5;
+  logic        pick_at;
+  logic        hold_at_q;
+  logic        hold_stream_q;
 
   assign access_m5 = out_m5_q.path != LSU_PATH_NONE;
   assign noacc_go_m5 = (fault_ok_m5 || (out_m5_q.cause == OC_CAUSE_NONE)) && (ret_ok_m5 || !out_m5_q.load);
-  assign retire_m5 = valid_m5_q && (access_m5 ? l1_lsu_req_ready_m1 : noacc_go_m5);
+
+  // ---- exclusive accesses share the port ----
+  // The sequencer's requests go first, except that a stream request already
+  // offered stays until it is taken. A global line of the stream that meets
+  // an atomic line without a result waits.
+  assign line_kind_m5 = out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_STORE};
+  assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && at_l1q_hazard_m5);
+  assign pick_at = hold_at_q || (at_l1q_req_valid && !hold_stream_q);
+  assign l1q_at_req_ready = pick_at && l1_lsu_req_ready_m1;
+  assign l1q_at_line_m5 = out_m5_q.req.line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_at_q     <= 1'b0;
+      hold_stream_q <= 1'b0;
+    end else begin
+      hold_at_q     <= pick_at && !l1_lsu_req_ready_m1;
+      hold_stream_q <= !pick_at && stream_go_m5 && !l1_lsu_req_ready_m1;
+    end
+  end
+
+  assign retire_m5 = valid_m5_q && (access_m5 ? (stream_go_m5 && !pick_at && l1_lsu_req_ready_m1) :
+                                                noacc_go_m5);
   assign ready_m5 = !valid_m5_q || retire_m5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,6 +173,7 @@ module oc_lsu_l1req
       out_m5_q.load        <= beat_m4_q.load;
       out_m5_q.store       <= beat_m4_q.store;
       out_m5_q.atomic      <= beat_m4_q.atomic;
+      out_m5_q.gatom       <= beat_m4_q.gatom;
       out_m5_q.to_stack    <= beat_m4_q.to_stack;
       out_m5_q.tag         <= beat_m4_q.tag;
       out_m5_q.first       <= beat_m4_q.first;
@@ -149,9 +184,9 @@ module oc_lsu_l1req
     end
   end
 
-  assign lsu_l1_req_valid_m1 = valid_m5_q && access_m5;
-  assign lsu_l1_req_m1 = out_m5_q.req;
-  assign lsu_lc_smem_pass_m  = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 && (out_m5_q.path == LSU_PATH_SHARED);
+  assign lsu_l1_req_valid_m1 = pick_at || stream_go_m5;
+  assign lsu_l1_req_m1 = pick_at ? at_l1q_req : out_m5_q.req;
+  assign lsu_lc_smem_pass_m = retire_m5 && access_m5 && (out_m5_q.path == LSU_PATH_SHARED);
 
   // ==========================================================================
   // m5: retirement side effects
@@ -161,6 +196,7 @@ module oc_lsu_l1req
   assign l1q_fault_fire_m5 = retire_m5 && !access_m5 && (out_m5_q.cause != OC_CAUSE_NONE);
   assign l1q_ret_fire_m5 = retire_m5 && !access_m5 && out_m5_q.load;
   assign l1q_ret_sc_m5 = out_m5_q.id.sc;
+  assign l1q_at_enter_m5 = retire_m5 && out_m5_q.gatom;
 
   always_comb begin
     l1q_ret_m5          = '0;

@@ -89,6 +89,7 @@ package oc_lsu_pkg;
     logic          load;           // returns data: load, fill, atomic
     logic          store;          // store or spill
     logic          atomic;         // shared atomic, read and write passes
+    logic          gatom;          // global atomic, exclusive sequences
     oc_atom_e      atom;
     logic          atom_unsigned;
     logic          to_stack;
@@ -110,6 +111,7 @@ package oc_lsu_pkg;
     logic                     load;
     logic                     store;
     logic                     atomic;
+    logic                     gatom;
     logic                     to_stack;
     oc_wb_tag_t               tag;
     logic                     first;
@@ -133,6 +135,7 @@ package oc_lsu_pkg;
     logic          load;
     logic          store;
     logic          atomic;
+    logic          gatom;
     logic          to_stack;
     oc_wb_tag_t    tag;
     logic          first;
@@ -141,6 +144,28 @@ package oc_lsu_pkg;
     oc_lane_mask_t fault_lanes;
     oc_l1_req_t    req;
   } oc_lsu_out_t;
+
+  // Global atomic handed to the exclusive sequencer
+  typedef struct packed {
+    oc_lsu_id_t          id;
+    oc_atom_e            atom;
+    logic                atom_unsigned;
+    logic [OC_LDT_W-1:0] ldt_idx;
+    oc_lane_mask_t       mask;
+    oc_line_addr_t       base_line;
+    oc_lsu_keys_t        key;
+    oc_lsu_wofs_t        wofs;
+    oc_warp_data_t       data;
+    oc_warp_data_t       cmp;
+  } oc_lsu_gatom_t;
+
+  // Lanes of one atomic line back to the load table
+  typedef struct packed {
+    logic [OC_LDT_W-1:0] ldt_idx;
+    oc_lane_mask_t       lanes;
+    logic                write;    // lanes take data; clear when stopped or failed
+    oc_warp_data_t       data;     // value each lane saw
+  } oc_lsu_gatom_ret_t;
 
   // Load-table entry, static part
   typedef struct packed {

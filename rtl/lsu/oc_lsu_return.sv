@@ -8,53 +8,57 @@ module oc_lsu_return
 #(
     parameter int unsigned NUM_SUBCORES = 4
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // L1 line and pass data
-    input  logic                                l1_lsu_rsp_valid_m4,
+    input  logic                                 l1_lsu_rsp_valid_m4,
     // Shared and line data are both placed by the load-table entry.
     // verilator lint_off UNUSEDSIGNAL
-    input  oc_l1_rsp_t                          l1_lsu_rsp_m4,
+    input  oc_l1_rsp_t                           l1_lsu_rsp_m4,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                lsu_l1_rsp_ready_m4,
+    output logic                                 lsu_l1_rsp_ready_m4,
     // load table
-    output logic                                ret_ldt_valid_m4,
-    output logic             [    OC_LDT_W-1:0] ret_ldt_idx_m4,
-    output oc_lane_mask_t                       ret_ldt_lanes_m4,
-    output logic                                ret_ldt_err_m4,
-    output logic                                ret_ldt_decerr_m4,
-    input  oc_lsu_ldt_info_t                    ldt_ret_info_m4,
-    input  logic                                ldt_ret_last_m4,
-    input  oc_lane_mask_t                       ldt_ret_err_lanes_m4,
-    input  logic                                ldt_ret_decerr_m4,
-    input  oc_lsu_wofs_t                        ldt_ret_wofs_m5,
-    output logic                                ret_ldt_free_m5,
-    output logic             [    OC_LDT_W-1:0] ret_ldt_free_idx_m5,
+    output logic                                 ret_ldt_valid_m4,
+    output logic              [    OC_LDT_W-1:0] ret_ldt_idx_m4,
+    output oc_lane_mask_t                        ret_ldt_lanes_m4,
+    output logic                                 ret_ldt_err_m4,
+    output logic                                 ret_ldt_decerr_m4,
+    input  oc_lsu_ldt_info_t                     ldt_ret_info_m4,
+    input  logic                                 ldt_ret_last_m4,
+    input  oc_lane_mask_t                        ldt_ret_err_lanes_m4,
+    input  logic                                 ldt_ret_decerr_m4,
+    input  oc_lsu_wofs_t                         ldt_ret_wofs_m5,
+    output logic                                 ret_ldt_free_m5,
+    output logic              [    OC_LDT_W-1:0] ret_ldt_free_idx_m5,
     // atomic read data and abort
-    output logic                                ret_co_valid_m5,
-    output logic             [    OC_LDT_W-1:0] ret_co_idx_m5,
-    output oc_warp_data_t                       ret_co_old_m5,
-    input  logic                                co_ret_abort_valid_m3,
-    input  logic             [    OC_LDT_W-1:0] co_ret_abort_idx_m3,
-    input  oc_lane_mask_t                       co_ret_abort_lanes_m3,
-    output logic                                ret_co_abort_ready_m3,
+    output logic                                 ret_co_valid_m5,
+    output logic              [    OC_LDT_W-1:0] ret_co_idx_m5,
+    output oc_warp_data_t                        ret_co_old_m5,
+    input  logic                                 co_ret_abort_valid_m3,
+    input  logic              [    OC_LDT_W-1:0] co_ret_abort_idx_m3,
+    input  oc_lane_mask_t                        co_ret_abort_lanes_m3,
+    output logic                                 ret_co_abort_ready_m3,
+    // global atomic lane results
+    input  logic                                 at_ret_valid_m4,
+    input  oc_lsu_gatom_ret_t                    at_ret_m4,
+    output logic                                 ret_at_ready_m4,
     // empty returns of instructions without access
-    output logic                                ret_ok_m5,
-    input  logic                                l1q_ret_fire_m5,
-    input  oc_sc_t                              l1q_ret_sc_m5,
-    input  oc_ld_rsp_t                          l1q_ret_m5,
+    output logic                                 ret_ok_m5,
+    input  logic                                 l1q_ret_fire_m5,
+    input  oc_sc_t                               l1q_ret_sc_m5,
+    input  oc_ld_rsp_t                           l1q_ret_m5,
     // bus-error faults
-    input  logic                                fault_busy_m5,
-    output logic                                ret_fault_fire_m5,
-    output oc_fault_t                           ret_fault_m5,
+    input  logic                                 fault_busy_m5,
+    output logic                                 ret_fault_fire_m5,
+    output oc_fault_t                            ret_fault_m5,
     // sub-core returns
-    output logic             [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
-    output oc_ld_rsp_t       [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
-    input  logic             [NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
+    output logic              [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
+    output oc_ld_rsp_t        [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
+    input  logic              [NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
     // load-done events
-    output logic             [NUM_SUBCORES-1:0] ret_ev_valid_m7,
-    output oc_wslot_t        [NUM_SUBCORES-1:0] ret_ev_wslot_m7,
-    input  logic             [NUM_SUBCORES-1:0] ev_ret_pop_m7
+    output logic              [NUM_SUBCORES-1:0] ret_ev_valid_m7,
+    output oc_wslot_t         [NUM_SUBCORES-1:0] ret_ev_wslot_m7,
+    input  logic              [NUM_SUBCORES-1:0] ev_ret_pop_m7
 );
 
   // ==========================================================================
@@ -69,6 +73,7 @@ module oc_lsu_return
   logic                                decerr_m5_q;
   logic                                last_m5_q;
   logic                                abort_m5_q;
+  logic                                direct_m5_q;
   logic             [    OC_LDT_W-1:0] idx_m5_q;
   logic             [   OC_LINE_W-1:0] data_m5_q;
 
@@ -110,14 +115,23 @@ module oc_lsu_return
   end
 
   // An aborted atomic enters like a response that carries its remaining
-  // lanes without data, and it goes ahead of the L1.
+  // lanes without data, and it goes ahead of the L1. Global atomic results
+  // come next; they carry each lane's own value instead of a line.
+  logic at_m4;
+  logic nodata_m4;
+
   assign stage_ready_m4 = live_q && (!valid_m5_q || advance_m5);
   assign ret_co_abort_ready_m3 = stage_ready_m4;
-  assign lsu_l1_rsp_ready_m4 = stage_ready_m4 && !co_ret_abort_valid_m3;
-  assign accept_m4 = stage_ready_m4 && (co_ret_abort_valid_m3 || l1_lsu_rsp_valid_m4);
-  assign idx_m4 = co_ret_abort_valid_m3 ? co_ret_abort_idx_m3 : l1_lsu_rsp_m4.ldt_idx;
-  assign lanes_m4 = co_ret_abort_valid_m3 ? co_ret_abort_lanes_m3 : l1_lsu_rsp_m4.lanes;
-  assign err_m4 = !co_ret_abort_valid_m3 && l1_lsu_rsp_m4.err;
+  assign ret_at_ready_m4 = stage_ready_m4 && !co_ret_abort_valid_m3;
+  assign at_m4 = !co_ret_abort_valid_m3 && at_ret_valid_m4;
+  assign lsu_l1_rsp_ready_m4 = stage_ready_m4 && !co_ret_abort_valid_m3 && !at_ret_valid_m4;
+  assign accept_m4 = stage_ready_m4 && (co_ret_abort_valid_m3 || at_ret_valid_m4 || l1_lsu_rsp_valid_m4);
+  assign idx_m4 = co_ret_abort_valid_m3 ? co_ret_abort_idx_m3 :
+                  at_m4 ? at_ret_m4.ldt_idx : l1_lsu_rsp_m4.ldt_idx;
+  assign lanes_m4 = co_ret_abort_valid_m3 ? co_ret_abort_lanes_m3 :
+                    at_m4 ? at_ret_m4.lanes : l1_lsu_rsp_m4.lanes;
+  assign err_m4 = !co_ret_abort_valid_m3 && !at_m4 && l1_lsu_rsp_m4.err;
+  assign nodata_m4 = co_ret_abort_valid_m3 || (at_m4 && !at_ret_m4.write);
 
   assign ret_ldt_valid_m4 = accept_m4;
   assign ret_ldt_idx_m4 = idx_m4;
@@ -127,7 +141,8 @@ module oc_lsu_return
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m5_q <= 1'b0;
-    else if (stage_ready_m4) valid_m5_q <= co_ret_abort_valid_m3 || l1_lsu_rsp_valid_m4;
+    else if (stage_ready_m4)
+      valid_m5_q <= co_ret_abort_valid_m3 || at_ret_valid_m4 || l1_lsu_rsp_valid_m4;
   end
 
   // Payload is read only while valid_m5_q is set.
@@ -139,9 +154,10 @@ module oc_lsu_return
       err_lanes_m5_q <= ldt_ret_err_lanes_m4;
       decerr_m5_q    <= ldt_ret_decerr_m4;
       last_m5_q      <= ldt_ret_last_m4;
-      abort_m5_q     <= co_ret_abort_valid_m3;
+      abort_m5_q     <= nodata_m4;
+      direct_m5_q    <= at_m4;
       idx_m5_q       <= idx_m4;
-      data_m5_q      <= l1_lsu_rsp_m4.data;
+      data_m5_q      <= at_m4 ? OC_LINE_W'(at_ret_m4.data) : l1_lsu_rsp_m4.data;
     end
   end
 
@@ -156,7 +172,7 @@ module oc_lsu_return
 
   always_comb begin
     for (int lane = 0; lane < OC_LANES; lane++) begin
-      rsp_m5.data[lane] = words_m5[ldt_ret_wofs_m5[lane]];
+      rsp_m5.data[lane] = direct_m5_q ? words_m5[lane] : words_m5[ldt_ret_wofs_m5[lane]];
     end
     // A line with a bus error writes no lane but still counts its lanes.
     rsp_m5.mask     = (err_m5_q || abort_m5_q) ? '0 : lanes_m5_q;
@@ -169,7 +185,7 @@ module oc_lsu_return
   assign ret_ldt_free_idx_m5 = idx_m5_q;
 
   // ---- old words of an atomic pass ----
-  assign ret_co_valid_m5     = advance_m5 && !abort_m5_q;
+  assign ret_co_valid_m5     = advance_m5 && !abort_m5_q && !direct_m5_q;
   assign ret_co_idx_m5       = idx_m5_q;
   assign ret_co_old_m5       = rsp_m5.data;
 

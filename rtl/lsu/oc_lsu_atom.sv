@@ -1,0 +1,345 @@
+// ============================================================================
+// oc_lsu_atom.sv : global atomic exclusive sequencer
+// ============================================================================
+
+module oc_lsu_atom
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic              [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  logic              [             7:0] lc_lsu_atom_retry_l,
+    // instruction from the coalescer
+    input  logic                                 co_at_valid_m3,
+    input  oc_lsu_gatom_t                        co_at_m3,
+    output logic                                 at_co_ready_m3,
+    // the instruction's place in the request stream has reached the L1
+    input  logic                                 l1q_at_enter_m5,
+    // same-line check of the request stream
+    input  oc_line_addr_t                        l1q_at_line_m5,
+    output logic                                 at_l1q_hazard_m5,
+    // exclusive accesses to the L1 port
+    output logic                                 at_l1q_req_valid,
+    output oc_l1_req_t                           at_l1q_req,
+    input  logic                                 l1q_at_req_ready,
+    // exclusive responses
+    input  logic                                 l1_lsu_atom_rsp_valid_a,
+    // The sequencer keeps the line's lanes and load-table entry itself.
+    // verilator lint_off UNUSEDSIGNAL
+    input  oc_l1_rsp_t                           l1_lsu_atom_rsp_a,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                 l1_lsu_atom_wr_rsp_valid_a,
+    input  oc_l1_wr_rsp_t                        l1_lsu_atom_wr_rsp_a,
+    // lane results to the return stage
+    output logic                                 at_ret_valid_m4,
+    output oc_lsu_gatom_ret_t                    at_ret_m4,
+    input  logic                                 ret_at_ready_m4,
+    // fault, sent before the last lane result
+    output logic                                 at_fault_valid,
+    output oc_fault_t                            at_fault,
+    input  logic                                 at_fault_ok,
+    // sequencer state for the checker
+    output logic                                 at_busy
+);
+
+  typedef enum logic [2:0] {
+    AT_IDLE   = 3'd0,  // free for the next instruction
+    AT_ENTER  = 3'd1,  // earlier requests still ahead in the stream
+    AT_LINE   = 3'd2,  // pick the next line
+    AT_READ   = 3'd3,  // exclusive read request, then its line
+    AT_CALC   = 3'd4,  // lanes applied in lane order, one per word a cycle
+    AT_WRITE  = 3'd5,  // exclusive write request, then its response
+    AT_RESULT = 3'd6,  // line lanes to the load table
+    AT_STOP   = 3'd7   // remaining lanes to the load table without data
+  } at_state_e;
+
+  localparam int unsigned RETRY_W = 8;
+
+  // ==========================================================================
+  // Instruction and sequence state
+  // ==========================================================================
+
+  at_state_e                                        state_q;
+  logic                                             sent_q;  // request accepted, response due
+  oc_lsu_gatom_t                                    instr_q;
+  oc_lane_mask_t                                    remain_q;  // lanes without a result yet
+  oc_lane_mask_t                                    line_lanes_q;
+  oc_line_addr_t                                    line_q;
+  oc_lane_mask_t                                    calc_q;  // lanes of the line still to apply
+  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] words_q;
+  logic          [OC_LINE_WORDS-1:0]                touched_q;
+  oc_warp_data_t                                    old_q;
+  logic          [      RETRY_W-1:0]                retry_q;
+  logic                                             success_q;
+  oc_lane_mask_t                                    fail_lanes_q;
+  logic                                             decerr_q;
+  logic                                             atomic_q;
+  logic                                             fault_sent_q;
+
+  logic                                             killed;
+  logic                                             read_done;
+  logic                                             write_done;
+  logic                                             final_ret;
+  logic                                             need_fault;
+  logic                                             ret_fire;
+  oc_lane_mask_t                                    remain_next;
+
+  assign killed      = lc_all_kill_l[instr_q.id.cta];
+  assign read_done   = (state_q == AT_READ) && sent_q && l1_lsu_atom_rsp_valid_a;
+  assign write_done  = (state_q == AT_WRITE) && sent_q && l1_lsu_atom_wr_rsp_valid_a;
+  assign remain_next = remain_q & ~((state_q == AT_STOP) ? remain_q : line_lanes_q);
+  assign final_ret   = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && (remain_next == '0);
+  assign need_fault  = ((fail_lanes_q != '0) || atomic_q) && !fault_sent_q;
+  assign ret_fire    = at_ret_valid_m4 && ret_at_ready_m4;
+  assign at_busy     = state_q != AT_IDLE;
+
+  // ==========================================================================
+  // Next line: every remaining lane on the lowest remaining lane's line
+  // ==========================================================================
+
+  oc_lane_mask_t                 leader;
+  logic          [LSU_KEY_W-1:0] leader_key;
+  oc_lane_mask_t                 next_lanes;
+
+  assign leader = oc_lsu_first_one(remain_q);
+
+  always_comb begin
+    leader_key = '0;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      leader_key |= leader[lane] ? instr_q.key[lane] : '0;
+    end
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      next_lanes[lane] = remain_q[lane] && (instr_q.key[lane] == leader_key);
+    end
+  end
+
+  // ==========================================================================
+  // Lane-order application, the lowest waiting lane of each word a cycle
+  // ==========================================================================
+
+  logic          [OC_LINE_WORDS-1:0][ OC_LANES-1:0] in_word;
+  logic          [OC_LINE_WORDS-1:0][ OC_LANES-1:0] word_leader;
+  logic          [OC_LINE_WORDS-1:0]                word_busy;
+  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_value;
+  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_compare;
+  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_new;
+  oc_lane_mask_t                                    step_lanes;
+
+  always_comb begin
+    step_lanes = '0;
+    for (int word = 0; word < OC_LINE_WORDS; word++) begin
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        in_word[word][lane] = calc_q[lane] && (instr_q.wofs[lane] == LSU_WOFS_W'(word));
+      end
+      word_leader[word]  = oc_lsu_first_one(in_word[word]);
+      word_busy[word]    = in_word[word] != '0;
+      word_value[word]   = '0;
+      word_compare[word] = '0;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        word_value[word] |= word_leader[word][lane] ? instr_q.data[lane] : '0;
+        word_compare[word] |= word_leader[word][lane] ? instr_q.cmp[lane] : '0;
+      end
+      word_new[word] = oc_lsu_atom_op(instr_q.atom, instr_q.atom_unsigned, words_q[word],
+                                      word_value[word], word_compare[word]);
+      step_lanes |= word_leader[word];
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= AT_IDLE;
+      sent_q       <= 1'b0;
+      remain_q     <= '0;
+      line_lanes_q <= '0;
+      calc_q       <= '0;
+      touched_q    <= '0;
+      retry_q      <= '0;
+      success_q    <= 1'b0;
+      fail_lanes_q <= '0;
+      decerr_q     <= 1'b0;
+      atomic_q     <= 1'b0;
+      fault_sent_q <= 1'b0;
+    end else begin
+      if (at_fault_valid && at_fault_ok) fault_sent_q <= 1'b1;
+      if (at_l1q_req_valid && l1q_at_req_ready) sent_q <= 1'b1;
+
+      case (state_q)
+        AT_IDLE: begin
+          if (co_at_valid_m3) begin
+            state_q      <= AT_ENTER;
+            remain_q     <= co_at_m3.mask;
+            fail_lanes_q <= '0;
+            decerr_q     <= 1'b0;
+            atomic_q     <= 1'b0;
+            fault_sent_q <= 1'b0;
+          end
+        end
+
+        AT_ENTER: begin
+          if (l1q_at_enter_m5) state_q <= AT_LINE;
+        end
+
+        // A kill stops the sequence before its next exclusive read.
+        AT_LINE: begin
+          line_lanes_q <= next_lanes;
+          retry_q      <= '0;
+          sent_q       <= 1'b0;
+          state_q      <= killed ? AT_STOP : AT_READ;
+        end
+
+        AT_READ: begin
+          if (read_done) begin
+            sent_q <= 1'b0;
+            if (l1_lsu_atom_rsp_a.err) begin
+              fail_lanes_q <= fail_lanes_q | line_lanes_q;
+              decerr_q     <= decerr_q || l1_lsu_atom_rsp_a.decerr;
+              success_q    <= 1'b0;
+              state_q      <= AT_RESULT;
+            end else if (!l1_lsu_atom_rsp_a.exokay) begin
+              atomic_q <= 1'b1;
+              state_q  <= AT_STOP;
+            end else if (killed) begin
+              state_q <= AT_STOP;
+            end else begin
+              calc_q    <= line_lanes_q;
+              touched_q <= '0;
+              state_q   <= AT_CALC;
+            end
+          end
+        end
+
+        // A kill also stops the sequence before its exclusive write.
+        AT_CALC: begin
+          calc_q    <= calc_q & ~step_lanes;
+          touched_q <= touched_q | word_busy;
+          if ((calc_q & ~step_lanes) == '0) state_q <= killed ? AT_STOP : AT_WRITE;
+        end
+
+        AT_WRITE: begin
+          if (write_done) begin
+            sent_q <= 1'b0;
+            if (l1_lsu_atom_wr_rsp_a.err) begin
+              fail_lanes_q <= fail_lanes_q | line_lanes_q;
+              decerr_q     <= decerr_q || l1_lsu_atom_wr_rsp_a.decerr;
+              success_q    <= 1'b0;
+              state_q      <= AT_RESULT;
+            end else if (l1_lsu_atom_wr_rsp_a.exokay) begin
+              success_q <= 1'b1;
+              state_q   <= AT_RESULT;
+            end else if (retry_q == lc_lsu_atom_retry_l) begin
+              atomic_q <= 1'b1;
+              state_q  <= AT_STOP;
+            end else if (killed) begin
+              state_q <= AT_STOP;
+            end else begin
+              retry_q <= retry_q + 1'b1;
+              state_q <= AT_READ;
+            end
+          end
+        end
+
+        default: begin
+          if (ret_fire) begin
+            remain_q <= remain_next;
+            state_q  <= (remain_next == '0) ? AT_IDLE : AT_LINE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Payload registers are read only in the states that load them first.
+  always_ff @(posedge clk) begin
+    if ((state_q == AT_IDLE) && co_at_valid_m3) instr_q <= co_at_m3;
+    if (state_q == AT_LINE) line_q <= instr_q.base_line + OC_LINE_ADDR_W'(leader_key);
+    if (read_done) words_q <= l1_lsu_atom_rsp_a.data;
+    if (state_q == AT_CALC) begin
+      for (int word = 0; word < OC_LINE_WORDS; word++) begin
+        if (word_busy[word]) words_q[word] <= word_new[word];
+      end
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        if (step_lanes[lane]) old_q[lane] <= words_q[instr_q.wofs[lane]];
+      end
+    end
+  end
+
+  assign at_co_ready_m3 = state_q == AT_IDLE;
+
+  // ==========================================================================
+  // Exclusive requests
+  // ==========================================================================
+
+  logic [OC_LINE_BYTES-1:0] byte_en;
+
+  always_comb begin
+    for (int word = 0; word < OC_LINE_WORDS; word++) begin
+      byte_en[word*4+:4] = {4{touched_q[word]}};
+    end
+  end
+
+  assign at_l1q_req_valid = ((state_q == AT_READ) || (state_q == AT_WRITE)) && !sent_q;
+
+  always_comb begin
+    at_l1q_req         = '0;
+    at_l1q_req.kind    = (state_q == AT_WRITE) ? OC_L1_ATOM_WRITE : OC_L1_ATOM_READ;
+    at_l1q_req.cta     = instr_q.id.cta;
+    at_l1q_req.line    = line_q;
+    at_l1q_req.ldt_idx = instr_q.ldt_idx;
+    at_l1q_req.lanes   = line_lanes_q;
+    at_l1q_req.byte_en = (state_q == AT_WRITE) ? byte_en : '0;
+    at_l1q_req.data    = words_q;
+  end
+
+  // ==========================================================================
+  // Same-line check
+  // ==========================================================================
+
+  // A later stream request waits while any lane of the atomic without a
+  // result names its line, so it neither passes the exclusive write nor
+  // refills the line with the value from before it. Requests at m5 before the
+  // atomic's own place are older and never wait.
+  oc_line_addr_t offset_line;
+  logic          in_window;
+  oc_lane_mask_t key_hit;
+
+  assign offset_line = l1q_at_line_m5 - instr_q.base_line;
+  assign in_window   = offset_line[OC_LINE_ADDR_W-1:LSU_KEY_W] == '0;
+
+  always_comb begin
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      key_hit[lane] = remain_q[lane] && (instr_q.key[lane] == offset_line[LSU_KEY_W-1:0]);
+    end
+  end
+
+  assign at_l1q_hazard_m5 = at_busy && (state_q != AT_ENTER) && in_window && (key_hit != '0);
+
+  // ==========================================================================
+  // Lane results and fault
+  // ==========================================================================
+
+  assign at_fault_valid = final_ret && need_fault;
+  assign at_ret_valid_m4 = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && !(final_ret && need_fault);
+
+  always_comb begin
+    at_ret_m4.ldt_idx = instr_q.ldt_idx;
+    at_ret_m4.lanes   = (state_q == AT_STOP) ? remain_q : line_lanes_q;
+    at_ret_m4.write   = (state_q == AT_RESULT) && success_q;
+    at_ret_m4.data    = old_q;
+  end
+
+  always_comb begin
+    at_fault.cta   = instr_q.id.cta;
+    at_fault.sc    = instr_q.id.sc;
+    at_fault.wslot = instr_q.id.wslot;
+    at_fault.seq   = instr_q.id.seq;
+    at_fault.pc    = instr_q.id.pc;
+    at_fault.cause = atomic_q ? OC_CAUSE_ATOMIC : (decerr_q ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR);
+    at_fault.lanes = atomic_q ? instr_q.mask : fail_lanes_q;
+  end
+
+endmodule
