@@ -294,7 +294,7 @@ ID 64 on both channels. At most one exclusive read or write is outstanding.
 A global atomic is performed line by line. Each line is read with an
 exclusive 4-beat read, the lanes on the line are applied, and the words they
 changed are written with an exclusive write. A write answered OKAY instead of
-EXOKAY is retried from the read, up to ATOM_RETRY times. The instruction
+EXOKAY is retried from the read, up to ATOM_RETRY times for each line. The instruction
 faults with ATOMIC and every active lane when an exclusive read is answered
 OKAY (a slave without an exclusive monitor), or when the write still fails
 after ATOM_RETRY retries. A line whose read or write is answered SLVERR or

@@ -45,36 +45,46 @@ module oc_lsu_tb;
   logic                             lsu_l1_rsp_ready_m4;
   logic                             l1_lsu_wr_rsp_valid_a;
   oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a;
+  logic                             l1_lsu_atom_rsp_valid_a;
+  oc_l1_rsp_t                       l1_lsu_atom_rsp_a;
+  logic                             l1_lsu_atom_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                    l1_lsu_atom_wr_rsp_a;
+  logic          [             7:0] lc_lsu_atom_retry_l;
 
   oc_lsu #(
       .NUM_SUBCORES(NUM_SUBCORES),
       .ARRAY_KB    (ARRAY_KB)
   ) u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .lc_all_cta_cfg_valid_l(lc_all_cta_cfg_valid_l),
-      .lc_all_cta_cfg_slot_l (lc_all_cta_cfg_slot_l),
-      .lc_all_cta_cfg_l      (lc_all_cta_cfg_l),
-      .lc_all_kill_l         (lc_all_kill_l),
-      .sc_lsu_req_valid_c    (sc_lsu_req_valid_c),
-      .sc_lsu_req_c          (sc_lsu_req_c),
-      .lsu_sc_req_ready_m0   (lsu_sc_req_ready_m0),
-      .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
-      .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
-      .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),
-      .lsu_sc_event_valid_m  (lsu_sc_event_valid_m),
-      .lsu_sc_event_m        (lsu_sc_event_m),
-      .lsu_lc_fault_valid_m  (lsu_lc_fault_valid_m),
-      .lsu_lc_fault_m        (lsu_lc_fault_m),
-      .lsu_lc_smem_pass_m    (lsu_lc_smem_pass_m),
-      .lsu_l1_req_valid_m1   (lsu_l1_req_valid_m1),
-      .lsu_l1_req_m1         (lsu_l1_req_m1),
-      .l1_lsu_req_ready_m1   (l1_lsu_req_ready_m1),
-      .l1_lsu_rsp_valid_m4   (l1_lsu_rsp_valid_m4),
-      .l1_lsu_rsp_m4         (l1_lsu_rsp_m4),
-      .lsu_l1_rsp_ready_m4   (lsu_l1_rsp_ready_m4),
-      .l1_lsu_wr_rsp_valid_a (l1_lsu_wr_rsp_valid_a),
-      .l1_lsu_wr_rsp_a       (l1_lsu_wr_rsp_a)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lc_all_cta_cfg_valid_l    (lc_all_cta_cfg_valid_l),
+      .lc_all_cta_cfg_slot_l     (lc_all_cta_cfg_slot_l),
+      .lc_all_cta_cfg_l          (lc_all_cta_cfg_l),
+      .lc_all_kill_l             (lc_all_kill_l),
+      .sc_lsu_req_valid_c        (sc_lsu_req_valid_c),
+      .sc_lsu_req_c              (sc_lsu_req_c),
+      .lsu_sc_req_ready_m0       (lsu_sc_req_ready_m0),
+      .lsu_sc_ld_rsp_valid_m7    (lsu_sc_ld_rsp_valid_m7),
+      .lsu_sc_ld_rsp_m7          (lsu_sc_ld_rsp_m7),
+      .sc_lsu_ld_rsp_ready_w     (sc_lsu_ld_rsp_ready_w),
+      .lsu_sc_event_valid_m      (lsu_sc_event_valid_m),
+      .lsu_sc_event_m            (lsu_sc_event_m),
+      .lsu_lc_fault_valid_m      (lsu_lc_fault_valid_m),
+      .lsu_lc_fault_m            (lsu_lc_fault_m),
+      .lsu_lc_smem_pass_m        (lsu_lc_smem_pass_m),
+      .lsu_l1_req_valid_m1       (lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1             (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
+      .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),
+      .l1_lsu_wr_rsp_valid_a     (l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a           (l1_lsu_wr_rsp_a),
+      .l1_lsu_atom_rsp_valid_a   (l1_lsu_atom_rsp_valid_a),
+      .l1_lsu_atom_rsp_a         (l1_lsu_atom_rsp_a),
+      .l1_lsu_atom_wr_rsp_valid_a(l1_lsu_atom_wr_rsp_valid_a),
+      .l1_lsu_atom_wr_rsp_a      (l1_lsu_atom_wr_rsp_a),
+      .lc_lsu_atom_retry_l       (lc_lsu_atom_retry_l)
   );
 
   // ==========================================================================
@@ -122,39 +132,47 @@ module oc_lsu_tb;
   // ==========================================================================
 
   class instr_c;
-    int                 id;
-    int                 sc;
-    oc_lsu_req_t        req;
-    bit          [31:0] eff                                                [OC_LANES];
-    bit                 faulted;
-    oc_cause_e          cause;
-    bit          [31:0] fault_lanes;
-    bit                 returns;  // load, fill or atomic
-    bit                 store;
-    int                 path;  // 0 none, 1 global, 2 shared
-    bit          [31:0] exp_data                                           [OC_LANES];
+    int                     id;
+    int                     sc;
+    oc_lsu_req_t            req;
+    bit              [31:0] eff                                                [OC_LANES];
+    bit                     faulted;
+    oc_cause_e              cause;
+    bit              [31:0] fault_lanes;
+    bit                     returns;  // load, fill or atomic
+    bit                     store;
+    int                     path;  // 0 none, 1 global, 2 shared
+    bit              [31:0] exp_data                                           [OC_LANES];
     // global lines still expected, line address -> lanes
-    bit          [31:0] lines[longint unsigned];
-    int                 line_count;
+    bit              [31:0] lines[longint unsigned];
+    int                     line_count;
     // shared passes
-    int                 exp_passes;
-    int                 passes;
-    bit          [31:0] served;
+    int                     exp_passes;
+    int                     passes;
+    bit              [31:0] served;
     // returns
-    bit          [31:0] returned;
-    bit          [31:0] err_lanes;
-    bit                 decerr_seen;
-    int                 err_lines;
-    int                 answered;  // global lines answered
-    bit                 last_seen;
-    bit                 entered_ok;
-    bit                 atomic;
-    bit                 killed;
-    bit          [31:0] pending_read;  // atomic lanes read, write pass due
+    bit              [31:0] returned;
+    bit              [31:0] err_lanes;
+    bit                     decerr_seen;
+    int                     err_lines;
+    int                     answered;  // global lines answered
+    bit                     last_seen;
+    bit                     entered_ok;
+    bit                     atomic;
+    bit                     killed;
+    bit              [31:0] pending_read;  // atomic lanes read, write pass due
+    // global atomic: acceptance order, exclusive read in flight, outcome
+    int                     order;
+    bit                     gatom;
+    longint unsigned        excl_line;
+    bit                     excl_read;
+    int                     retries;
+    bit                     stopped;
   endclass
 
   instr_c recs[int];
   instr_c l1_order[$];  // access instructions in acceptance order
+  instr_c gatom_q[$];  // global atomics in acceptance order, head in sequence
   int next_id = 1;
 
   // expected faults
@@ -184,6 +202,9 @@ module oc_lsu_tb;
   longint return_at = 0;
   longint first_pass_cycle = -1;
   longint last_pass_cycle = -1;
+  int n_excl_reads = 0;
+  int n_excl_writes = 0;
+  int n_excl_fail = 0;
 
   // Atomic result as the instruction set defines it
   function automatic bit [31:0] model_atom(oc_atom_e op, bit is_unsigned, bit [31:0] old,
@@ -278,9 +299,30 @@ module oc_lsu_tb;
     end
 
     // ---- path and effect ----
-    if (r.faulted || req.mask == 0 || (req.op == OC_MEM_ATOM && !shared_space)) begin
+    r.order = n_accepted;
+    if (r.faulted || req.mask == 0) begin
       r.path = 0;
       may_enter[sc][req.wslot]++;
+    end else if (req.op == OC_MEM_ATOM && !shared_space) begin
+      // global atomic: lanes applied in lane order at its place in the stream
+      r.path  = 3;
+      r.gatom = 1'b1;
+      may_enter[sc][req.wslot]++;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        longint unsigned word_addr;
+        if (!req.mask[lane]) continue;
+        word_addr = (win_base[req.cta][win] + longint'(r.eff[lane])) >> 2;
+        r.exp_data[lane] = ref_read(word_addr);
+        gmem_ref[word_addr] = model_atom(req.atom, req.atom_unsigned, r.exp_data[lane],
+                                         req.data[lane], req.cmp[lane]);
+        r.lines[word_addr>>5] |= (32'd1 << lane);
+      end
+      r.line_count = r.lines.num();
+      gatom_q.push_back(r);
+      if ($test$plusargs("atom_debug"))
+        $display(
+            "@%0d gatom id %0d accepted, mask %h, %0d lines", cycle, r.id, req.mask, r.line_count
+        );
     end else if (shared_space) begin
       r.path   = 2;
       r.atomic = req.op == OC_MEM_ATOM;
@@ -354,6 +396,11 @@ module oc_lsu_tb;
   int store_bias = 0;  // percent of requests forced to stores
   int force_pattern = -1;
   int write_delay = 0;  // fixed write-response delay when nonzero
+  int p_excl_fail = 0;  // percent of exclusive writes answered OKAY
+  int force_excl_fail = 0;  // exclusive writes answered OKAY before any EXOKAY
+  bit excl_monitor = 1'b1;  // exclusive reads answered EXOKAY
+  int atom_err = 0;  // 1 read, 2 write: the next exclusive access gets an error
+  bit atom_decerr = 1'b0;
   bit [NUM_SUBCORES-1:0] active_ports = '1;
   string mode = "random";
   int stream_kind = 0;  // 0 shared unit stride, 1 global line, 2 stride 2
@@ -499,9 +546,152 @@ module oc_lsu_tb;
   wr_rsp_c wr_pending[$];
   line_rsp_c rsp_hold;  // offered, not yet accepted
 
+  class atom_rsp_c;
+    bit            is_write;
+    oc_l1_rsp_t    rsp;
+    oc_l1_wr_rsp_t wr_rsp;
+    longint        due;
+  endclass
+
+  atom_rsp_c atom_pending[$];
+
+  function automatic void gatom_fault(instr_c g, oc_cause_e cause, bit [31:0] lanes);
+    oc_fault_t f;
+    f.cta   = g.req.cta;
+    f.sc    = oc_sc_t'(g.sc);
+    f.wslot = g.req.wslot;
+    f.seq   = g.req.seq;
+    f.pc    = g.req.pc;
+    f.cause = cause;
+    f.lanes = lanes;
+    exp_faults.push_back(f);
+  endfunction
+
+  // A line of a global atomic is done: the record leaves the queue with its
+  // last line, faulting once for every line answered with an error.
+  function automatic void gatom_line_done(instr_c g, longint unsigned line);
+    g.lines.delete(line);
+    g.retries = 0;
+    if (g.lines.num() != 0) return;
+    if (g.err_lanes != 0)
+      gatom_fault(g, g.decerr_seen ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR, g.err_lanes);
+    void'(gatom_q.pop_front());
+  endfunction
+
+  // Exclusive read or write of the head global atomic
+  function automatic void gatom_accept(oc_l1_req_t req);
+    instr_c g;
+    longint unsigned line = longint'(req.line);
+    atom_rsp_c a = new();
+    if (gatom_q.size() == 0) begin
+      fail($sformatf(
+           "exclusive access kind %0d line %h with no global atomic outstanding", req.kind, req.line
+           ));
+      return;
+    end
+    g = gatom_q[0];
+    if ($test$plusargs("atom_debug"))
+      $display(
+          "@%0d excl kind %0d line %h lanes %h id %0d lines left %0d",
+          cycle,
+          req.kind,
+          line,
+          req.lanes,
+          g.id,
+          g.lines.num()
+      );
+    if (!g.lines.exists(line)) begin
+      fail($sformatf("id %0d: exclusive access to line %h", g.id, line));
+      return;
+    end
+    if (req.lanes != g.lines[line])
+      fail($sformatf("id %0d: exclusive lanes %h, expected %h", g.id, req.lanes, g.lines[line]));
+    a.due = cycle + $urandom_range(1, max_delay);
+
+    if (req.kind == OC_L1_ATOM_READ) begin
+      n_excl_reads++;
+      if (g.excl_read) fail($sformatf("id %0d: second exclusive read", g.id));
+      foreach (l1_order[i]) begin
+        if (l1_order[i].order < g.order && l1_order[i].path == 1 && l1_order[i].lines.exists(line))
+          fail($sformatf("id %0d: exclusive read passed id %0d", g.id, l1_order[i].id));
+      end
+      a.is_write    = 1'b0;
+      a.rsp         = '0;
+      a.rsp.ldt_idx = req.ldt_idx;
+      a.rsp.lanes   = req.lanes;
+      a.rsp.err     = atom_err == 1;
+      a.rsp.decerr  = a.rsp.err && atom_decerr;
+      a.rsp.exokay  = excl_monitor && !a.rsp.err;
+      for (int word = 0; word < OC_LINE_WORDS; word++) begin
+        a.rsp.data[word*32+:32] = a.rsp.err ? 32'hDEAD_BEEF : l1_read((line << 5) + word);
+      end
+      if (a.rsp.err) begin
+        atom_err = 0;
+        g.err_lanes |= req.lanes;
+        g.decerr_seen |= a.rsp.decerr;
+        gatom_line_done(g, line);
+      end else if (!a.rsp.exokay) begin
+        g.stopped = 1'b1;
+        gatom_fault(g, OC_CAUSE_ATOMIC, g.req.mask);
+        void'(gatom_q.pop_front());
+      end else begin
+        g.excl_read = 1'b1;
+        g.excl_line = line;
+      end
+    end else begin
+      bit [OC_LINE_WORDS-1:0] words = '0;
+      n_excl_writes++;
+      if (!g.excl_read || g.excl_line != line)
+        fail($sformatf("id %0d: exclusive write without its read", g.id));
+      g.excl_read = 1'b0;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        if (req.lanes[lane]) words[(r_word_of(g, lane))] = 1'b1;
+      end
+      for (int word = 0; word < OC_LINE_WORDS; word++) begin
+        if (req.byte_en[word*4+:4] != {4{words[word]}})
+          fail($sformatf("id %0d: exclusive write byte enables of word %0d", g.id, word));
+      end
+      a.is_write = 1'b1;
+      a.wr_rsp   = '0;
+      if (atom_err == 2) begin
+        atom_err        = 0;
+        a.wr_rsp.err    = 1'b1;
+        a.wr_rsp.decerr = atom_decerr;
+        g.err_lanes |= req.lanes;
+        g.decerr_seen |= atom_decerr;
+        gatom_line_done(g, line);
+      end else if (force_excl_fail > 0 || $urandom_range(0, 99) < p_excl_fail) begin
+        if (force_excl_fail > 0) force_excl_fail--;
+        n_excl_fail++;
+        g.retries++;
+        if (g.retries > int'(lc_lsu_atom_retry_l)) begin
+          g.stopped = 1'b1;
+          gatom_fault(g, OC_CAUSE_ATOMIC, g.req.mask);
+          void'(gatom_q.pop_front());
+        end
+      end else begin
+        a.wr_rsp.exokay = 1'b1;
+        for (int word = 0; word < OC_LINE_WORDS; word++) begin
+          if (words[word]) gmem_l1[(line<<5)+word] = req.data[word*32+:32];
+        end
+        gatom_line_done(g, line);
+      end
+    end
+    if (atom_pending.size() > 0 && a.due < atom_pending[$].due) a.due = atom_pending[$].due;
+    atom_pending.push_back(a);
+  endfunction
+
+  function automatic int r_word_of(instr_c g, int lane);
+    return int'((g.eff[lane] >> 2) % 32);
+  endfunction
+
   // Check one accepted L1 request against the head instruction.
   function automatic void l1_accept(oc_l1_req_t req);
     instr_c r;
+    if (req.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE}) begin
+      gatom_accept(req);
+      return;
+    end
     if (l1_order.size() == 0) begin
       fail("L1 request with no instruction outstanding");
       return;
@@ -519,6 +709,10 @@ module oc_lsu_tb;
       n_lines_seen++;
       if (req.kind != (r.store ? OC_L1_STORE : OC_L1_LOAD))
         fail($sformatf("id %0d: wrong kind %0d", r.id, req.kind));
+      foreach (gatom_q[i]) begin
+        if (gatom_q[i].order < r.order && gatom_q[i].lines.exists(line))
+          fail($sformatf("id %0d: line %h passed global atomic id %0d", r.id, line, gatom_q[i].id));
+      end
       if (!r.lines.exists(line)) begin
         fail($sformatf("id %0d: unexpected line %h", r.id, line));
       end else begin
@@ -686,7 +880,8 @@ module oc_lsu_tb;
       last_returns[sc][r.req.wslot]++;
       if (r.killed) begin
         foreach (l1_order[i]) if (l1_order[i] == r) l1_order.delete(i);
-      end else if (r.path != 0 && ((r.returned | r.err_lanes) != r.req.mask)) begin
+        foreach (gatom_q[i]) if (gatom_q[i] == r) gatom_q.delete(i);
+      end else if (r.path != 0 && !r.stopped && ((r.returned | r.err_lanes) != r.req.mask)) begin
         fail($sformatf(
              "id %0d: last return with lanes %h missing",
              id,
@@ -823,6 +1018,19 @@ module oc_lsu_tb;
     // ---- L1 stand-in outputs ----
     l1_lsu_req_ready_m1   <= rst_n && ($urandom_range(0, 99) < p_l1_ready);
 
+    l1_lsu_atom_rsp_valid_a    <= 1'b0;
+    l1_lsu_atom_wr_rsp_valid_a <= 1'b0;
+    if (rst_n && atom_pending.size() > 0 && atom_pending[0].due <= cycle) begin
+      automatic atom_rsp_c a = atom_pending.pop_front();
+      if (a.is_write) begin
+        l1_lsu_atom_wr_rsp_valid_a <= 1'b1;
+        l1_lsu_atom_wr_rsp_a       <= a.wr_rsp;
+      end else begin
+        l1_lsu_atom_rsp_valid_a <= 1'b1;
+        l1_lsu_atom_rsp_a       <= a.rsp;
+      end
+    end
+
     l1_lsu_wr_rsp_valid_a <= 1'b0;
     if (rst_n && wr_pending.size() > 0 && wr_pending[0].due <= cycle) begin
       automatic wr_rsp_c w = wr_pending.pop_front();
@@ -905,6 +1113,7 @@ module oc_lsu_tb;
   function automatic bit all_done();
     if (l1_order.size() != 0 || glob_pending.size() != 0 || smem_pending.size() != 0) return 0;
     if (wr_pending.size() != 0 || rsp_hold != null) return 0;
+    if (gatom_q.size() != 0 || atom_pending.size() != 0) return 0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
       if (sc_lsu_req_valid_c[sc]) return 0;
       for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
@@ -1029,6 +1238,71 @@ module oc_lsu_tb;
     end
   endtask
 
+  // A global atomic from port 0. The knobs set before the call choose the
+  // answers of its exclusive accesses; a kill follows the given number of
+  // exclusive reads. Memory is taken from the stand-in afterwards when the
+  // sequence was cut short, because the model applied every lane.
+  task automatic directed_gatom(string name, oc_atom_e op, int stride_words, int start,
+                                int kill_after_reads, int exp_reads, int exp_writes, bit cut_short);
+    oc_lsu_req_t req;
+    int reads_before;
+    int writes_before;
+    int id;
+    longint started;
+    reads_before  = n_excl_reads;
+    writes_before = n_excl_writes;
+    req           = '0;
+    req.op        = OC_MEM_ATOM;
+    req.atom      = op;
+    req.space     = OC_SPACE_G0;
+    req.cta       = 2;
+    req.wslot     = 5;
+    req.mask      = '1;
+    req.seq       = seq_q[0][5]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(start + 4 * stride_words * lane);
+      req.data[lane] = 32'(lane + 1);
+      req.cmp[lane]  = 32'(lane);
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = 5;
+    started = cycle;
+    directed_q.push_back(req);
+    if (kill_after_reads > 0) begin
+      while (!recs.exists(id)) @(posedge clk);
+      recs[id].killed = 1'b1;
+      while (n_excl_reads - reads_before < kill_after_reads) @(posedge clk);
+      lc_all_kill_l[2] <= 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    wait_drain(name);
+    lc_all_kill_l <= '0;
+    repeat (5) @(posedge clk);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+    if (n_excl_reads - reads_before != exp_reads || n_excl_writes - writes_before != exp_writes)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected %0d and %0d",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before,
+           exp_reads,
+           exp_writes
+           ));
+    else
+      $display(
+          "directed %s: %0d exclusive reads, %0d writes, %0d cycles",
+          name,
+          n_excl_reads - reads_before,
+          n_excl_writes - writes_before,
+          cycle - started
+      );
+    if (cut_short) begin
+      gmem_ref.delete();
+      foreach (gmem_l1[addr]) gmem_ref[addr] = gmem_l1[addr];
+    end
+  endtask
+
   // Store-done events of one warp pile up while another warp's entered
   // events hold the port: 24 single-line stores answered in a burst while
   // a stream of shared loads of another warp retires one per cycle.
@@ -1109,6 +1383,8 @@ module oc_lsu_tb;
     glob_pending.delete();
     smem_pending.delete();
     wr_pending.delete();
+    gatom_q.delete();
+    atom_pending.delete();
     directed_q.delete();
     rsp_hold = null;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
@@ -1199,12 +1475,17 @@ module oc_lsu_tb;
     lc_all_kill_l          = '0;
     sc_lsu_req_valid_c     = '0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) sc_lsu_req_c[sc] = '0;
-    sc_lsu_ld_rsp_ready_w = '0;
-    l1_lsu_req_ready_m1   = 1'b0;
-    l1_lsu_rsp_valid_m4   = 1'b0;
-    l1_lsu_rsp_m4         = '0;
-    l1_lsu_wr_rsp_valid_a = 1'b0;
-    l1_lsu_wr_rsp_a       = '0;
+    sc_lsu_ld_rsp_ready_w      = '0;
+    l1_lsu_req_ready_m1        = 1'b0;
+    l1_lsu_rsp_valid_m4        = 1'b0;
+    l1_lsu_rsp_m4              = '0;
+    l1_lsu_wr_rsp_valid_a      = 1'b0;
+    l1_lsu_wr_rsp_a            = '0;
+    l1_lsu_atom_rsp_valid_a    = 1'b0;
+    l1_lsu_atom_rsp_a          = '0;
+    l1_lsu_atom_wr_rsp_valid_a = 1'b0;
+    l1_lsu_atom_wr_rsp_a       = '0;
+    lc_lsu_atom_retry_l        = 8'd16;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1232,6 +1513,35 @@ module oc_lsu_tb;
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
 
+    // ---- global atomics: exclusive sequences ----
+    directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
+    directed_gatom("global atomic cas one word", OC_ATOM_CAS, 0, 1024, 0, 1, 1, 0);
+    directed_gatom("global atomic max distinct words", OC_ATOM_MAX, 1, 1024, 0, 1, 1, 0);
+    directed_gatom("global atomic exch two lines", OC_ATOM_EXCH, 1, 1088, 0, 2, 2, 0);
+    directed_gatom("global atomic xor stride 32", OC_ATOM_XOR, 32, 0, 0, 32, 32, 0);
+    force_excl_fail = 3;
+    directed_gatom("global atomic three retries", OC_ATOM_ADD, 0, 2048, 0, 4, 4, 0);
+    force_excl_fail = 3;
+    lc_lsu_atom_retry_l = 8'd2;
+    directed_gatom("global atomic past the retry limit", OC_ATOM_ADD, 0, 2048, 0, 3, 3, 1);
+    lc_lsu_atom_retry_l = 8'd16;
+    excl_monitor = 1'b0;
+    directed_gatom("global atomic without a monitor", OC_ATOM_OR, 1, 1088, 0, 1, 0, 1);
+    excl_monitor = 1'b1;
+    atom_err = 1;
+    atom_decerr = 1'b0;
+    directed_gatom("global atomic read slverr", OC_ATOM_AND, 1, 1088, 0, 2, 1, 1);
+    atom_err = 1;
+    atom_decerr = 1'b1;
+    directed_gatom("global atomic read decerr", OC_ATOM_ADD, 0, 3072, 0, 1, 0, 1);
+    atom_err = 2;
+    atom_decerr = 1'b0;
+    directed_gatom("global atomic write slverr", OC_ATOM_ADD, 1, 3072, 0, 1, 1, 1);
+    atom_err = 2;
+    atom_decerr = 1'b1;
+    directed_gatom("global atomic write decerr", OC_ATOM_MIN, 1, 1088, 0, 2, 2, 1);
+    directed_gatom("global atomic killed", OC_ATOM_ADD, 0, 4096, 1, 1, 0, 1);
+
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();
 
@@ -1241,11 +1551,12 @@ module oc_lsu_tb;
     stream_phase(2, 32);
 
     // ---- random with backpressure and errors ----
-    mode       = "random";
-    p_issue    = 50;
-    p_l1_ready = 70;
-    p_sc_ready = 80;
-    p_err      = 2;
+    p_excl_fail = 20;
+    mode        = "random";
+    p_issue     = 50;
+    p_l1_ready  = 70;
+    p_sc_ready  = 80;
+    p_err       = 2;
     run_phase("random", count);
     p_issue    = 90;
     p_l1_ready = 30;
