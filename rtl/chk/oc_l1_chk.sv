@@ -147,8 +147,10 @@ module oc_l1_chk
     end
   end
 
+  // Ordinary writes use ID 0 and the exclusive write of an atomic the ID after the MSHRs.
   a_b_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid |-> m_axi_bid inside {'0, OC_AXI_ID_W'(OC_MSHRS)});
 
   a_bready :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready);
