@@ -217,8 +217,8 @@ module oc_issue
 
   // Spills and fills count in the memory counters like loads and stores, so
   // EXIT, BAR, FENCE and the drain wait for their responses.
-  logic stack_go;
-  logic stack_fill;
+  logic                        stack_go;
+  logic                        stack_fill;
 
   assign stack_go   = is_lsu_stack_req_valid_i && lsu_is_stack_req_ready_i;
   assign stack_fill = (is_lsu_stack_req_i.op == OC_MEM_FILL);
