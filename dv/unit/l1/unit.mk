@@ -12,7 +12,7 @@ L1_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style 
 L1_SEEDS := 1 2
 L1_SIZES := 128 64
 
-UNIT_TESTS += test-l1
+UNIT_TESTS += test-l1 test-l1-rate
 
 # ---- both array sizes, every split, fixed seeds ----
 test-l1: $(addprefix test-l1-kb,$(L1_SIZES))
@@ -27,3 +27,18 @@ $(addprefix test-l1-kb,$(L1_SIZES)): test-l1-kb%:
 	    | tee $(L1_BUILD)/kb$*/seed$$seed.log; \
 	  grep -q "^PASS oc_l1_tb" $(L1_BUILD)/kb$*/seed$$seed.log || exit 1; \
 	done
+
+# ---- R acceptance at 256 cycles of latency, both array sizes ----
+# Its own object folders keep it apart from test-l1 when both run at once.
+.PHONY: test-l1-rate
+test-l1-rate:
+	@set -e; for kb in $(L1_SIZES); do \
+	  mkdir -p $(L1_BUILD)/rate-kb$$kb; \
+	  $(VERILATOR) $(L1_VLT) --top-module oc_l1_tb -GARRAY_KB=$$kb -Mdir $(L1_BUILD)/rate-kb$$kb/obj \
+	    $(L1_RTL) $(L1_DV)/oc_l1_tb.sv; \
+	done
+	@fail=0; for kb in $(L1_SIZES); do for seed in $(L1_SEEDS); do \
+	  $(L1_BUILD)/rate-kb$$kb/obj/Voc_l1_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +rate_check | tee $(L1_BUILD)/rate-kb$$kb/seed$$seed.log | grep "acceptance"; \
+	  grep -q "^PASS oc_l1_tb" $(L1_BUILD)/rate-kb$$kb/seed$$seed.log || fail=1; \
+	done; done; exit $$fail
