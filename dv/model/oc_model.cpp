@@ -505,8 +505,12 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
   }
   for (auto& r : results) {
     for (auto& f : r.faults) {
-      std::snprintf(text, sizeof text, "ERR %08x %u %u %08x %08x\n", f.tag, f.warp, unsigned(f.cause), f.pc_bytes,
-                    f.lanes);
+      if (f.any_pc) {
+        std::snprintf(text, sizeof text, "ERR %08x %u %u * *\n", f.tag, f.warp, unsigned(f.cause));
+      } else {
+        std::snprintf(text, sizeof text, "ERR %08x %u %u %08x %08x\n", f.tag, f.warp, unsigned(f.cause), f.pc_bytes,
+                      f.lanes);
+      }
       out << text;
     }
   }

@@ -20,6 +20,12 @@ int popcount(uint32_t x) { return __builtin_popcount(x); }
 
 uint8_t combine(uint8_t a, uint8_t b) { return (a == kExact && b == kExact) ? kExact : kDerived; }
 
+// Spilled entry size bounds. An entry holds two 16-bit PCs and a 32-bit mask,
+// and the region is sized in 32-byte units. The layout is not specified, so
+// an outcome that differs between these bounds is refused.
+constexpr uint64_t kSpillEntryMinBytes = 8;
+constexpr uint64_t kSpillEntryMaxBytes = 32;
+
 }  // namespace
 
 // ==========================================================================
@@ -270,7 +276,7 @@ void Simulator::fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lane
 }
 
 // Pops entries at their reconvergence point or without live lanes
-void Simulator::normalize(Warp& w) {
+void Simulator::normalize(Cta& cta, Warp& w) {
   for (;;) {
     if (w.live == 0) {
       w.state = WarpState::kDone;
@@ -283,8 +289,62 @@ void Simulator::normalize(Warp& w) {
         continue;
       }
     }
-    return;
+    break;
   }
+
+  // The bottom entry is the oldest and spills first, so reaching it again
+  // after a spill needs a fill.
+  if (w.spilled && w.stack.size() == 1) {
+    w.spilled = false;
+    if (Cause c = stack_region_error(cta, false)) {
+      fault(cta, w, w.stack.back().pc, c, 0);
+      unspecified_record(cta, w);
+    }
+  }
+}
+
+// The specification gives no PC or lanes for a spill or fill bus error
+void Simulator::unspecified_record(Cta& cta, const Warp& w) {
+  for (FaultRecord& f : cta.result.faults) {
+    if (f.warp == w.index) f.any_pc = true;
+  }
+}
+
+// Bus error on the CTA's stack regions. Only a range that covers every
+// warp's region is accepted, because the spill addresses are not specified.
+Cause Simulator::stack_region_error(const Cta& cta, bool write) const {
+  const uint64_t lo = cta.desc.stack_base;
+  const uint64_t hi = lo + uint64_t(cta.desc.stack_bytes) * cta.warps.size();
+  for (const AxiError& e : errors_) {
+    if (!(write ? e.on_write : e.on_read) || e.hi <= lo || e.lo >= hi) continue;
+    if (e.lo > lo || e.hi < hi) throw std::runtime_error("bus error range covers part of a stack region");
+    return e.cause;
+  }
+  return kCauseNone;
+}
+
+// Capacity of the on-chip entries and the warp's stack region
+bool Simulator::push_fits(Cta& cta, Warp& w, uint32_t pc, uint32_t active, size_t depth) {
+  if (depth <= cfg_.stack_entries) return true;
+  const uint64_t spilled = depth - cfg_.stack_entries;
+  const uint64_t region = cta.desc.stack_bytes;
+  if (spilled * kSpillEntryMinBytes > region) {
+    fault(cta, w, pc, kCauseStackOvf, active);
+    return false;
+  }
+  if (spilled * kSpillEntryMaxBytes > region) {
+    throw std::runtime_error("stack overflow at pc " + std::to_string(pc) +
+                             " depends on the spilled entry size");
+  }
+  if (!w.spilled) {
+    w.spilled = true;
+    if (Cause c = stack_region_error(cta, true)) {
+      fault(cta, w, pc, c, active);
+      unspecified_record(cta, w);
+      return false;
+    }
+  }
+  return true;
 }
 
 // ==========================================================================
@@ -325,7 +385,7 @@ void Simulator::step(Cta& cta, Warp& w) {
         if (target != reconv) pushed[count++] = {target, reconv, exec};
         const bool replace = w.stack.size() > 1 && w.stack.back().rpc == reconv;
         const size_t depth = w.stack.size() - (replace ? 1 : 0) + count;
-        if (depth > cfg_.stack_entries) return fault(cta, w, pc, kCauseStackOvf, active);
+        if (!push_fits(cta, w, pc, active, depth)) return;
         if (replace) {
           w.stack.pop_back();
         } else {
@@ -333,7 +393,7 @@ void Simulator::step(Cta& cta, Warp& w) {
         }
         for (size_t i = 0; i < count; i++) w.stack.push_back(pushed[i]);
         if (depth > cta.result.max_stack) cta.result.max_stack = unsigned(depth);
-        normalize(w);
+        normalize(cta, w);
         return;
       }
       break;
@@ -343,7 +403,7 @@ void Simulator::step(Cta& cta, Warp& w) {
       if (exec) {
         w.stack.back().pc = next;
         exec_barrier(cta, w, in, pc, exec);
-        if (w.state != WarpState::kFaulted) normalize(w);
+        if (w.state != WarpState::kFaulted) normalize(cta, w);
         return;
       }
       break;
@@ -360,7 +420,7 @@ void Simulator::step(Cta& cta, Warp& w) {
       break;
   }
   w.stack.back().pc = next;
-  normalize(w);
+  normalize(cta, w);
 }
 
 // ==========================================================================

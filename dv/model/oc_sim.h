@@ -137,6 +137,7 @@ struct FaultRecord {
   uint32_t pc_bytes;
   Cause cause;
   uint32_t lanes;
+  bool any_pc = false;  // PC and lanes not specified, only warp and cause compared
 };
 
 struct CtaResult {
@@ -166,6 +167,7 @@ struct Warp {
   WarpState state = WarpState::kRunning;
   uint32_t bar_pc = 0;
   uint32_t bar_lanes = 0;
+  bool spilled = false;  // an entry went to the stack region
 };
 
 struct Barrier {
@@ -202,7 +204,10 @@ class Simulator {
   };
 
   void step(Cta& cta, Warp& w);
-  void normalize(Warp& w);
+  void normalize(Cta& cta, Warp& w);
+  bool push_fits(Cta& cta, Warp& w, uint32_t pc, uint32_t active, size_t depth);
+  Cause stack_region_error(const Cta& cta, bool write) const;
+  void unspecified_record(Cta& cta, const Warp& w);
   void fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lanes);
   void exec_alu(Cta& cta, Warp& w, const Instr& in, uint32_t exec);
   void exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
