@@ -1,0 +1,448 @@
+#!/usr/bin/env python3
+# ============================================================================
+# oc_rand_kernel.py : seeded random top-level kernels and run files
+# ============================================================================
+
+import argparse
+import os
+import random
+
+CONFIGS = {
+    "full-compute": {"warps": 64, "array_kb": 128, "variant": "fp64"},
+    "full-inference": {"warps": 64, "array_kb": 128, "variant": "idp4a"},
+    "pnr-compute": {"warps": 8, "array_kb": 64, "variant": "fp64"},
+}
+
+INT_OPS = ["IADD", "ISUB", "IMUL", "SHL", "SHR", "SRA", "AND", "OR", "XOR",
+           "IMIN", "IMIN.U", "IMAX", "IMAX.U"]
+FP32_OPS = ["FADD", "FMUL", "FMIN", "FMAX"]
+FP16_OPS = ["HADD2", "HMUL2"]
+FMA_OPS = ["IMAD", "FFMA", "HFMA2"]
+UNARY_OPS = ["MOV", "F2I", "F2I.U", "I2F", "I2F.U"]
+SFU_OPS = ["RCP", "RSQ", "SQRT", "LG2", "EX2", "SIN", "COS"]
+CONDITIONS = ["EQ", "NE", "LT", "LE", "GT", "GE"]
+ATOM_OPS = ["ADD", "MIN", "MIN.U", "MAX", "MAX.U", "AND", "OR", "XOR", "EXCH", "CAS"]
+FAULTS = ["illegal", "reg_range", "misaligned", "addr_range", "permission", "pc_range",
+          "bus_error"]
+
+# ---- register plan ----
+# R0 thread, R1 lane, R2 one, R3 global scratch base, R4 shared slot base,
+# R5 global atomic base, R6 shared atomic base, R7 and R11 temporaries,
+# R8 and R9 loop counters, R10 zero, R12 up the random working set
+FIRST = 12
+SLOTS = 4          # scratch words per thread, shared and global
+ATOM_WORDS = 32    # atomic words per warp, shared and global
+
+# ---- memory plan, per CTA ----
+REGION = 0x40000
+INPUT, OUTPUT, SCRATCH, ATOMICS, STACK = 0x0, 0x10000, 0x20000, 0x30000, 0x38000
+
+
+class Kernel:
+    """One CTA's entry point, registers, windows and random body."""
+
+    def __init__(self, rng, index, cfg, options, data_base):
+        self.rng = rng
+        self.index = index
+        self.cfg = cfg
+        self.options = options
+        self.prefix = "c%d_" % index
+        self.labels = 0
+        warps_max = min(8, cfg["warps"] // 2)
+        self.threads = rng.choice([32, 64, 96, 128, 48, 80, 200])
+        self.threads = min(self.threads, 32 * warps_max)
+        self.warps = (self.threads + 31) // 32
+        self.work = rng.randint(8, 24) & ~1
+        self.last = FIRST + self.work - 1
+        self.nregs = min(64, self.last + 1 + rng.choice([0, 0, 3, 8]))
+        self.stride = rng.choice([1, 2, 3, 5, 33])
+        self.interleave = rng.random() < 0.5
+        self.exchange = self.threads % 64 == 0
+        self.base = data_base
+        self.faulting = options.faults and rng.random() < 0.35
+        self.fault_kind = rng.choice(FAULTS) if self.faulting else None
+        self.fault_placed = False
+        self.depth_limit = 20 if options.spill else 8
+        self.depth_max = 1
+        self.lines = []
+
+    # ---- helpers ----
+    def reg(self):
+        return "R%d" % self.rng.randint(FIRST, self.last)
+
+    def pair(self):
+        return "R%d" % (2 * self.rng.randint(FIRST // 2, (self.last - 1) // 2))
+
+    def pred(self):
+        return "P%d" % self.rng.randint(0, 3)
+
+    def guard(self):
+        if self.rng.random() < 0.25:
+            return "@%s%s " % ("!" if self.rng.random() < 0.5 else "", self.pred())
+        return ""
+
+    def label(self, stem):
+        self.labels += 1
+        return "%s%s%d" % (self.prefix, stem, self.labels)
+
+    def emit(self, text):
+        self.lines.append("        " + text)
+
+    def emit_label(self, name):
+        self.lines.append(name + ":")
+
+    def scratch_offset(self, slot):
+        step = self.threads * self.stride if self.interleave else self.stride
+        return 4 * slot * step
+
+    def shared_offset(self, slot):
+        return 4 * slot * self.threads
+
+    def shared_atomics(self):
+        return 4 * SLOTS * self.threads
+
+    def smem_bytes(self):
+        return self.shared_atomics() + 4 * ATOM_WORDS * self.warps
+
+    def scratch_bytes(self):
+        return 4 * SLOTS * self.threads * self.stride
+
+    # ---- statements ----
+    def alu(self):
+        rng = self.rng
+        pick = rng.random()
+        g = self.guard()
+        if pick < 0.25:
+            return "%s%s %s, %s, %s" % (g, rng.choice(INT_OPS), self.reg(), self.reg(), self.reg())
+        if pick < 0.45:
+            return "%s%s %s, %s, %s" % (g, rng.choice(FP32_OPS), self.reg(), self.reg(), self.reg())
+        if pick < 0.52:
+            return "%s%s %s, %s, %s" % (g, rng.choice(FP16_OPS), self.reg(), self.reg(), self.reg())
+        if pick < 0.64:
+            return "%s%s %s, %s, %s, %s" % (g, rng.choice(FMA_OPS), self.reg(), self.reg(), self.reg(),
+                                            self.reg())
+        if pick < 0.70:
+            return "%s%s %s, %s" % (g, rng.choice(UNARY_OPS), self.reg(), self.reg())
+        if pick < 0.74:
+            return "%sSEL %s, %s, %s, %s" % (g, self.reg(), self.reg(), self.reg(), self.pred())
+        if pick < 0.78:
+            value = rng.choice([0, 1, 0x80000000, 0x7FFFFFFF, 0xFFFFFFFF, 0x7F800000, 0xFF800000,
+                                0x7FC00000, 0x00000001, 0x80000001, 0x3C003C00, 0x7C00FC00,
+                                rng.getrandbits(32)])
+            return "%sMOVI %s, 0x%08x" % (g, self.reg(), value)
+        if pick < 0.80:
+            return "%sMUFU.%s %s, %s" % (g, rng.choice(SFU_OPS), self.reg(), self.reg())
+        if self.cfg["variant"] == "idp4a":
+            sign = rng.choice(["", ".SU", ".US", ".UU"])
+            return "%sIDP4A%s %s, %s, %s, %s" % (g, sign, self.reg(), self.reg(), self.reg(), self.reg())
+        op = rng.choice(["DADD", "DMUL", "DFMA"])
+        count = 4 if op == "DFMA" else 3
+        return "%s%s %s" % (g, op, ", ".join(self.pair() for _ in range(count)))
+
+    def compare(self):
+        rng = self.rng
+        if rng.random() < 0.4:
+            # lane-dependent split against a random bound
+            self.emit("MOVI  R7, %d" % rng.randint(0, 31))
+            return "ISETP.%s %s, R1, R7" % (rng.choice(CONDITIONS), self.pred())
+        op = rng.choice(["ISETP.%s" % rng.choice(CONDITIONS), "ISETP.%s.U" % rng.choice(CONDITIONS),
+                         "FSETP.%s" % rng.choice(CONDITIONS)])
+        return "%s %s, %s, %s" % (op, self.pred(), self.reg(), self.reg())
+
+    def memory(self):
+        rng = self.rng
+        g = self.guard()
+        pick = rng.random()
+        slot = rng.randrange(SLOTS)
+        if self.options.global_atomics and pick < 0.2:
+            pick = 0.9
+        if pick < 0.3:
+            return "%sST.G2 [R3+%d], %s" % (g, self.scratch_offset(slot), self.reg())
+        if pick < 0.55:
+            return "%sLD.G2 %s, [R3+%d]" % (g, self.reg(), self.scratch_offset(slot))
+        if pick < 0.7:
+            return "%sST.S [R4+%d], %s" % (g, self.shared_offset(slot), self.reg())
+        if pick < 0.85:
+            return "%sLD.S %s, [R4+%d]" % (g, self.reg(), self.shared_offset(slot))
+        space, base = "S", "R6"
+        if self.options.global_atomics and rng.random() < 0.7:
+            space, base = "G3", "R5"
+        op = rng.choice(ATOM_OPS)
+        offset = 32 * rng.randrange(ATOM_WORDS // 8)
+        # small lane-derived operands so CAS, MIN and MAX hit both outcomes
+        b = rng.choice(["R1", "R7", self.reg()])
+        if b == "R7":
+            self.emit("AND   R7, R1, R2")
+        text = "%sATOM.%s.%s %s, [%s+%d], %s" % (g, space, op, self.reg(), base, offset, b)
+        if op == "CAS":
+            text += ", " + rng.choice(["R1", "R10", self.reg()])
+        return text
+
+    def fault(self):
+        kind = self.fault_kind
+        self.fault_placed = True
+        if kind == "illegal":
+            return ".raw 0x7f00000000000000"
+        if kind == "reg_range":
+            return "IADD  R%d, R%d, R%d" % (self.nregs, FIRST, FIRST)
+        if kind == "misaligned":
+            return "LD.G2 %s, [R3+%d]" % (self.reg(), self.scratch_offset(1) + 2)
+        if kind == "addr_range":
+            return "LD.G0 %s, [R3+%d]" % (self.reg(), 4 * self.work * self.threads)
+        if kind == "permission":
+            return "ST.G0 [R3+0], %s" % self.reg()
+        if kind == "pc_range":
+            return "BRA   0x7ff0, 0x7ff0"
+        return "ST.G2 [R3+%d], %s" % (self.scratch_offset(SLOTS - 1), self.reg())
+
+    def statement(self, depth, loops, final, budget):
+        rng = self.rng
+        pick = rng.random()
+        if self.faulting and not self.fault_placed and rng.random() < 0.03:
+            self.emit(self.fault())
+            return 1
+        if self.options.spill and pick < 0.02 and depth + 6 <= self.depth_limit:
+            return self.ladder(depth, final)
+        if pick < 0.11 and depth + 2 <= self.depth_limit and budget > 6:
+            return self.if_else(depth, loops, final, budget)
+        if pick < 0.16 and loops < 2 and depth + 1 <= self.depth_limit and budget > 6:
+            return self.loop(depth, loops, final, budget)
+        if pick < 0.19 and final and depth > 1:
+            self.emit("%sEXIT" % self.guard())
+            return 1
+        if pick < 0.27:
+            self.emit(self.compare())
+            return 1
+        if pick < 0.45:
+            self.emit(self.memory())
+            return 1
+        self.emit(self.alu())
+        return 1
+
+    def block(self, depth, loops, final, budget):
+        used = 0
+        target = self.rng.randint(1, max(1, min(budget, 8)))
+        while used < target:
+            used += self.statement(depth, loops, final, budget - used)
+        return used
+
+    def if_else(self, depth, loops, final, budget):
+        taken, join = self.label("t"), self.label("j")
+        inner = depth + 2
+        self.depth_max = max(self.depth_max, inner)
+        self.emit("@%s%s BRA %s, %s" % ("!" if self.rng.random() < 0.5 else "", self.pred(), taken, join))
+        used = 1 + self.block(inner, loops, final, budget * 3 // 4)
+        self.emit("BRA   %s, %s" % (join, join))
+        self.emit_label(taken)
+        used += 1 + self.block(inner, loops, final, budget * 3 // 4)
+        self.emit_label(join)
+        return used
+
+    def ladder(self, depth, final):
+        """Nested one-lane-range ifs, two stack entries a level"""
+        levels = min(9, (self.depth_limit - depth) // 2)
+        joins = []
+        used = 0
+        for level in range(levels):
+            taken, join = self.label("t"), self.label("j")
+            joins.append(join)
+            self.emit("MOVI  R7, %d" % (2 * level))
+            self.emit("ISETP.GT P%d, R1, R7" % (level % 3))
+            self.emit("@P%d BRA %s, %s" % (level % 3, taken, join))
+            self.emit(self.alu())
+            self.emit("BRA   %s, %s" % (join, join))
+            self.emit_label(taken)
+            self.emit(self.alu())
+            used += 6
+            depth += 2
+            self.depth_max = max(self.depth_max, depth)
+        for join in reversed(joins):
+            self.emit(self.alu())
+            self.emit_label(join)
+        return used + len(joins)
+
+    def loop(self, depth, loops, final, budget):
+        counter = "R%d" % (8 + loops)
+        top, done = self.label("l"), self.label("e")
+        inner = depth + 1
+        self.depth_max = max(self.depth_max, inner)
+        self.emit("MOVI  R7, 3")
+        self.emit("AND   %s, %s, R7" % (counter, self.reg()))
+        self.emit("IADD  %s, %s, R2" % (counter, counter))
+        self.emit_label(top)
+        used = 3 + self.block(inner, loops + 1, final, budget // 2)
+        self.emit("ISUB  %s, %s, R2" % (counter, counter))
+        self.emit("ISETP.GT P3, %s, R10" % counter)
+        self.emit("@P3 BRA %s, %s" % (top, done))
+        self.emit_label(done)
+        return used + 3
+
+    def barrier_exchange(self):
+        slot = self.rng.randrange(SLOTS)
+        barrier = self.rng.randint(0, 7)
+        count = self.rng.choice([0, self.threads]) if self.threads % 32 == 0 else 0
+        self.emit("ST.S  [R4+%d], %s" % (self.shared_offset(slot), self.reg()))
+        self.emit("BAR   %d, %d" % (barrier, count))
+        if self.exchange:
+            # the partner thread sits one warp away
+            self.emit("MOVI  R7, 32")
+            self.emit("XOR   R11, R0, R7")
+            self.emit("MOVI  R7, 2")
+            self.emit("SHL   R11, R11, R7")
+            self.emit("LD.S  %s, [R11+%d]" % (self.reg(), self.shared_offset(slot)))
+        else:
+            self.emit("LD.S  %s, [R4+%d]" % (self.reg(), self.shared_offset(slot)))
+        self.emit("BAR   %d, %d" % ((barrier + 1) % 8, count))
+
+    # ---- whole kernel ----
+    def generate(self, length):
+        rng = self.rng
+        self.emit_label(self.prefix + "entry")
+        self.emit("S2R   R0, SR_TID")
+        self.emit("S2R   R1, SR_LANEID")
+        self.emit("S2R   R11, SR_WARPID")
+        self.emit("MOVI  R2, 1")
+        self.emit("MOVI  R10, 0")
+
+        # working registers from the input window
+        self.emit("MOVI  R7, %d" % (4 * self.work))
+        self.emit("IMUL  R3, R0, R7")
+        for r in range(FIRST, self.last + 1):
+            self.emit("LD.G0 R%d, [R3+%d]" % (r, 4 * (r - FIRST)))
+
+        # scratch, shared slot and atomic bases
+        self.emit("MOVI  R7, %d" % (4 * (1 if self.interleave else SLOTS * self.stride)))
+        self.emit("IMUL  R3, R0, R7")
+        self.emit("MOVI  R7, 4")
+        self.emit("IMUL  R4, R0, R7")
+        self.emit("MOVI  R7, 7")
+        self.emit("AND   R5, R1, R7")
+        self.emit("MOVI  R7, %d" % ATOM_WORDS)
+        self.emit("IMAD  R5, R11, R7, R5")
+        self.emit("MOVI  R7, 2")
+        self.emit("SHL   R5, R5, R7")
+        self.emit("MOVI  R7, %d" % self.shared_atomics())
+        self.emit("IADD  R6, R5, R7")
+        for p in range(4):
+            self.emit(self.compare_fixed(p))
+
+        # barrier phase, then a final phase that may exit in divergent code
+        phases = rng.randint(1, 3)
+        per_phase = max(8, length // (phases + 1))
+        for _ in range(phases):
+            self.block_to(per_phase, final=False)
+            self.barrier_exchange()
+        if self.options.spill:
+            self.ladder(1, True)
+        self.block_to(per_phase, final=True)
+        if self.faulting and not self.fault_placed:
+            self.emit(self.fault())
+
+        # results, one interleaved word per working register
+        self.emit("MOVI  R7, 2")
+        self.emit("SHL   R11, R0, R7")
+        for r in range(FIRST, self.last + 1):
+            self.emit("ST.G1 [R11+%d], R%d" % (4 * self.threads * (r - FIRST), r))
+        self.emit("EXIT")
+
+    def compare_fixed(self, p):
+        if p == 3 or self.rng.random() < 0.5:
+            self.emit("MOVI  R7, %d" % self.rng.randint(1, 30))
+            return "ISETP.%s P%d, R1, R7" % (self.rng.choice(["LT", "GE", "NE", "GT"]), p)
+        return "FSETP.%s P%d, %s, %s" % (self.rng.choice(CONDITIONS), p, self.reg(), self.reg())
+
+    def block_to(self, count, final):
+        used = 0
+        while used < count:
+            used += self.statement(1, 0, final, count - used)
+
+
+def generate(seed, config, options, name):
+    rng = random.Random(seed * 7919 + sum(map(ord, config)))
+    cfg = CONFIGS[config]
+    ctas = rng.randint(3, 5) if cfg["warps"] > 8 else rng.randint(2, 3)
+    source = ["; random kernels, %s, seed %d" % (config, seed)]
+    run = ["# random kernels, seed %d, generated by dv/model/oc_rand_kernel.py" % seed,
+           "# options: %s" % options_text(options),
+           "config %s" % config,
+           "kernel %s.s 0x10000" % name]
+    if options.spill:
+        run.append("set stack_entries 8")
+    axi = "tb +lat_min=%d +lat_max=%d +ready_pct=%d +resp_pct=%d +gap_pct=%d +done_ready_pct=%d" % (
+        rng.choice([1, 4, 20]), rng.choice([40, 120, 300]), rng.choice([50, 80, 100]),
+        rng.choice([40, 80, 100]), rng.choice([0, 20, 60]), rng.choice([30, 70, 100]))
+    run.append(axi)
+
+    kernels = []
+    for index in range(ctas):
+        base = 0x1000000 + index * REGION
+        kernel = Kernel(rng, index, cfg, options, base)
+        kernel.smem = kernel.smem_bytes()
+        kernel.entry = sum(1 for line in source if line.startswith("        "))
+        kernel.generate(rng.randint(40, 120))
+        source += kernel.lines
+        kernels.append(kernel)
+
+    code_bytes = 8 * sum(1 for line in source if line.startswith("        "))
+    for kernel in kernels:
+        base = kernel.base
+        tag = 0xA0000 + (seed % 0x1000) * 16 + kernel.index
+        words_in = kernel.work * kernel.threads
+        kinds = ["f32", "f16x2", "f64", "rand"]
+        chunk = (words_in + 3) // 4 // 2 * 2 or 2
+        for part in range(4):
+            start = part * chunk
+            if start >= words_in:
+                break
+            count = min(chunk, words_in - start)
+            run.append("fill 0x%x %d %s %d" % (base + INPUT + 4 * start, count, rng.choice(kinds),
+                                               rng.getrandbits(16)))
+        run.append("fill 0x%x %d rand %d" % (base + SCRATCH, kernel.scratch_bytes() // 4, rng.getrandbits(16)))
+        run.append("fill 0x%x %d index %d" % (base + ATOMICS, ATOM_WORDS * kernel.warps, rng.randint(0, 8)))
+        if kernel.fault_kind == "bus_error":
+            line = base + SCRATCH + (kernel.scratch_offset(SLOTS - 1) + 4 * rng.randrange(kernel.threads)) // 128 * 128
+            run.append("axierr RW %s 0x%x 0x%x" % (rng.choice(["SLVERR", "DECERR"]), line, line + 128))
+        fields = ["tag=0x%x" % tag, "threads=%d" % kernel.threads, "regs=%d" % kernel.nregs,
+                  "ctaid=%d,%d,0" % (kernel.index, seed % 7), "entry=%d" % kernel.entry,
+                  "smem=%d" % kernel.smem, "code=0x10000,%d" % code_bytes,
+                  "g0=0x%x,%d,r" % (base + INPUT, 4 * words_in),
+                  "g1=0x%x,%d,w" % (base + OUTPUT, 4 * kernel.work * kernel.threads),
+                  "g2=0x%x,%d,rw" % (base + SCRATCH, kernel.scratch_bytes()),
+                  "g3=0x%x,%d,rw" % (base + ATOMICS, 4 * ATOM_WORDS * kernel.warps)]
+        if options.spill:
+            fields += ["stack=%d" % (32 * 32), "stack_base=0x%x" % (base + STACK)]
+        run.append("cta " + " ".join(fields))
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + OUTPUT, base + OUTPUT + 4 * words_in, tag))
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + SCRATCH, base + SCRATCH + kernel.scratch_bytes(), tag))
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + ATOMICS, base + ATOMICS + 4 * ATOM_WORDS * kernel.warps,
+                                                   tag))
+    return "\n".join(source) + "\n", "\n".join(run) + "\n"
+
+
+def options_text(options):
+    return " ".join("%s=%d" % (key, int(getattr(options, key))) for key in ("global_atomics", "spill", "faults"))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="random top-level kernels on a fixed seed")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--config", default="full-compute", choices=sorted(CONFIGS))
+    parser.add_argument("--outdir", required=True)
+    parser.add_argument("--name", help="file stem, default rand_<config>_<seed>")
+    parser.add_argument("--global-atomics", type=int, default=0)
+    parser.add_argument("--spill", type=int, default=0)
+    parser.add_argument("--faults", type=int, default=1)
+    args = parser.parse_args()
+
+    name = args.name or "rand_%s_%d" % (args.config.replace("full-", "").replace("-compute", ""), args.seed)
+    source, run = generate(args.seed, args.config, args, name)
+    os.makedirs(args.outdir, exist_ok=True)
+    with open(os.path.join(args.outdir, name + ".s"), "w") as out:
+        out.write(source)
+    with open(os.path.join(args.outdir, name + ".run"), "w") as out:
+        out.write(run)
+    print(os.path.join(args.outdir, name + ".run"))
+
+
+if __name__ == "__main__":
+    main()
