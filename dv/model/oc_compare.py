@@ -65,9 +65,10 @@ def read_expect(path):
             if f[0] == "DONE":
                 dones[int(f[1], 16)] = (int(f[2]), int(f[3]))
             elif f[0] == "ERR":
-                # "*" for PC and lanes where the specification does not fix them
+                # "*" for a field that the specification does not fix
+                warp = None if f[2] == "*" else int(f[2])
                 pc, lanes = (None if v == "*" else int(v, 16) for v in f[4:6])
-                errs[int(f[1], 16)].append((int(f[2]), int(f[3]), pc, lanes))
+                errs[int(f[1], 16)].append((warp, int(f[3]), pc, lanes))
             elif f[0] == "MEM":
                 mems.append((int(f[1], 16), int(f[2], 16), f[3]))
     return dones, errs, mems

@@ -47,6 +47,7 @@ struct RunFile {
   std::vector<Kernel> kernels;
   std::vector<std::string> plusargs;
   std::vector<std::string> warnings;
+  std::set<uint32_t> killed;
 };
 
 [[noreturn]] void fail(const std::string& where, const std::string& what) {
@@ -368,6 +369,13 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
         c.owner = uint32_t(number(t[3].substr(6), where));
       }
       run.checks.push_back(c);
+    } else if (cmd == "kill" && t.size() == 2) {
+      // The testbench writes the tag to KILL_TAG while the CTA runs
+      uint32_t tag = uint32_t(number(t[1], where));
+      run.killed.insert(tag);
+      char arg[32];
+      std::snprintf(arg, sizeof arg, "+kill_tag=%x", tag);
+      run.plusargs.push_back(arg);
     } else if (cmd == "tb") {
       for (size_t i = 1; i < t.size(); i++) run.plusargs.push_back(t[i]);
     } else {
@@ -454,6 +462,11 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
       log << "cta " << std::hex << r.tag << std::dec << " rejected, cause " << reject << "\n";
     } else {
       r = sim.run_cta(unpack_descriptor(beats));
+      if (run.killed.count(r.tag) && r.status == kDoneOk) {
+        // Warp, PC and lanes of a kill record are not specified
+        r.status = kDoneFault;
+        r.faults = {{r.tag, 0, 0, kCauseKilled, 0, true, true}};
+      }
       log << "cta " << std::hex << r.tag << std::dec << (r.status == kDoneOk ? " ok" : " fault") << ", "
           << r.steps << " warp instructions, stack depth " << r.max_stack << "\n";
       for (auto& f : r.faults) {
@@ -505,7 +518,9 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
   }
   for (auto& r : results) {
     for (auto& f : r.faults) {
-      if (f.any_pc) {
+      if (f.any_warp) {
+        std::snprintf(text, sizeof text, "ERR %08x * %u * *\n", f.tag, unsigned(f.cause));
+      } else if (f.any_pc) {
         std::snprintf(text, sizeof text, "ERR %08x %u %u * *\n", f.tag, f.warp, unsigned(f.cause));
       } else {
         std::snprintf(text, sizeof text, "ERR %08x %u %u %08x %08x\n", f.tag, f.warp, unsigned(f.cause), f.pc_bytes,

@@ -137,7 +137,8 @@ struct FaultRecord {
   uint32_t pc_bytes;
   Cause cause;
   uint32_t lanes;
-  bool any_pc = false;  // PC and lanes not specified, only warp and cause compared
+  bool any_pc = false;    // PC and lanes not specified
+  bool any_warp = false;  // warp not specified either
 };
 
 struct CtaResult {

@@ -395,6 +395,36 @@ module oc_tb_top;
   endtask
 
   // ==========================================================================
+  // APB kill
+  // ==========================================================================
+
+  // KILL_TAG is written once, at a cycle or at the first write address that
+  // falls in a range, so a kill can be timed into a spill or an atomic.
+  localparam logic [11:0] KILL_TAG_OFFSET = 12'h024;
+
+  logic [31:0]     kill_tag;
+  longint unsigned kill_cycle;
+  longint unsigned kill_lo;
+  longint unsigned kill_hi;
+  bit              kill_armed;
+  bit              kill_write_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && longint'(awaddr) >= kill_lo && longint'(awaddr) < kill_hi)
+      kill_write_seen <= 1'b1;
+  end
+
+  task automatic kill_when_due();
+    while (kill_armed && !kill_write_seen && !(kill_cycle != 0 && cycle >= kill_cycle))
+      @(posedge clk);
+    if (kill_armed) begin
+      apb_write(KILL_TAG_OFFSET, kill_tag);
+      $display("TB: KILL_TAG %08x written at cycle %0d", kill_tag, cycle);
+      kill_armed = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -522,6 +552,16 @@ module oc_tb_top;
       if ($value$plusargs("bar_watchdog=%d", value)) apb_write(OC_REG_BAR_WATCHDOG, value);
       if ($value$plusargs("starve_bound=%d", value)) apb_write(OC_REG_STARVE_BOUND, value);
       poll_enable = $test$plusargs("poll_busy");
+      kill_write_seen = 1'b0;
+      if ($value$plusargs("kill_tag=%h", kill_tag)) begin
+        if (!$value$plusargs("kill_cycle=%d", kill_cycle)) kill_cycle = 0;
+        if (!$value$plusargs("kill_lo=%h", kill_lo)) kill_lo = 0;
+        if (!$value$plusargs("kill_hi=%h", kill_hi)) kill_hi = 0;
+        kill_armed = 1'b1;
+        fork
+          kill_when_due();
+        join_none
+      end
       if (poll_enable) begin
         fork
           poll_busy_counter();
@@ -530,6 +570,11 @@ module oc_tb_top;
       end
       run_and_wait(1'b0);
       poll_enable = 1'b0;
+      if (kill_armed) begin
+        $display("TB ERROR: the kill was never due");
+        errors++;
+        kill_armed = 1'b0;
+      end
       while (poll_busy) @(posedge clk);
     end
 
