@@ -293,11 +293,15 @@ module oc_tb_axi_mem #(
     end
   end
 
-  // An exclusive write by another ID to a reserved address clears the reservation
+  // Every write that updates memory, a successful exclusive one included,
+  // clears the other IDs' reservations on its line, so two interleaved
+  // exclusive sequences on one line cannot both succeed.
   always @(posedge clk) begin
-    if (rst_n && awvalid && awready && !awlock) begin
+    if (rst_n && awvalid && awready && error_for(longint'(awaddr), 1'b1) == 2'b00 &&
+        (!awlock || (excl_monitor && excl_addr.exists(awid) &&
+                     excl_addr[awid] == longint'(awaddr)))) begin
       foreach (excl_addr[id])
-      if (excl_addr[id] / 128 == longint'(awaddr) / 128) excl_addr.delete(id);
+      if (id != awid && excl_addr[id] / 128 == longint'(awaddr) / 128) excl_addr.delete(id);
     end
   end
 
