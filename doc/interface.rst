@@ -45,9 +45,13 @@ takes effect two clock edges after ``rst_n`` rises.
 
 While the internal reset is asserted, ``s_axis_cta_tready``,
 ``m_axis_done_tvalid``, every AXI valid output, ``m_axi_rready``,
-``m_axi_bready`` and ``s_apb_pready`` are low, so no port transfers. From the
-first cycle after the internal reset ends, a descriptor beat and an APB
-access are accepted. A reset in the middle of traffic abandons every
+``m_axi_bready`` and ``s_apb_pready`` are low, so no port transfers.
+``s_axis_cta_tready`` and ``s_apb_pready`` come from a flop that the reset
+clears and the first clock edge after the internal reset sets, so both are
+also low in the first cycle after the internal reset ends. A descriptor beat
+presented in that cycle is taken in the next one. An APB access whose setup
+phase falls in that cycle completes in its access phase without a wait
+state. A reset in the middle of traffic abandons every
 outstanding AXI transaction, so the memory side must be reset together with
 the block.
 
@@ -224,8 +228,8 @@ ERR_LANES   [31:0]   lanes that fault with the recorded cause
 
 The registers are 32 bits wide at the byte offsets in the following table.
 Reads of unmapped offsets return zero with ``pslverr`` set, and writes to
-them are ignored with ``pslverr`` set. ``pready`` is always high, so every
-access completes in its access phase. RO registers ignore writes.
+them are ignored with ``pslverr`` set. ``pready`` is high from the second
+cycle after reset, so every access completes in its access phase. RO registers ignore writes.
 
 =========== ============= ====== =========== ====================================================
 Offset      Name          Access Reset       Fields

@@ -347,5 +347,6 @@ waiting for them.
 Reset clears every valid bit, counter, queue pointer and state machine. RAM
 contents are not cleared, because registers and shared memory are zeroed at
 admission and cache lines are invalid after reset. No port transfers while
-the block is in reset, and every port accepts a transfer from the first cycle
-after the internal reset ends.
+the block is in reset. The descriptor and APB ports are opened by a flop one
+cycle after the internal reset ends, so the reset net drives flop reset pins
+only and never a ready output.

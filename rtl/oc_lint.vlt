@@ -5,5 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/oc_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/macros/*.sv"
 // Checkers take whole request structs and look at a few fields of each.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*.sv"
-// pready is the synchronized reset itself, so it is low for exactly the cycles the block is in reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/top/oc_sm.sv"
+// Bound checkers sample the synchronized reset at the clock to check that every port is quiet in reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/oc_reset_sync.sv"

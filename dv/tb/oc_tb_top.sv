@@ -502,13 +502,23 @@ module oc_tb_top;
       apply_reset(3);
       dones.delete();
       descs_sent = 0;
-      // internal reset ends two edges after rst_n rises
+      // The internal reset ends two edges after rst_n rises, and the ports
+      // open one cycle later.
       repeat (2) @(posedge clk);
-      #0;
-      if (!s_axis_cta_tready) begin
-        $display("TB ERROR: descriptor port not ready in the first cycle after reset");
-        errors++;
-      end
+      fork
+        begin
+          @(negedge clk);
+          if (s_axis_cta_tready) begin
+            $display("TB ERROR: descriptor port ready in the first cycle after reset");
+            errors++;
+          end
+          @(negedge clk);
+          if (!s_axis_cta_tready) begin
+            $display("TB ERROR: descriptor port not ready in the second cycle after reset");
+            errors++;
+          end
+        end
+      join_none
       fork
         apb_read(OC_REG_ID, id_value);
         run_and_wait(1'b1);

@@ -47,6 +47,17 @@ module oc_launch_chk
       && !m_axis_done_tvalid && (lc_sc_warp_init_valid_l == '0) && (lc_sc_rf_zero_valid_l == '0)
       && !lc_l1_zero_valid_l && !lc_all_cta_cfg_valid_l);
 
+  // ---- ports still closed in the first cycle after reset ----
+  logic out_of_reset_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  a_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_of_reset_q |-> !s_axis_cta_tready && !s_apb_pready);
+
   // ---- valid holds its payload until accepted ----
   a_done_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,6 +62,7 @@ module oc_launch_apb
   localparam logic [OC_APB_ADDR_W-1:0] CNT_LAST =
       OC_REG_CNT_BASE + OC_APB_ADDR_W'(8 * OC_NUM_COUNTERS - 4);
 
+  logic                                          port_open_q;
   logic                                          access;
   logic                                          write_en;
   logic                                          mapped;
@@ -78,12 +79,17 @@ module oc_launch_apb
   logic [        OC_NUM_COUNTERS-1:0][CNT_W-1:0] cnt_q;
   logic [        OC_NUM_COUNTERS-1:0][      2:0] cnt_inc;
 
-  assign access = s_apb_psel && s_apb_penable;
-  assign write_en = access && s_apb_pwrite;
+  // ---- port opens the cycle after reset ----
+  // A flop rather than the reset net drives pready, so the reset reaches flop
+  // reset pins only.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_open_q <= 1'b0;
+    else port_open_q <= 1'b1;
+  end
 
-  // The synchronized reset holds pready low in reset, as no access may
-  // complete then.
-  assign s_apb_pready = rst_n;
+  assign s_apb_pready = port_open_q;
+  assign access       = s_apb_psel && s_apb_penable && port_open_q;
+  assign write_en     = access && s_apb_pwrite;
 
   always_comb begin
     for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{s_apb_pstrb[b]}};

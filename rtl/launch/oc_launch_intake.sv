@@ -51,6 +51,7 @@ module oc_launch_intake
     IN_REJECT = 3'd4
   } in_state_e;
 
+  logic                                port_open_q;
   in_state_e                           state_q;
   logic      [        BEAT_W-1:0]      beat_q;
   logic                                len_bad_q;
@@ -84,9 +85,15 @@ module oc_launch_intake
   assign beat_en_l         = s_axis_cta_tvalid && s_axis_cta_tready;
   assign win_idx           = 2'((beat_q - BEAT_W'(WIN_FIRST_BEAT)) >> 1);
 
-  // The synchronized reset gates tready so that no beat transfers in reset and
-  // the first cycle after reset can take one.
-  assign s_axis_cta_tready = rst_n && (state_q == IN_RECV);
+  // ---- port opens the cycle after reset ----
+  // A flop rather than the reset net gates tready, so the reset reaches flop
+  // reset pins only.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_open_q <= 1'b0;
+    else port_open_q <= 1'b1;
+  end
+
+  assign s_axis_cta_tready = port_open_q && (state_q == IN_RECV);
 
   // ---- per-beat field checks ----
   always_comb begin

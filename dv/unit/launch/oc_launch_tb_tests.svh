@@ -34,8 +34,8 @@ task automatic idle_inputs();
   s_apb_pprot       = '0;
 endtask
 
-// Reset with a descriptor beat or an APB access waiting, both of which
-// must complete in the first cycle after reset.
+// Reset with a descriptor beat or an APB access waiting. The APB access
+// starts in the first cycle after reset and the beat is taken in the second.
 task automatic reset_with_traffic(logic apb_first);
   logic   [31:0] rdata;
   beats_t        beats;
@@ -57,11 +57,16 @@ task automatic reset_with_traffic(logic apb_first);
   end
   rst_n = 1'b1;
   if (apb_first) begin
+    #1;
+    if (s_apb_pready) fail("pready high in the first cycle after reset");
     apb_read(OC_REG_ID, rdata);
     if (rdata != OC_ID_VALUE) fail("ID in the first access after reset");
   end else begin
     #1;
-    if (!s_axis_cta_tready) fail("beat not accepted in the first cycle after reset");
+    if (s_axis_cta_tready) fail("beat accepted in the first cycle after reset");
+    @(negedge clk);
+    #1;
+    if (!s_axis_cta_tready) fail("beat not accepted in the second cycle after reset");
     @(negedge clk);
     s_axis_cta_tvalid = 1'b0;
     beats.pop_front();
