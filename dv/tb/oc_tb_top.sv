@@ -309,8 +309,13 @@ module oc_tb_top;
   // APB driver
   // ==========================================================================
 
+  bit apb_busy;
+
+  // Several tasks share the driver, so a transfer waits for the one in progress.
   task automatic apb_transfer(logic write, logic [11:0] addr, logic [31:0] wdata,
                               output logic [31:0] rdata);
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -326,6 +331,7 @@ module oc_tb_top;
     // One idle cycle between transfers, so the next setup phase never shares
     // a time step with this deassertion.
     @(posedge clk);
+    apb_busy = 1'b0;
   endtask
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
@@ -342,6 +348,46 @@ module oc_tb_top;
     apb_read(addr, lo);
     apb_read(addr + 12'h4, hi);
     value = {hi, lo};
+  endtask
+
+  // ==========================================================================
+  // Error-record service
+  // ==========================================================================
+
+  // The record queue holds 16 entries and a full queue holds back faulting
+  // CTAs and rejections, so records are read on the interrupt during the run.
+  string       records    [$];
+  bit          record_service;
+  bit          record_busy;
+
+  task automatic read_records();
+    logic [31:0] count, tag, info, pc, lanes;
+    apb_read(OC_REG_ERR_COUNT, count);
+    for (int i = 0; i < int'(count); i++) begin
+      apb_read(OC_REG_ERR_TAG, tag);
+      apb_read(OC_REG_ERR_INFO, info);
+      apb_read(OC_REG_ERR_PC, pc);
+      apb_read(OC_REG_ERR_LANES, lanes);
+      apb_write(OC_REG_ERR_POP, 32'h0);
+      records.push_back($sformatf("ERR %08x %0d %0d %08x %08x", tag, info[4:0], info[12:8], pc,
+                                  lanes));
+    end
+  endtask
+
+  // The status is cleared before the queue is read, so a record queued
+  // meanwhile raises the interrupt again.
+  task automatic serve_records();
+    record_busy = 1'b1;
+    apb_write(OC_REG_IRQ_ENABLE, 32'h1);
+    while (record_service) begin
+      if (irq) begin
+        apb_write(OC_REG_IRQ_STATUS, 32'h1);
+        read_records();
+      end else begin
+        @(posedge clk);
+      end
+    end
+    record_busy = 1'b0;
   endtask
 
   // ==========================================================================
@@ -409,7 +455,7 @@ module oc_tb_top;
   endtask
 
   task automatic write_results();
-    logic [31:0] count, tag, info, pc, lanes, value;
+    logic [31:0] value;
     longint unsigned counter;
     string names[6] = '{"cycles", "issued", "fp32_busy", "l1_hit", "l1_miss", "smem_pass"};
 
@@ -419,18 +465,11 @@ module oc_tb_top;
       $fdisplay(out_fd, "DONE %08x %0d %0d", done.tag, done.status, done.cause);
     end
 
-    apb_read(OC_REG_ERR_COUNT, count);
-    for (int i = 0; i < int'(count); i++) begin
-      apb_read(OC_REG_ERR_TAG, tag);
-      apb_read(OC_REG_ERR_INFO, info);
-      apb_read(OC_REG_ERR_PC, pc);
-      apb_read(OC_REG_ERR_LANES, lanes);
-      apb_write(OC_REG_ERR_POP, 32'h0);
-      $fdisplay(out_fd, "ERR %08x %0d %0d %08x %08x", tag, info[4:0], info[12:8], pc, lanes);
-    end
+    read_records();
+    foreach (records[i]) $fdisplay(out_fd, "%s", records[i]);
     apb_read(OC_REG_ERR_COUNT, value);
     if (value != 0) begin
-      $display("TB ERROR: error records left after popping %0d", count);
+      $display("TB ERROR: %0d error records left after popping", value);
       errors++;
     end
 
@@ -487,6 +526,9 @@ module oc_tb_top;
     descs_sent = 0;
     poll_busy = 1'b0;
     poll_enable = 1'b0;
+    apb_busy = 1'b0;
+    record_service = 1'b0;
+    record_busy = 1'b0;
     m_axis_done_tready = 1'b0;
 
     apply_reset(5);
@@ -519,10 +561,17 @@ module oc_tb_top;
           end
         end
       join_none
+      record_service = 1'b1;
+      record_busy    = 1'b1;
       fork
-        apb_read(OC_REG_ID, id_value);
-        run_and_wait(1'b1);
-      join
+        begin
+          apb_read(OC_REG_ID, id_value);
+          serve_records();
+        end
+      join_none
+      run_and_wait(1'b1);
+      record_service = 1'b0;
+      while (record_busy) @(posedge clk);
       if (id_value != OC_ID_VALUE) begin
         $display("TB ERROR: ID read after reset gave %08x", id_value);
         errors++;
@@ -538,9 +587,15 @@ module oc_tb_top;
         join_none
         @(posedge clk);
       end
+      record_service = 1'b1;
+      record_busy    = 1'b1;
+      fork
+        serve_records();
+      join_none
       run_and_wait(1'b0);
-      poll_enable = 1'b0;
-      while (poll_busy) @(posedge clk);
+      record_service = 1'b0;
+      poll_enable    = 1'b0;
+      while (poll_busy || record_busy) @(posedge clk);
     end
 
     repeat (20) @(posedge clk);
