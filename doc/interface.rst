@@ -206,6 +206,37 @@ is sent. Faulting CTAs never change the memory image of other CTAs, because
 every access is checked against the faulting CTA's own windows, and a write
 that the memory rejects invalidates its line in the L1.
 
+Every AXI response that a killed CTA waits for is accepted and used, and none
+is dropped. The CTA is released at most 64 cycles after the later of its kill
+and its last outstanding AXI response. The response of a read is its beat
+with RLAST, and the response of a write is its B. The transactions that
+count for a CTA are listed in the following table.
+
+=================== ===========================================================
+Transaction         Counts for the CTA when
+=================== ===========================================================
+data read           a load, atomic read or stack fill of the CTA to the same
+                    line is pending in the L1 when the RLAST beat arrives. A
+                    load is pending from its acceptance by the L1 until the L1
+                    returns its data. A read that another CTA allocated
+                    therefore counts when a load of the CTA merged into its
+                    MSHR or waits for its line.
+write               the write carries a store line, an exclusive write or a
+                    stack spill of the CTA
+instruction refill  never. A kill stops fetch, the response to a fetch of a
+                    killed warp is dropped, and no warp of the CTA waits for a
+                    refill.
+=================== ===========================================================
+
+The CTA is released in the cycle in which the launch unit frees the last of
+its warp slots on the warp-free port of a sub-core. Each warp slot returns its
+register granules in the cycle in which it is freed, and the shared-memory
+range returns no later than the first warp slot. The release is internal.
+From outside, STATUS[4:0] drops only when the CTA slot is freed, which also
+waits for room in the record and completion queues. The drain checker of the
+testbench measures every drain and prints the largest of a run as ``drain max
+N cycles`` at the end of the simulation.
+
 5.3 Error record
 ----------------
 

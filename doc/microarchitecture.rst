@@ -333,6 +333,16 @@ reader holds slots and never execution resources. Every warp slot carries an
 epoch that increments when the slot is freed, and write-back drops results
 with a stale epoch.
 
+The release engine takes one finished CTA at a time. It returns the
+shared-memory range when it starts, and then frees one warp slot per cycle in
+every sub-core, each with its register granules. A CTA whose fullest sub-core
+holds n of its warps is therefore released n + 2 cycles after its drain ends,
+unless other finished CTAs are ahead of it. The drain bound of the interface
+specification (section 5.2) is checked at the top level by ``oc_drain_chk``,
+which times each killed CTA from its last AXI response to the free of its
+last warp slot. The launch unit test times the launch unit's share, from the
+last cycle in which a warp of the CTA is busy.
+
 7.4 Cache maintenance
 ---------------------
 

@@ -290,6 +290,16 @@ module oc_launch_tb
   int ev_issued;
   int ev_hits;
 
+  // drain of killed CTAs
+  localparam int DRAIN_LIMIT = 64;
+  logic        slow_drain;
+  logic        kill_seen  [OC_CTA_SLOTS];
+  logic        drain_open [OC_CTA_SLOTS];
+  logic        freed_now  [OC_CTA_SLOTS];
+  longint      drain_start[OC_CTA_SLOTS];
+  int          drain_max;
+  int          drain_count;
+
   initial begin
     foreach (gran_owner[s, g]) gran_owner[s][g] = -1;
     foreach (smem_owner[g]) smem_owner[g] = -1;
@@ -307,7 +317,65 @@ module oc_launch_tb
     split_seen     = 2'd1;
     ev_issued      = 0;
     ev_hits        = 0;
+    slow_drain     = 1'b0;
+    drain_max      = 0;
+    drain_count    = 0;
+    foreach (kill_seen[c]) begin
+      kill_seen[c]   = 1'b0;
+      drain_open[c]  = 1'b0;
+      freed_now[c]   = 1'b0;
+      drain_start[c] = 0;
+    end
   end
+
+  // Work that a killed warp still has in flight, standing in for the other
+  // units. A shared atomic's remaining passes are aborted, a refill is dropped
+  // when it returns, and a load or store waits for its AXI response.
+  function automatic int unsigned drain_hold();
+    if (!slow_drain) return $urandom_range(40, 1);
+    case ($urandom_range(4))
+      0: return 0;
+      1: return $urandom_range(4, 1);
+      2: return $urandom_range(400, 200);
+      3: return $urandom_range(300, 100);
+      default: return $urandom_range(60, 1);
+    endcase
+  endfunction
+
+  // The drain is timed from the later of the kill and the last cycle in which
+  // a warp of the CTA was busy, which stands in for its last AXI response, to
+  // the free of its last warp.
+  function automatic void sample_drain();
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      logic busy_any;
+      logic live_any;
+      busy_any = 1'b0;
+      live_any = 1'b0;
+      for (int s = 0; s < NUM_SUBCORES; s++) begin
+        for (int w = 0; w < WARP_SLOTS; w++) begin
+          if (warp[s][w].live && warp[s][w].cta == c) begin
+            live_any = 1'b1;
+            if (sc_lc_warp_busy_i[s][w]) busy_any = 1'b1;
+          end
+        end
+      end
+      if (lc_all_kill_l[c] && !kill_seen[c]) begin
+        drain_open[c]  = 1'b1;
+        drain_start[c] = cycle;
+      end
+      kill_seen[c] = lc_all_kill_l[c];
+      if (drain_open[c] && busy_any) drain_start[c] = cycle;
+      if (drain_open[c] && freed_now[c] && !live_any) begin
+        int drain;
+        drain = int'(cycle - drain_start[c]);
+        drain_open[c] = 1'b0;
+        drain_count++;
+        if (drain > drain_max) drain_max = drain;
+        if (drain > DRAIN_LIMIT) fail($sformatf("CTA slot %0d drained in %0d cycles", c, drain));
+      end
+      freed_now[c] = 1'b0;
+    end
+  endfunction
 
   function automatic int find_warp_sc(int unsigned tag, int unsigned cta_warp, output int slot);
     for (int s = 0; s < NUM_SUBCORES; s++) begin
@@ -397,6 +465,7 @@ module oc_launch_tb
       end
       if (l1_lc_hit_m) ev_hits++;
       if (lc_l1_zero_valid_l && l1_lc_zero_ready_m) smem_rows[lc_l1_zero_row_l]++;
+      sample_drain();
       if (lc_all_cta_cfg_valid_l) sample_cfg();
       if (m_axis_done_tvalid && m_axis_done_tready) sample_done(m_axis_done_tdata);
       if (lc_l1_inval_req_l && l1_inval_delay < 0 && !l1_lc_inval_done_m) begin
@@ -416,7 +485,7 @@ module oc_launch_tb
       for (int s = 0; s < NUM_SUBCORES; s++) begin
         for (int w = 0; w < WARP_SLOTS; w++) begin
           if (warp[s][w].live && lc_all_kill_l[warp[s][w].cta] && warp[s][w].idle_at == 0) begin
-            warp[s][w].idle_at = cycle + $urandom_range(40, 1);
+            warp[s][w].idle_at = cycle + drain_hold();
           end
         end
       end
@@ -536,6 +605,7 @@ module oc_launch_tb
     if (gran_owner[s][g] == s * WARP_SLOTS + w) gran_owner[s][g] = -1;
     for (int g = 0; g < ARRAY_KB; g++) if (smem_owner[g] == warp[s][w].cta) smem_owner[g] = -1;
     warp[s][w].live = 1'b0;
+    freed_now[warp[s][w].cta] = 1'b1;
     epoch[s][w]++;
   endfunction
 

@@ -19,6 +19,11 @@ function automatic void reset_models();
   split_seen     = 2'd1;
   l1_inval_delay = -1;
   ic_inval_delay = -1;
+  foreach (drain_open[c]) begin
+    kill_seen[c]  = 1'b0;
+    drain_open[c] = 1'b0;
+    freed_now[c]  = 1'b0;
+  end
 endfunction
 
 task automatic idle_inputs();
@@ -603,6 +608,149 @@ task automatic test_backpressure();
 endtask
 
 // ==========================================================================
+// Slow drains
+// ==========================================================================
+
+// Killed warps keep loads, stores, refills and shared atomics in flight for
+// up to 400 cycles, beside CTAs that finish cleanly.
+task automatic test_drain_slow();
+  desc_t     d       [4];
+  desc_t     clean;
+  oc_fault_t f;
+  int        warps;
+  slow_drain = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    d[i]         = rand_desc(32, 1024, 1);
+    d[i].threads = (NUM_WARPS >= 16) ? 8 * 32 : 2 * 32;
+    d[i].nregs   = 8;
+    launch_desc(d[i], 1'b0, 0);
+  end
+  clean = rand_desc(128, 1024, 1);
+  launch_desc(clean, 1'b1, 300);
+  for (int i = 0; i < 4; i++) wait_started(d[i].tag);
+  warps = (d[0].threads + 31) / 32;
+
+  // faults from a sub-core, the load-store unit, and two at once
+  f = make_fault(d[0].tag, warps - 1, 9, OC_CAUSE_ILLEGAL, 30, 32'h0000_0010);
+  fault_q[f.sc].push_back(f);
+  expect_fault(d[0].tag, OC_CAUSE_ILLEGAL, warps - 1, 30, 32'h0000_0010);
+  repeat ($urandom_range(20)) @(negedge clk);
+  lsu_q.push_back(make_fault(d[1].tag, 0, 4, OC_CAUSE_DECERR, 6, 32'hFFFF_0000));
+  expect_fault(d[1].tag, OC_CAUSE_DECERR, 0, 6, 32'hFFFF_0000);
+  f = make_fault(d[2].tag, 1, 2, OC_CAUSE_MISALIGNED, 12, 32'h0000_0001);
+  fault_q[f.sc].push_back(f);
+  expect_fault(d[2].tag, OC_CAUSE_MISALIGNED, 1, 12, 32'h0000_0001);
+  apb_write(OC_REG_KILL_TAG, d[3].tag);
+  expect_fault(d[3].tag, OC_CAUSE_KILLED, 0, 0, 0);
+  check_results("slow drain");
+  slow_drain = 1'b0;
+endtask
+
+// The completion stream is held and the record queue is full while a CTA
+// drains. Its warps are freed, and only its slot waits.
+task automatic test_drain_blocked();
+  desc_t       d;
+  beats_t      b;
+  int unsigned fault_tag;
+  int          popped;
+  oc_fault_t   f;
+  for (int i = 0; i < 16; i++) begin
+    d = rand_desc(64, 0, 1);
+    b = build_beats(d);
+    b[0][49:43] = 7'd0;
+    launch(b, 1'b1, 10);
+  end
+  wait_all_done();
+  apb_expect(OC_REG_ERR_COUNT, 32'd16, "ERR_COUNT with the queue full");
+  done_ready_pct = 0;
+  slow_drain     = 1'b1;
+
+  d              = rand_desc(96, 2048, 1);
+  fault_tag      = d.tag;
+  launch_desc(d, 1'b0, 0);
+  wait_started(fault_tag);
+  f = make_fault(fault_tag, 0, 3, OC_CAUSE_ADDR_RANGE, 8, 32'h0000_0F00);
+  lsu_q.push_back(f);
+  expect_fault(fault_tag, OC_CAUSE_ADDR_RANGE, 0, 8, 32'h0000_0F00);
+  repeat (500) @(negedge clk);
+  for (int s = 0; s < NUM_SUBCORES; s++) begin
+    for (int w = 0; w < WARP_SLOTS; w++) begin
+      if (warp[s][w].live && warp[s][w].tag == fault_tag) fail("blocked drain kept a warp");
+    end
+  end
+  foreach (smem_owner[g]) begin
+    if (smem_owner[g] >= 0) fail("blocked drain kept its shared memory");
+  end
+  if (received.exists(fault_tag)) fail("completion sent with the stream held");
+  apb_expect(OC_REG_ERR_COUNT, 32'd16, "ERR_COUNT while the slot waits");
+
+  // one record read makes room, then the stream opens
+  apb_write(OC_REG_ERR_POP, 32'h0);
+  repeat (20) @(negedge clk);
+  if (received.exists(fault_tag)) fail("completion sent with the stream held");
+  done_ready_pct = 60;
+  wait_done(fault_tag);
+  slow_drain = 1'b0;
+  popped     = 0;
+  foreach (expected[t]) begin
+    if (popped < 1 && expected[t].status == OC_DONE_REJECTED) begin
+      expected[t].has_record = 1'b0;
+      popped++;
+    end
+  end
+  check_results("drain with queues full");
+endtask
+
+// A kill lands while warps wait at a barrier. The waiting warps are released
+// once and freed, and the next CTA in the slot finds the barrier empty.
+task automatic test_kill_at_barrier();
+  desc_t          d;
+  desc_t          next;
+  oc_bar_arrive_t a;
+  int             rel_before[2];
+  d         = rand_desc(32, 0, 1);
+  d.threads = (NUM_WARPS >= 4) ? 4 * 32 : 2 * 32;
+  launch_desc(d, 1'b0, 0);
+  wait_started(d.tag);
+  for (int i = 0; i < 2; i++) rel_before[i] = releases_of(d.tag, i);
+  a = make_arrival(d.tag, 0, 5, 0, 32);
+  bar_q[a.sc].push_back(a);
+  repeat (6) @(negedge clk);
+  if (NUM_WARPS >= 4) begin
+    a = make_arrival(d.tag, 1, 5, 0, 32);
+    bar_q[a.sc].push_back(a);
+    repeat (6) @(negedge clk);
+  end
+  if (releases_of(d.tag, 0) != rel_before[0]) fail("barrier released before the kill");
+  apb_write(OC_REG_KILL_TAG, d.tag);
+  expect_fault(d.tag, OC_CAUSE_KILLED, 0, 0, 0);
+  repeat (4) @(negedge clk);
+  if (releases_of(d.tag, 0) >= 0 && releases_of(d.tag, 0) != rel_before[0] + 1) begin
+    fail("waiting warp not released once by the kill");
+  end
+  check_results("kill at a barrier");
+
+  // same barrier in the next CTA: one phase with every warp
+  next         = rand_desc(32, 0, 1);
+  next.threads = 2 * 32;
+  launch_desc(next, 1'b0, 0);
+  wait_started(next.tag);
+  for (int i = 0; i < 2; i++) rel_before[i] = releases_of(next.tag, i);
+  a = make_arrival(next.tag, 0, 5, 0, 32);
+  bar_q[a.sc].push_back(a);
+  repeat (6) @(negedge clk);
+  if (releases_of(next.tag, 0) != rel_before[0]) fail("stale barrier count after a kill");
+  a = make_arrival(next.tag, 1, 5, 0, 32);
+  bar_q[a.sc].push_back(a);
+  repeat (6) @(negedge clk);
+  for (int i = 0; i < 2; i++) begin
+    if (releases_of(next.tag, i) != rel_before[i] + 1) fail("barrier after a kill not released");
+  end
+  release_cta(next.tag);
+  check_results("barrier after a kill");
+endtask
+
+// ==========================================================================
 // Reset in the middle of traffic
 // ==========================================================================
 
@@ -649,8 +797,13 @@ initial begin
   test_barriers();
   test_split();
   test_backpressure();
+  test_drain_slow();
+  test_drain_blocked();
+  if ($test$plusargs("kill_at_barrier")) test_kill_at_barrier();
   test_random_good(20, 1);
   test_reset_mid_traffic();
+  $display("drain max %0d cycles over %0d killed CTAs, last busy warp to last warp freed",
+           drain_max, drain_count);
   if (errors == 0) $display("PASS oc_launch_tb seed %0d", seed);
   else $display("FAIL oc_launch_tb seed %0d: %0d errors", seed, errors);
   $finish;

@@ -31,9 +31,19 @@ test-launch: $(LAUNCH_BUILD)/full/Voc_launch_tb $(LAUNCH_BUILD)/pnr/Voc_launch_t
 	  for seed in $(LAUNCH_SEEDS); do \
 	    $(LAUNCH_BUILD)/$$config/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      +seed=$$seed >$(LAUNCH_BUILD)/$$config/seed$$seed.log; \
-	    grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/$$config/seed$$seed.log | tail -5; \
+	    grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/$$config/seed$$seed.log | tail -5; \
 	    grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/$$config/seed$$seed.log || exit 1; \
 	  done; \
 	done
 
 UNIT_TESTS += test-launch
+
+# A kill while warps wait at a barrier, then the same barrier in the next CTA
+.PHONY: test-launch-barrier-kill
+test-launch-barrier-kill: $(LAUNCH_BUILD)/full/Voc_launch_tb
+	$(LAUNCH_BUILD)/full/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  +kill_at_barrier >$(LAUNCH_BUILD)/full/barrier_kill.log; \
+	grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/full/barrier_kill.log | tail -5; \
+	grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/full/barrier_kill.log
+
+UNIT_TESTS += test-launch-barrier-kill
