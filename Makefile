@@ -46,6 +46,7 @@ elab-%:
 # ---- tests ----
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/model.mk)
+include $(wildcard dv/model/rand.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)

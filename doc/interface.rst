@@ -45,9 +45,13 @@ takes effect two clock edges after ``rst_n`` rises.
 
 While the internal reset is asserted, ``s_axis_cta_tready``,
 ``m_axis_done_tvalid``, every AXI valid output, ``m_axi_rready``,
-``m_axi_bready`` and ``s_apb_pready`` are low, so no port transfers. From the
-first cycle after the internal reset ends, a descriptor beat and an APB
-access are accepted. A reset in the middle of traffic abandons every
+``m_axi_bready`` and ``s_apb_pready`` are low, so no port transfers.
+``s_axis_cta_tready`` and ``s_apb_pready`` come from a flop that the reset
+clears and the first clock edge after the internal reset sets, so both are
+also low in the first cycle after the internal reset ends. A descriptor beat
+presented in that cycle is taken in the next one. An APB access whose setup
+phase falls in that cycle completes in its access phase without a wait
+state. A reset in the middle of traffic abandons every
 outstanding AXI transaction, so the memory side must be reset together with
 the block.
 
@@ -255,6 +259,37 @@ is sent. Faulting CTAs never change the memory image of other CTAs, because
 every access is checked against the faulting CTA's own windows, and a write
 that the memory rejects invalidates its line in the L1.
 
+Every AXI response that a killed CTA waits for is accepted and used, and none
+is dropped. The CTA is released at most 64 cycles after the later of its kill
+and its last outstanding AXI response. The response of a read is its beat
+with RLAST, and the response of a write is its B. The transactions that
+count for a CTA are listed in the following table.
+
+=================== ===========================================================
+Transaction         Counts for the CTA when
+=================== ===========================================================
+data read           a load, atomic read or stack fill of the CTA to the same
+                    line is pending in the L1 when the RLAST beat arrives. A
+                    load is pending from its acceptance by the L1 until the L1
+                    returns its data. A read that another CTA allocated
+                    therefore counts when a load of the CTA merged into its
+                    MSHR or waits for its line.
+write               the write carries a store line, an exclusive write or a
+                    stack spill of the CTA
+instruction refill  never. A kill stops fetch, the response to a fetch of a
+                    killed warp is dropped, and no warp of the CTA waits for a
+                    refill.
+=================== ===========================================================
+
+The CTA is released in the cycle in which the launch unit frees the last of
+its warp slots on the warp-free port of a sub-core. Each warp slot returns its
+register granules in the cycle in which it is freed, and the shared-memory
+range returns no later than the first warp slot. The release is internal.
+From outside, STATUS[4:0] drops only when the CTA slot is freed, which also
+waits for room in the record and completion queues. The drain checker of the
+testbench measures every drain and prints the largest of a run as ``drain max
+N cycles`` at the end of the simulation.
+
 5.3 Error record
 ----------------
 
@@ -277,8 +312,8 @@ ERR_LANES   [31:0]   lanes that fault with the recorded cause
 
 The registers are 32 bits wide at the byte offsets in the following table.
 Reads of unmapped offsets return zero with ``pslverr`` set, and writes to
-them are ignored with ``pslverr`` set. ``pready`` is always high, so every
-access completes in its access phase. RO registers ignore writes.
+them are ignored with ``pslverr`` set. ``pready`` is high from the second
+cycle after reset, so every access completes in its access phase. RO registers ignore writes.
 
 =========== ============= ====== =========== ====================================================
 Offset      Name          Access Reset       Fields

@@ -498,6 +498,16 @@ reader holds slots and never execution resources. Every warp slot carries an
 epoch that increments when the slot is freed, and write-back drops results
 with a stale epoch.
 
+The release engine takes one finished CTA at a time. It returns the
+shared-memory range when it starts, and then frees one warp slot per cycle in
+every sub-core, each with its register granules. A CTA whose fullest sub-core
+holds n of its warps is therefore released n + 2 cycles after its drain ends,
+unless other finished CTAs are ahead of it. The drain bound of the interface
+specification (section 5.2) is checked at the top level by ``oc_drain_chk``,
+which times each killed CTA from its last AXI response to the free of its
+last warp slot. The launch unit test times the launch unit's share, from the
+last cycle in which a warp of the CTA is busy.
+
 7.4 Cache maintenance
 ---------------------
 
@@ -512,5 +522,6 @@ waiting for them.
 Reset clears every valid bit, counter, queue pointer and state machine. RAM
 contents are not cleared, because registers and shared memory are zeroed at
 admission and cache lines are invalid after reset. No port transfers while
-the block is in reset, and every port accepts a transfer from the first cycle
-after the internal reset ends.
+the block is in reset. The descriptor and APB ports are opened by a flop one
+cycle after the internal reset ends, so the reset net drives flop reset pins
+only and never a ready output.
