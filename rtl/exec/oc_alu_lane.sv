@@ -7,7 +7,13 @@ module oc_alu_lane
 (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic              in_valid,
+    input  logic              in_fp32_valid,
+    input  logic              in_fp16_valid,
+    input  logic              in_int_valid,
+    input  logic              in_misc_valid,
+    input  logic              in_b_one,
+    input  logic              in_c_from_b,
+    input  logic              in_c_neg_zero,
     input  oc_opcode_e        in_opcode,
     input  logic       [ 3:0] in_modifier,
     input  logic       [31:0] in_imm,
@@ -26,37 +32,6 @@ module oc_alu_lane
   localparam logic [15:0] F16_NEG_ZERO = 16'h8000;
   localparam int unsigned HALF_W = 16;
 
-  typedef enum logic [1:0] {
-    SEL_FP32,
-    SEL_FP16,
-    SEL_INT,
-    SEL_MISC
-  } lane_sel_e;
-
-  // --------------------------------------------------------------------------
-  // Decode
-  // --------------------------------------------------------------------------
-
-  lane_sel_e sel_c;
-  logic      fp32_valid_c;
-  logic      fp16_valid_c;
-  logic      int_valid_c;
-  logic      misc_valid_c;
-
-  always_comb begin
-    case (in_opcode)
-      OC_OP_FADD, OC_OP_FMUL, OC_OP_FFMA: sel_c = SEL_FP32;
-      OC_OP_HADD2, OC_OP_HMUL2, OC_OP_HFMA2: sel_c = SEL_FP16;
-      OC_OP_FMIN, OC_OP_FMAX, OC_OP_FSETP, OC_OP_F2I, OC_OP_I2F: sel_c = SEL_MISC;
-      default: sel_c = SEL_INT;
-    endcase
-  end
-
-  assign fp32_valid_c = in_valid && (sel_c == SEL_FP32);
-  assign fp16_valid_c = in_valid && (sel_c == SEL_FP16);
-  assign int_valid_c  = in_valid && (sel_c == SEL_INT);
-  assign misc_valid_c = in_valid && (sel_c == SEL_MISC);
-
   // --------------------------------------------------------------------------
   // FP32 fused multiply-add: FADD is a * 1 + b, FMUL is a * b + (-0)
   // --------------------------------------------------------------------------
@@ -66,22 +41,8 @@ module oc_alu_lane
   logic [31:0] fp32_result_e3;
   logic        fp32_valid_e3;
 
-  always_comb begin
-    case (in_opcode)
-      OC_OP_FADD: begin
-        fp32_b_c = F32_ONE;
-        fp32_c_c = in_b;
-      end
-      OC_OP_FMUL: begin
-        fp32_b_c = in_b;
-        fp32_c_c = F32_NEG_ZERO;
-      end
-      default: begin
-        fp32_b_c = in_b;
-        fp32_c_c = in_c;
-      end
-    endcase
-  end
+  assign fp32_b_c = in_b_one ? F32_ONE : in_b;
+  assign fp32_c_c = in_c_from_b ? in_b : (in_c_neg_zero ? F32_NEG_ZERO : in_c);
 
   oc_fma #(
       .EXP_W     (8),
@@ -92,7 +53,7 @@ module oc_alu_lane
       .clk       (clk),
       .rst_n     (rst_n),
       .advance   (1'b1),
-      .in_valid  (fp32_valid_c),
+      .in_valid  (in_fp32_valid),
       .in_a      (in_a),
       .in_b      (fp32_b_c),
       .in_c      (fp32_c_c),
@@ -112,22 +73,8 @@ module oc_alu_lane
 
   assign fp16_a_c = in_a;
 
-  always_comb begin
-    case (in_opcode)
-      OC_OP_HADD2: begin
-        fp16_b_c = {F16_ONE, F16_ONE};
-        fp16_c_c = in_b;
-      end
-      OC_OP_HMUL2: begin
-        fp16_b_c = in_b;
-        fp16_c_c = {F16_NEG_ZERO, F16_NEG_ZERO};
-      end
-      default: begin
-        fp16_b_c = in_b;
-        fp16_c_c = in_c;
-      end
-    endcase
-  end
+  assign fp16_b_c = in_b_one ? {F16_ONE, F16_ONE} : in_b;
+  assign fp16_c_c = in_c_from_b ? in_b : (in_c_neg_zero ? {F16_NEG_ZERO, F16_NEG_ZERO} : in_c);
 
   for (genvar h = 0; h < 2; h++) begin : g_fma16
     oc_fma #(
@@ -139,7 +86,7 @@ module oc_alu_lane
         .clk       (clk),
         .rst_n     (rst_n),
         .advance   (1'b1),
-        .in_valid  (fp16_valid_c),
+        .in_valid  (in_fp16_valid),
         .in_a      (fp16_a_c[h]),
         .in_b      (fp16_b_c[h]),
         .in_c      (fp16_c_c[h]),
@@ -162,7 +109,7 @@ module oc_alu_lane
   oc_int_unit u_int (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (int_valid_c),
+      .in_valid     (in_int_valid),
       .in_opcode    (in_opcode),
       .in_modifier  (in_modifier),
       .in_imm       (in_imm),
@@ -179,7 +126,7 @@ module oc_alu_lane
   oc_fp_misc u_misc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (misc_valid_c),
+      .in_valid     (in_misc_valid),
       .in_opcode    (in_opcode),
       .in_modifier  (in_modifier[2:0]),
       .in_a         (in_a),

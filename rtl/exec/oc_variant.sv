@@ -43,8 +43,11 @@ module oc_variant
     localparam int unsigned LANES = OC_VAR_SLOTS / 4;
     localparam int unsigned DATA_SLOTS = 2 * LANES;
     localparam int unsigned FMA_LATENCY = 6;
+    // The request is registered once before the lanes, so the stage 1
+    // products start from a flop instead of from the collector's dispatch.
+    localparam int unsigned LATENCY = FMA_LATENCY + 1;
     // Credits cover the pipeline plus one cycle of FIFO turnaround
-    localparam int unsigned DEPTH = FMA_LATENCY + 2;
+    localparam int unsigned DEPTH = LATENCY + 2;
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
     localparam logic [63:0] F64_ONE = 64'h3FF0_0000_0000_0000;
     localparam logic [63:0] F64_NEG_ZERO = 64'h8000_0000_0000_0000;
@@ -58,14 +61,12 @@ module oc_variant
     logic [LANES-1:0][63:0] op_a_c;
     logic [LANES-1:0][63:0] op_b_c;
     logic [LANES-1:0][63:0] op_c_c;
-    logic [LANES-1:0]       lane_valid_c;
 
     always_comb begin
       for (int i = 0; i < LANES; i++) begin
-        op_a_c[i]       = {co_var_req_c.a[2*i+1], co_var_req_c.a[2*i]};
-        op_b_c[i]       = {co_var_req_c.b[2*i+1], co_var_req_c.b[2*i]};
-        op_c_c[i]       = {co_var_req_c.c[2*i+1], co_var_req_c.c[2*i]};
-        lane_valid_c[i] = accept_c && co_var_req_c.mask[2*i];
+        op_a_c[i] = {co_var_req_c.a[2*i+1], co_var_req_c.a[2*i]};
+        op_b_c[i] = {co_var_req_c.b[2*i+1], co_var_req_c.b[2*i]};
+        op_c_c[i] = {co_var_req_c.c[2*i+1], co_var_req_c.c[2*i]};
         case (co_var_req_c.opcode)
           OC_OP_DADD: begin
             op_c_c[i] = op_b_c[i];
@@ -74,6 +75,38 @@ module oc_variant
           OC_OP_DMUL: op_c_c[i] = F64_NEG_ZERO;
           default: ;
         endcase
+      end
+    end
+
+    // ---- request register ----
+    logic                    req_valid_e0;
+    ctrl_t                   ctrl_e0;
+    logic  [LANES-1:0][63:0] op_a_e0;
+    logic  [LANES-1:0][63:0] op_b_e0;
+    logic  [LANES-1:0][63:0] op_c_e0;
+    logic  [LANES-1:0]       lane_valid_e0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_valid_e0 <= 1'b0;
+      end else begin
+        req_valid_e0 <= accept_c;
+      end
+    end
+
+    // Payload register needs no reset: it is read only under its valid.
+    always_ff @(posedge clk) begin
+      if (accept_c) begin
+        ctrl_e0 <= ctrl_c;
+        op_a_e0 <= op_a_c;
+        op_b_e0 <= op_b_c;
+        op_c_e0 <= op_c_c;
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < LANES; i++) begin
+        lane_valid_e0[i] = req_valid_e0 && ctrl_e0.mask[2*i];
       end
     end
 
@@ -91,10 +124,10 @@ module oc_variant
           .clk       (clk),
           .rst_n     (rst_n),
           .advance   (1'b1),
-          .in_valid  (lane_valid_c[lane]),
-          .in_a      (op_a_c[lane]),
-          .in_b      (op_b_c[lane]),
-          .in_c      (op_c_c[lane]),
+          .in_valid  (lane_valid_e0[lane]),
+          .in_a      (op_a_e0[lane]),
+          .in_b      (op_b_e0[lane]),
+          .in_c      (op_c_e0[lane]),
           .out_valid (result_valid_e6[lane]),
           .out_result(result_e6[lane])
       );
@@ -108,13 +141,13 @@ module oc_variant
       if (!rst_n) begin
         valid_q <= '0;
       end else begin
-        valid_q <= {valid_q[FMA_LATENCY-2:0], accept_c};
+        valid_q <= {valid_q[FMA_LATENCY-2:0], req_valid_e0};
       end
     end
 
     // Payload registers need no reset: each is enabled only by its own valid.
     always_ff @(posedge clk) begin
-      if (accept_c) ctrl_q[0] <= ctrl_c;
+      if (req_valid_e0) ctrl_q[0] <= ctrl_e0;
       for (int s = 1; s < FMA_LATENCY; s++) begin
         if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
       end
@@ -150,7 +183,7 @@ module oc_variant
         .count    (fifo_count)
     );
 
-    assign inflight = COUNT_W'($countones(valid_q));
+    assign inflight = COUNT_W'($countones({valid_q, req_valid_e0}));
     assign var_co_req_ready_c = (fifo_count + inflight) < COUNT_W'(DEPTH);
 
     always_comb begin
