@@ -321,4 +321,8 @@ descriptor with another split      waits until no CTA is resident and the L1 is
                                    idle, then the L1 is invalidated
 INVALIDATE with fills in flight    the fills serve their loads but install no
                                    line; admission waits until done
+results of several units for one   FP32/INT32 results first, and every other
+register bank                      result is written within the write-back
+                                   bounds of the microarchitecture
+                                   specification, section 5
 ================================== =============================================

@@ -212,10 +212,37 @@ inference build.
 
 Write-back takes results from the FP32/INT32 lanes, the SFU, the variant unit,
 the load-store unit and the launch unit's zeroing. Each bank takes one write
-per cycle. The FP32/INT32 result has priority and every other source waits in
-a small queue with backpressure. An FP64 result writes two banks in one
-cycle. Results whose warp slot was freed or whose epoch is stale are
-dropped.
+per cycle. The two halves of an FP32/INT32 instruction arrive in consecutive
+cycles, lanes 0 to 15 first. The first half is held for one cycle and both
+are written together in the cycle of the second half, which is also the
+cycle in which the scoreboard entry is released. The lanes therefore take a
+bank in at most one of any two consecutive cycles, and in that cycle they
+have priority. Holding the first half was chosen over an ALU result queue
+with a credit, because it needs no backpressure on the fixed-latency lanes
+and leaves the issue-to-dependent-issue latency unchanged, so the FP32
+throughput of the dependent-FMA kernel is kept.
+
+The SFU, variant and load results each wait in a two-entry queue with
+backpressure, and a zeroing row waits at its port. These four sources are
+ranked by a rotating pointer, which stays on the first-ranked source while
+it waits for its bank. That source can be blocked only by the lanes, for at
+most one cycle, so the pointer passes each source in at most two cycles. An
+FP64 result writes two banks in one cycle. Results whose warp slot was freed
+or whose epoch is stale are dropped without a write.
+
+Every write-back source is served within the bounds in the following table.
+A wait is a cycle in which a result is presented and not taken.
+
+=============================== ===============================================
+Source                          Bound
+=============================== ===============================================
+FP32/INT32 lanes                written in the cycle of the second half
+SFU, variant and load return    at most 8 cycles of waiting at the port, and
+                                written at most 23 cycles after the result is
+                                first presented
+Register zeroing                at most 7 cycles of waiting at the port
+Head of a result queue          at most 7 cycles of waiting
+=============================== ===============================================
 
 The dependent-FMA chain at eight warps per sub-core keeps the lanes 90% busy
 when the latency from an issue to the issue of its dependant is at most 16

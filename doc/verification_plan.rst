@@ -86,6 +86,8 @@ kill while a spill is in flight                      not yet: spill not built
 APB kill                                             not yet
 cache invalidate between launches                    not yet at top level
 all L1 splits in both configurations                 test-l1
+FP32/INT32 results for one bank in every cycle       test-writeback
+while SFU, variant, load and zeroing writes wait
 ==================================================== ==============================
 
 4 Targets measured

@@ -69,5 +69,7 @@ bind oc_writeback oc_writeback_chk u_writeback_chk (
     .wb_rf_wr_row_w        (wb_rf_wr_row_w),
     .wb_rf_wr_mask_w       (wb_rf_wr_mask_w),
     .wb_is_release_valid_w (wb_is_release_valid_w),
-    .wb_is_pred_wr_valid_w (wb_is_pred_wr_valid_w)
+    .wb_is_pred_wr_valid_w (wb_is_pred_wr_valid_w),
+    .head_valid_w          (head_valid_w),
+    .head_go_w             (head_go_w)
 );

@@ -189,7 +189,47 @@ module oc_writeback
       alu_wb_rsp_e4.tag.wslot, alu_wb_rsp_e4.tag.epoch, slot_live_q, slot_epoch_q
   );
   assign alu_write_w = alu_alive_w && alu_wb_rsp_e4.tag.rd_wr;
-  assign alu_banks_w = alu_write_w ? OC_RF_BANKS'(1) << alu_wb_rsp_e4.tag.rd_loc.bank : '0;
+
+  // ---- first half held for the second ----
+  // The second half always follows its first in the next cycle, so the two
+  // are written together and the lanes claim a bank in at most every other
+  // cycle. That leaves the queued sources a bank cycle without stalling the
+  // fixed-latency lanes.
+  logic          alu_hold_valid_q;
+  oc_rf_addr_t   alu_hold_loc_q;
+  oc_half_mask_t alu_hold_mask_q;
+  oc_half_data_t alu_hold_data_q;
+  logic          alu_hold_take_w;
+  logic          alu_second_write_w;
+
+  assign alu_hold_take_w    = alu_write_w && !alu_wb_rsp_e4.half;
+  assign alu_second_write_w = alu_write_w && alu_wb_rsp_e4.half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alu_hold_valid_q <= 1'b0;
+    else alu_hold_valid_q <= alu_hold_take_w;
+  end
+
+  // Payload registers need no reset: they are read only under the valid.
+  always_ff @(posedge clk) begin
+    if (alu_hold_take_w) begin
+      alu_hold_loc_q  <= alu_wb_rsp_e4.tag.rd_loc;
+      alu_hold_mask_q <= alu_wb_rsp_e4.mask;
+      alu_hold_data_q <= alu_wb_rsp_e4.data;
+    end
+  end
+
+  logic [OC_RF_BANKS-1:0] alu_first_banks_w;
+  logic [OC_RF_BANKS-1:0] alu_second_banks_w;
+
+  always_comb begin
+    alu_first_banks_w  = '0;
+    alu_second_banks_w = '0;
+    if (alu_hold_valid_q) alu_first_banks_w[alu_hold_loc_q.bank] = 1'b1;
+    if (alu_second_write_w) alu_second_banks_w[alu_wb_rsp_e4.tag.rd_loc.bank] = 1'b1;
+  end
+
+  assign alu_banks_w = alu_first_banks_w | alu_second_banks_w;
 
   always_comb begin
     head_alive_w[SRC_SFU] =
@@ -244,9 +284,12 @@ module oc_writeback
     assign head_go_w[src] = step_go_w[SRC_W'(src)-rotate_q];
   end
 
+  // The rotation stops on a first-ranked source that waits, and the lanes
+  // never claim a bank in two cycles running, so every queued head is
+  // written within a bounded number of cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rotate_q <= '0;
-    else if (head_valid_w != '0) rotate_q <= rotate_q + 1'b1;
+    else if (!step_valid_w[0] || step_go_w[0]) rotate_q <= rotate_q + 1'b1;
   end
 
   // ==========================================================================
@@ -268,7 +311,7 @@ module oc_writeback
                                     : {OC_HALF_LANES'(0), alu_wb_rsp_e4.mask};
     alu_pred_w = alu_wb_rsp_e4.half ? {alu_wb_rsp_e4.pred, OC_HALF_LANES'(0)}
                                     : {OC_HALF_LANES'(0), alu_wb_rsp_e4.pred};
-    alu_data_w = {alu_wb_rsp_e4.data, alu_wb_rsp_e4.data};
+    alu_data_w = {alu_wb_rsp_e4.data, alu_hold_data_q};
 
     for (int lane = 0; lane < OC_LANES; lane++) begin
       sfu_mask_w[lane] = sfu_head_w.mask[lane%OC_SFU_LANES] &&
@@ -296,9 +339,13 @@ module oc_writeback
       wb_rf_wr_data_w[bank]  = '0;
       if (alu_banks_w[bank]) begin
         wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_row_w[bank]   = alu_wb_rsp_e4.tag.rd_loc.row;
-        wb_rf_wr_mask_w[bank]  = alu_mask_w;
-        wb_rf_wr_data_w[bank]  = alu_data_w;
+        wb_rf_wr_row_w[bank] = alu_second_banks_w[bank] ? alu_wb_rsp_e4.tag.rd_loc.row
+                                                         : alu_hold_loc_q.row;
+        wb_rf_wr_mask_w[bank] = {
+          alu_second_banks_w[bank] ? alu_wb_rsp_e4.mask : OC_HALF_LANES'(0),
+          alu_first_banks_w[bank] ? alu_hold_mask_q : OC_HALF_LANES'(0)
+        };
+        wb_rf_wr_data_w[bank] = alu_data_w;
       end else if (head_go_w[SRC_SFU] && head_banks_w[SRC_SFU][bank]) begin
         wb_rf_wr_valid_w[bank] = 1'b1;
         wb_rf_wr_row_w[bank]   = sfu_head_w.tag.rd_loc.row;

@@ -38,3 +38,18 @@ test-collect:
 	$(COLLECT_BUILD)/obj_inference/Voc_collect_tb +seed=4 +cycles=10000 +mode=0 \
 	  +verilator+seed+4 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/inference.log
 	grep -q '^PASS' $(COLLECT_BUILD)/inference.log
+
+UNIT_TESTS += test-writeback
+
+# ---- write-back bound: ALU results flood one bank, both builds ----
+.PHONY: test-writeback
+test-writeback: test-writeback-compute test-writeback-inference
+
+test-writeback-%:
+	@mkdir -p $(COLLECT_BUILD)/writeback-$*
+	$(VERILATOR) $(COLLECT_VLT) $(if $(filter inference,$*),+define+OC_BUILD_INFERENCE) \
+	  --top-module oc_writeback_tb -Mdir $(COLLECT_BUILD)/writeback-$*/obj \
+	  $(COLLECT_RTL) $(COLLECT_DV)/oc_writeback_tb.sv
+	$(COLLECT_BUILD)/writeback-$*/obj/Voc_writeback_tb +seed=8 +cycles=4000 \
+	  +verilator+seed+8 +verilator+rand+reset+2 | tee $(COLLECT_BUILD)/writeback-$*/run.log
+	grep -q '^PASS' $(COLLECT_BUILD)/writeback-$*/run.log
