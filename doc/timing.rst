@@ -101,8 +101,8 @@ layout's hold repair.
 4.1 Execution units
 -------------------
 
-The execution units were synthesized from the working tree after the fixes
-of section 5. The results are given in the following table.
+The execution units were synthesized from the working tree after the first
+round of fixes of section 5. The results are given in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
@@ -137,8 +137,10 @@ port. The oc_sfu_lane row has no request register in front of it.
 
 The other units were synthesized from a copy of the committed tree at
 commit f20fbfc with their default parameters. The buffered timing of
-oc_lsu had not finished when this page was written. The results are given
-in the following table.
+oc_lsu had not finished when this page was written. oc_writeback has changed
+since (the first half of an FP32/INT32 result is held for the second, and
+the rotation over the queued sources stops on a waiting source) and was not
+synthesized again. The results are given in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
@@ -208,15 +210,29 @@ holds all the remaining risk. On oc_variant the late alignment moved the
 worst buffered path from the addend shift (-129 ps) to the slice products
 (-72 ps).
 
-Two changes per unit were tried. The ALU and the FP64 variant still miss
-after buffering, both on stage 1 fed from the request port. The next steps
-are given below.
+After the first round the ALU and the FP64 variant still missed after
+buffering, both on stage 1 fed from the request port. A second round made
+the changes below.
 
-- oc_alu (latency fixed at four): decode the opcode once in oc_alu and send
-  the lanes ready-made operand selects, to take the 175-pin opcode fan-out
-  off the multiplier and alignment inputs.
-- oc_variant: register the request before the FP64 lanes, as was done for
-  the SFU (one more cycle and one more credit).
+- oc_alu, latency still four cycles: the opcode is decoded once in oc_alu.
+  Each lane receives one valid per function (FP32, FP16x2, INT32 and the
+  other FP32 operations) and three operand selects (b is 1.0, c is b, c is
+  -0), so the 175-pin opcode fan-out no longer reaches the multiplier and
+  alignment inputs. The opcode still reaches the INT32 and other FP32
+  units, which do not feed the multiplier.
+- oc_variant, compute build: the request is registered once before the
+  FP64 lanes, after the DADD and DMUL operand swap, so the stage 1 slice
+  products start from a flop. The result queue has one more entry (depth
+  9), which covers the extra cycle with one more credit. The collector's
+  dispatch is unchanged, because the credits are counted inside the unit.
+
+The synthesis runs of oc_alu and of oc_variant (compute) after the second
+round were started from commit 5ccfabf and were stopped during technology
+mapping, after 78 and 66 minutes, without a timing report. No figure for
+the second round exists for either unit, so the table of section 4.1 still
+gives the figures before it, and both units count as missing 400 MHz until
+a run completes. The inference build of oc_variant is not changed by the
+second round and was not synthesized again.
 
 6 Layout
 ========
