@@ -234,6 +234,12 @@ gives the figures before it, and both units count as missing 400 MHz until
 a run completes. The inference build of oc_variant is not changed by the
 second round and was not synthesized again.
 
+oc_alu_lane alone was synthesized from the same commit with the new select
+ports. It has 20,879 cells, +576 ps and +523 ps buffered (+428 ps and
++388 ps before), and its worst path runs from the b-is-1.0 select input into
+the stage 1 addend alignment. This run does not contain the fan-out of the
+selects over sixteen lanes, which only the oc_alu run measures.
+
 6 Layout
 ========
 
