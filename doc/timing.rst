@@ -243,8 +243,8 @@ selects over sixteen lanes, which only the oc_alu run measures.
 One FP64 lane (oc_fma with the parameters of section 3) was synthesized
 from the same commit. It has 29,937 cells, +159 ps and +48 ps buffered. Its
 inputs are ports with the 500 ps input delay of section 2, whereas in
-oc_variant they now come from the request register, so this figure is a
-lower bound for the lane inside the unit, not the unit's figure.
+oc_variant they now come from the request register, so this is not the
+unit's figure.
 
 6 Layout
 ========
