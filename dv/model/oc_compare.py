@@ -51,6 +51,15 @@ def sfu_ok(fn, got, expected):
     return abs(flushed_key(got) - flushed_key(expected)) <= SFU_ULPS[fn]
 
 
+# A "-" field of an expected record accepts any value
+def field(text, base):
+    return None if text == "-" else int(text, base)
+
+
+def record_matches(got, option):
+    return all(want is None or want == value for value, want in zip(got, option))
+
+
 def read_expect(path):
     dones, errs, mems = {}, defaultdict(list), []
     with open(path) as src:
@@ -61,7 +70,7 @@ def read_expect(path):
             if f[0] == "DONE":
                 dones[int(f[1], 16)] = (int(f[2]), int(f[3]))
             elif f[0] == "ERR":
-                errs[int(f[1], 16)].append((int(f[2]), int(f[3]), int(f[4], 16), int(f[5], 16)))
+                errs[int(f[1], 16)].append((field(f[2], 10), int(f[3]), field(f[4], 16), field(f[5], 16)))
             elif f[0] == "MEM":
                 mems.append((int(f[1], 16), int(f[2], 16), f[3]))
     return dones, errs, mems
@@ -112,7 +121,7 @@ def compare(expect_path, result_path):
         got = errs.get(tag, [])
         if len(got) != 1:
             problems.append("CTA %08x: %d error records, expected 1" % (tag, len(got)))
-        elif got[0] not in options:
+        elif not any(record_matches(got[0], option) for option in options):
             problems.append("CTA %08x: record warp %d cause %d pc %08x lanes %08x matches no warp's first fault %s"
                             % ((tag,) + got[0] + (options,)))
     for tag in errs:

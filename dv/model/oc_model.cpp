@@ -38,11 +38,28 @@ struct CheckRegion {
   uint32_t owner = 0;
 };
 
+// One testbench step: a descriptor, or a host action between descriptors
+struct Step {
+  enum Kind { kDesc, kSync, kWord, kInvalidate } kind = kDesc;
+  std::vector<uint64_t> beats;
+  uint64_t addr = 0;
+  uint32_t value = 0;
+  bool after_reset = false;
+};
+
+struct Kill {
+  uint64_t cycle;
+  uint32_t tag;
+};
+
 struct RunFile {
   Config cfg;
   Memory mem;
   std::vector<AxiError> errors;
-  std::vector<std::vector<uint64_t>> descs;
+  std::vector<Step> steps;
+  std::vector<Kill> kills;
+  bool synced = false;
+  bool after_reset = false;
   std::vector<CheckRegion> checks;
   std::vector<Kernel> kernels;
   std::vector<std::string> plusargs;
@@ -162,7 +179,7 @@ uint64_t special_f64(Random& r) {
   }
 }
 
-void fill(RunFile& run, uint64_t addr, uint64_t count, const std::string& kind, uint64_t arg,
+void fill(Memory& mem, uint64_t addr, uint64_t count, const std::string& kind, uint64_t arg,
           const std::string& where) {
   Random r(arg);
   for (uint64_t i = 0; i < count; i++) {
@@ -183,8 +200,8 @@ void fill(RunFile& run, uint64_t addr, uint64_t count, const std::string& kind, 
     } else if (kind == "f64") {
       if (i % 2 == 0) {
         uint64_t d = special_f64(r);
-        run.mem.write(a, uint32_t(d));
-        if (i + 1 < count) run.mem.write(a + 4, uint32_t(d >> 32));
+        mem.write(a, uint32_t(d));
+        if (i + 1 < count) mem.write(a + 4, uint32_t(d >> 32));
       }
       continue;
     } else if (kind == "angle") {
@@ -198,7 +215,7 @@ void fill(RunFile& run, uint64_t addr, uint64_t count, const std::string& kind, 
     } else {
       fail(where, "unknown fill kind '" + kind + "'");
     }
-    run.mem.write(a, v);
+    mem.write(a, v);
   }
 }
 
@@ -288,6 +305,30 @@ void apply_config(Config& cfg, const std::string& name, const std::string& where
   cfg.inference = name == "full-inference";
 }
 
+// Memory statements after the first sync are host writes made at that point
+Memory& memory_target(RunFile& run, Memory& staged) { return run.synced ? staged : run.mem; }
+
+void stage_writes(RunFile& run, const Memory& staged) {
+  std::vector<std::pair<uint64_t, uint32_t>> words(staged.words().begin(), staged.words().end());
+  std::sort(words.begin(), words.end());
+  for (auto& w : words) {
+    Step step;
+    step.kind = Step::kWord;
+    step.addr = w.first * 4;
+    step.value = w.second;
+    step.after_reset = run.after_reset;
+    run.steps.push_back(step);
+  }
+}
+
+void add_step(RunFile& run, Step::Kind kind, std::vector<uint64_t> beats = {}) {
+  Step step;
+  step.kind = kind;
+  step.beats = std::move(beats);
+  step.after_reset = run.after_reset;
+  run.steps.push_back(step);
+}
+
 RunFile read_run(const std::string& path, const std::string& hexdir) {
   RunFile run;
   std::ifstream in(path);
@@ -315,6 +356,13 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
         if (!run.cfg.exclusive_monitor) run.plusargs.push_back("+no_excl");
       } else if (t[1] == "step_limit") {
         run.cfg.step_limit = number(t[2], where);
+      } else if (t[1] == "kill_steps") {
+        run.cfg.kill_steps = number(t[2], where);
+      } else if (t[1] == "bar_watchdog") {
+        run.cfg.bar_watchdog = number(t[2], where) != 0;
+        run.plusargs.push_back("+bar_watchdog=" + std::to_string(number(t[2], where)));
+      } else if (t[1] == "error_write_keeps") {
+        run.cfg.error_write_keeps = number(t[2], where) != 0;
       } else {
         fail(where, "unknown setting '" + t[1] + "'");
       }
@@ -325,21 +373,33 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       else if (hex[0] != '/') hex = rundir + "/" + hex;
       std::vector<uint64_t> words = read_hex(hex, where);
       uint64_t base = number(t[2], where);
+      Memory staged;
+      Memory& mem = memory_target(run, staged);
       for (size_t i = 0; i < words.size(); i++) {
-        run.mem.write(base + 8 * i, uint32_t(words[i]));
-        run.mem.write(base + 8 * i + 4, uint32_t(words[i] >> 32));
+        mem.write(base + 8 * i, uint32_t(words[i]));
+        mem.write(base + 8 * i + 4, uint32_t(words[i] >> 32));
       }
+      stage_writes(run, staged);
       run.kernels.push_back({stem_of(file), base, words.size()});
     } else if (cmd == "words" && t.size() >= 3) {
       uint64_t base = number(t[1], where);
-      for (size_t i = 2; i < t.size(); i++) run.mem.write(base + 4 * (i - 2), uint32_t(number(t[i], where)));
+      Memory staged;
+      Memory& mem = memory_target(run, staged);
+      for (size_t i = 2; i < t.size(); i++) mem.write(base + 4 * (i - 2), uint32_t(number(t[i], where)));
+      stage_writes(run, staged);
     } else if (cmd == "hexwords" && t.size() == 3) {
       uint64_t base = number(t[1], where);
       std::string file = t[2][0] == '/' ? t[2] : rundir + "/" + t[2];
       std::vector<uint64_t> words = read_hex(file, where);
-      for (size_t i = 0; i < words.size(); i++) run.mem.write(base + 4 * i, uint32_t(words[i]));
+      Memory staged;
+      Memory& mem = memory_target(run, staged);
+      for (size_t i = 0; i < words.size(); i++) mem.write(base + 4 * i, uint32_t(words[i]));
+      stage_writes(run, staged);
     } else if (cmd == "fill" && (t.size() == 4 || t.size() == 5)) {
-      fill(run, number(t[1], where), number(t[2], where), t[3], t.size() == 5 ? number(t[4], where) : 0, where);
+      Memory staged;
+      fill(memory_target(run, staged), number(t[1], where), number(t[2], where), t[3],
+           t.size() == 5 ? number(t[4], where) : 0, where);
+      stage_writes(run, staged);
     } else if (cmd == "axierr" && t.size() == 5) {
       AxiError e;
       e.on_read = t[1] == "R" || t[1] == "RW";
@@ -353,11 +413,23 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       if (e.lo % kLineBytes || e.hi % kLineBytes) run.warnings.push_back(where + ": error range is not line aligned");
       run.errors.push_back(e);
     } else if (cmd == "cta") {
-      run.descs.push_back(parse_cta(run, t, where));
+      add_step(run, Step::kDesc, parse_cta(run, t, where));
     } else if (cmd == "desc" && t.size() >= 2) {
       std::vector<uint64_t> beats;
       for (size_t i = 1; i < t.size(); i++) beats.push_back(number(t[i], where));
-      run.descs.push_back(beats);
+      add_step(run, Step::kDesc, beats);
+    } else if (cmd == "sync" && t.size() == 1) {
+      add_step(run, Step::kSync);
+      run.synced = true;
+    } else if (cmd == "invalidate" && t.size() == 1) {
+      add_step(run, Step::kInvalidate);
+    } else if (cmd == "kill" && t.size() == 3) {
+      run.kills.push_back({number(t[2], where), uint32_t(number(t[1], where))});
+    } else if (cmd == "reset" && t.size() == 2) {
+      if (run.after_reset) fail(where, "one reset per run file");
+      run.after_reset = true;
+      run.synced = true;
+      run.plusargs.push_back("+reset_at=" + std::to_string(number(t[1], where)));
     } else if (cmd == "check" && (t.size() == 3 || t.size() == 4)) {
       CheckRegion c;
       c.lo = number(t[1], where);
@@ -403,15 +475,33 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
     }
   }
   {
-    std::ofstream out(outdir + "/desc.txt");
-    char text[32];
-    for (auto& d : run.descs) {
-      for (size_t i = 0; i < d.size(); i++) {
-        std::snprintf(text, sizeof text, "%s%016llx", i ? " " : "", (unsigned long long)d[i]);
-        out << text;
+    // Descriptors one per line; host actions start with @
+    std::ofstream before(outdir + "/desc.txt");
+    std::ofstream after;
+    if (run.after_reset) after.open(outdir + "/desc_after_reset.txt");
+    char text[64];
+    for (auto& step : run.steps) {
+      std::ofstream& out = step.after_reset ? after : before;
+      switch (step.kind) {
+        case Step::kDesc:
+          for (size_t i = 0; i < step.beats.size(); i++) {
+            std::snprintf(text, sizeof text, "%s%016llx", i ? " " : "", (unsigned long long)step.beats[i]);
+            out << text;
+          }
+          out << "\n";
+          break;
+        case Step::kSync: out << "@sync\n"; break;
+        case Step::kInvalidate: out << "@invalidate\n"; break;
+        case Step::kWord:
+          std::snprintf(text, sizeof text, "@word %012llx %08x\n", (unsigned long long)step.addr, step.value);
+          out << text;
+          break;
       }
-      out << "\n";
     }
+  }
+  if (!run.kills.empty()) {
+    std::ofstream out(outdir + "/kills.txt");
+    for (auto& k : run.kills) out << k.cycle << " " << std::hex << k.tag << std::dec << "\n";
   }
   {
     std::ofstream out(outdir + "/errors.txt");
@@ -439,11 +529,33 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
     for (auto& p : run.plusargs) args << p << "\n";
   }
 
-  // every descriptor, in stream order
+  // every descriptor and host write, in stream order
   Simulator sim(run.cfg, run.mem, run.errors);
   std::vector<CtaResult> results;
+  std::set<uint64_t> undefined_lines;
+  bool reset_done = false;
   std::ofstream log(outdir + "/model.log");
-  for (auto& beats : run.descs) {
+  for (size_t index = 0; index <= run.steps.size(); index++) {
+    // A reset leaves every line that a CTA before it may have written undefined
+    const bool at_end = index == run.steps.size();
+    if (run.after_reset && !reset_done && (at_end || run.steps[index].after_reset)) {
+      reset_done = true;
+      for (auto& r : results) undefined_lines.insert(r.touched_lines.begin(), r.touched_lines.end());
+      for (uint64_t line : undefined_lines) {
+        for (uint64_t a = line * kLineBytes; a < (line + 1) * kLineBytes; a += 4) {
+          run.mem.write(a, run.mem.read(a), kDerived);
+        }
+      }
+      log << "reset: " << undefined_lines.size() << " lines undefined, earlier CTAs not expected\n";
+      results.clear();
+    }
+    if (at_end) break;
+    const Step& step = run.steps[index];
+    if (step.kind == Step::kWord) run.mem.write(step.addr, step.value);
+    if (step.kind != Step::kDesc) continue;
+    const std::vector<uint64_t>& beats = step.beats;
+    bool killed = false;
+    for (auto& k : run.kills) killed |= !beats.empty() && k.tag == uint32_t(beats[0]);
     CtaResult r;
     r.tag = beats.empty() ? 0 : uint32_t(beats[0]);
     Cause reject = check_descriptor(beats, run.cfg);
@@ -453,10 +565,14 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
       r.faults.push_back({r.tag, 0, 0, reject, 0});
       log << "cta " << std::hex << r.tag << std::dec << " rejected, cause " << reject << "\n";
     } else {
-      r = sim.run_cta(unpack_descriptor(beats));
+      r = sim.run_cta(unpack_descriptor(beats), killed);
       log << "cta " << std::hex << r.tag << std::dec << (r.status == kDoneOk ? " ok" : " fault") << ", "
           << r.steps << " warp instructions, stack depth " << r.max_stack << "\n";
       for (auto& f : r.faults) {
+        if (f.warp == kAnyWarp) {
+          log << "  killed, cause " << f.cause << "\n";
+          continue;
+        }
         log << "  warp " << f.warp << " pc 0x" << std::hex << f.pc_bytes << " cause " << std::dec << f.cause
             << " lanes 0x" << std::hex << f.lanes << std::dec << "\n";
       }
@@ -505,8 +621,12 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
   }
   for (auto& r : results) {
     for (auto& f : r.faults) {
-      std::snprintf(text, sizeof text, "ERR %08x %u %u %08x %08x\n", f.tag, f.warp, unsigned(f.cause), f.pc_bytes,
-                    f.lanes);
+      if (f.warp == kAnyWarp) {
+        std::snprintf(text, sizeof text, "ERR %08x - %u - -\n", f.tag, unsigned(f.cause));
+      } else {
+        std::snprintf(text, sizeof text, "ERR %08x %u %u %08x %08x\n", f.tag, f.warp, unsigned(f.cause), f.pc_bytes,
+                      f.lanes);
+      }
       out << text;
     }
   }

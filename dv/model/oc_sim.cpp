@@ -208,7 +208,7 @@ Cause Simulator::axi_error(uint64_t addr, bool write) const {
 // CTA run
 // ==========================================================================
 
-CtaResult Simulator::run_cta(const Descriptor& desc) {
+CtaResult Simulator::run_cta(const Descriptor& desc, bool killed) {
   Cta cta;
   cta.desc = desc;
   cta.index = ctas_run_++;
@@ -230,17 +230,33 @@ CtaResult Simulator::run_cta(const Descriptor& desc) {
   cta.smem_kinds.assign(cta.smem.size(), kExact);
 
   // round-robin, one instruction per warp
+  const std::string name = "CTA " + std::to_string(desc.tag);
+  bool budget_spent = false;
   for (;;) {
     bool progress = false;
     for (Warp& w : cta.warps) {
       if (w.state != WarpState::kRunning) continue;
       step(cta, w);
       progress = true;
-      if (++cta.result.steps > cfg_.step_limit) {
-        throw std::runtime_error("CTA " + std::to_string(desc.tag) + " ran past the step limit");
-      }
+      if (++cta.result.steps > cfg_.step_limit) throw std::runtime_error(name + " ran past the step limit");
+      if (killed && cta.result.steps >= cfg_.kill_steps) budget_spent = true;
     }
-    if (!progress) break;
+    if (!progress || budget_spent) break;
+  }
+
+  // A killed CTA must still run when its kill arrives, or its outcome would
+  // depend on the kill's timing.
+  bool waiting = false;
+  for (Warp& w : cta.warps) waiting |= w.state == WarpState::kBarrier;
+  if (killed) {
+    if (cta.result.status == kDoneFault) throw std::runtime_error(name + " faults before its kill");
+    if (!budget_spent && !(waiting && !cfg_.bar_watchdog)) throw std::runtime_error(name + " ends before its kill");
+    cta.result.faults.push_back({desc.tag, kAnyWarp, 0, kCauseKilled, 0});
+    cta.result.status = kDoneFault;
+    return cta.result;
+  }
+  if (waiting && !cfg_.bar_watchdog && cta.result.status != kDoneFault) {
+    throw std::runtime_error(name + " waits at a barrier for ever with the watchdog off");
   }
 
   // warps left waiting with nothing else running: the watchdog fires
@@ -478,6 +494,7 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
     uint64_t phys = d.gwin[in.sub].base + offset[l];
     mem_.write(phys, value, kind);
     cta.result.written_lines.insert(phys / kLineBytes);
+    cta.result.touched_lines.insert(phys / kLineBytes);
   };
 
   for (int l = 0; l < kLanes; l++) {
@@ -515,8 +532,9 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
 
 // Memory effects of a global instruction that a bus error faults. A load
 // writes no register. A store's other lines are written, and the words on its
-// failed lines are left to the slave. The outcome of an atomic's lines is not
-// specified, so none of its words is compared.
+// failed lines are left to the slave, which keeps them unchanged when the run
+// file says that the testbench memory drops rejected writes. The outcome of an
+// atomic's lines is not specified, so none of its words is compared.
 void Simulator::bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t exec, uint32_t failed,
                                  const uint32_t* offset) {
   const Descriptor& d = cta.desc;
@@ -524,12 +542,13 @@ void Simulator::bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t ex
   for (int l = 0; l < kLanes; l++) {
     if (!(exec & lane_bit(l))) continue;
     uint64_t phys = d.gwin[in.sub].base + offset[l];
+    cta.result.touched_lines.insert(phys / kLineBytes);
     if (in.opcode == kOpSt && !(failed & lane_bit(l))) {
       mem_.write(phys, w.regs[in.rb][l], w.kinds[in.rb][l]);
 
       // With one warp the faulting store has surely issued, so its lines count as certain
       if (cta.warps.size() > 1) cta.result.written_lines.insert(phys / kLineBytes);
-    } else {
+    } else if (!(in.opcode == kOpSt && cfg_.error_write_keeps)) {
       mem_.write(phys, mem_.read(phys), kDerived);
     }
   }

@@ -80,7 +80,10 @@ struct Config {
   bool inference = false;
   unsigned stack_entries = 8;
   bool exclusive_monitor = true;
+  bool bar_watchdog = true;
+  bool error_write_keeps = false;
   uint64_t step_limit = 20000000;
+  uint64_t kill_steps = 100000;
 };
 
 // ---- descriptor ----
@@ -131,6 +134,9 @@ class Memory {
 };
 
 // ---- results ----
+// A record whose warp is kAnyWarp accepts any warp, PC and lanes
+constexpr unsigned kAnyWarp = 0xFFFFFFFFu;
+
 struct FaultRecord {
   uint32_t tag;
   unsigned warp;
@@ -147,6 +153,7 @@ struct CtaResult {
   uint64_t steps = 0;
   unsigned max_stack = 1;  // deepest SIMT stack of any warp
   std::unordered_set<uint64_t> written_lines;
+  std::unordered_set<uint64_t> touched_lines;  // every line a store may have reached
 };
 
 // ---- warp and CTA state ----
@@ -181,7 +188,7 @@ class Simulator {
   Simulator(const Config& cfg, Memory& mem, const std::vector<AxiError>& errors)
       : cfg_(cfg), mem_(mem), errors_(errors) {}
 
-  CtaResult run_cta(const Descriptor& desc);
+  CtaResult run_cta(const Descriptor& desc, bool killed = false);
   std::vector<std::string> warnings;
 
  private:
