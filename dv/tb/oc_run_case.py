@@ -4,8 +4,12 @@
 # ============================================================================
 import argparse
 import os
+import re
 import subprocess
 import sys
+
+DRAIN_LIMIT = 64
+DRAIN_LINE = re.compile(r"drain max (\d+) cycles")
 
 
 def read_lines(path):
@@ -47,6 +51,40 @@ def check_targets(case, stats, config):
     return failures
 
 
+# A case whose model expects a FAULT completion kills a CTA
+def kills_a_cta(expect_path):
+    for line in read_lines(expect_path):
+        fields = line.split()
+        if fields[0] == "DONE" and len(fields) == 4 and fields[2] == "1":
+            return True
+    return False
+
+
+# The drain checker prints its largest drain at the end of the simulation
+def check_drain(drains, expect_path):
+    if drains:
+        worst = max(drains)
+        print("drain after kill, maximum %d cycles (limit %d)" % (worst, DRAIN_LIMIT))
+        if worst > DRAIN_LIMIT:
+            return ["drain of %d cycles exceeds %d" % (worst, DRAIN_LIMIT)]
+        return []
+    if kills_a_cta(expect_path):
+        return ["no drain figure printed, although the case kills a CTA"]
+    return []
+
+
+def simulate(command):
+    drains = []
+    proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    for line in proc.stdout:
+        sys.stdout.write(line)
+        match = DRAIN_LINE.search(line)
+        if match:
+            drains.append(int(match.group(1)))
+    sys.stdout.flush()
+    return proc.wait(), drains
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -65,20 +103,26 @@ def main():
         "+desc=" + os.path.join(case_dir, "desc.txt"),
         "+dump=" + os.path.join(case_dir, "dump.txt"),
     ]
-    if os.path.exists(os.path.join(case_dir, "errors.txt")):
-        plusargs.append("+errors=" + os.path.join(case_dir, "errors.txt"))
+    for name, plusarg in (("errors.txt", "errors"), ("kills.txt", "kills"),
+                          ("desc_after_reset.txt", "desc_after_reset")):
+        if os.path.exists(os.path.join(case_dir, name)):
+            plusargs.append("+%s=%s" % (plusarg, os.path.join(case_dir, name)))
     plusargs += read_lines(os.path.join(case_dir, "plusargs.txt"))
 
+    # A stale result file must never be compared
+    if os.path.exists(out):
+        os.remove(out)
     print("run:", binary, " ".join(plusargs), flush=True)
-    proc = subprocess.run([binary] + plusargs)
-    if proc.returncode != 0 or not os.path.exists(out):
-        print("FAIL: testbench exited with %d" % proc.returncode)
+    returncode, drains = simulate([binary] + plusargs)
+    if returncode != 0 or not os.path.exists(out):
+        print("FAIL: testbench exited with %d" % returncode)
         return 1
 
-    compare = subprocess.run([sys.executable, os.path.join("dv", "model", "oc_compare.py"),
-                              os.path.join(case_dir, "expect.txt"), out])
+    expect = os.path.join(case_dir, "expect.txt")
+    compare = subprocess.run([sys.executable, os.path.join("dv", "model", "oc_compare.py"), expect, out])
     failures = [] if compare.returncode == 0 else ["results differ from the model"]
     failures += check_targets(args.case, stats_of(out), config)
+    failures += check_drain(drains, expect)
     for failure in failures:
         print("FAIL:", failure)
     if not failures:

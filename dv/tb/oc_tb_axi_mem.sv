@@ -58,6 +58,11 @@ module oc_tb_axi_mem #(
   bit          debug = 1'b0;
   int unsigned max_reads = 1000;
 
+  // Accesses in [slow_lo, slow_hi) answer after slow_lat cycles
+  longint unsigned slow_lo = 0;
+  longint unsigned slow_hi = 0;
+  int unsigned slow_lat = 0;
+
   // Error ranges: reads and writes answered SLVERR (2) or DECERR (3)
   typedef struct {
     longint unsigned lo;
@@ -127,6 +132,7 @@ module oc_tb_axi_mem #(
     bit              excl;
     logic [1:0]      resp;
     bit              excl_ok;
+    longint unsigned line;
   } write_t;
   write_t aw_queue[$];
   typedef struct {
@@ -140,7 +146,8 @@ module oc_tb_axi_mem #(
     return ($urandom_range(99) < pct);
   endfunction
 
-  function automatic longint unsigned latency();
+  function automatic longint unsigned latency(longint unsigned addr);
+    if (addr >= slow_lo && addr < slow_hi) return longint'(slow_lat);
     return longint'($urandom_range(lat_max, lat_min));
   endfunction
 
@@ -187,7 +194,7 @@ module oc_tb_axi_mem #(
         rd.id         = arid;
         rd.addr       = longint'(araddr);
         rd.beats_left = int'(arlen) + 1;
-        rd.ready_at   = cycle + latency();
+        rd.ready_at   = cycle + latency(longint'(araddr));
         rd.excl       = arlock;
         if (arsize != 3'd5 || arburst != 2'b01) protocol_errors++;
         if ((araddr % 128) + (64'(arlen) + 1) * BYTES > 128) protocol_errors++;
@@ -241,6 +248,7 @@ module oc_tb_axi_mem #(
         wr.beats_left = int'(awlen) + 1;
         wr.excl = awlock;
         wr.resp = error_for(longint'(awaddr), 1'b1);
+        wr.line = longint'(awaddr);
         wr.excl_ok = awlock && excl_monitor && excl_addr.exists(awid) &&
             (excl_addr[awid] == longint'(awaddr));
         if (awsize != 3'd5 || awburst != 2'b01) protocol_errors++;
@@ -271,7 +279,7 @@ module oc_tb_axi_mem #(
               br.resp = 2'b01;
               excl_addr.delete(aw_queue[0].id);
             end
-            br.ready_at = cycle + latency();
+            br.ready_at = cycle + latency(aw_queue[0].line);
             b_queue.push_back(br);
             void'(aw_queue.pop_front());
           end

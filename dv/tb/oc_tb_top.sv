@@ -144,8 +144,38 @@ module oc_tb_top;
   // ==========================================================================
 
   typedef logic [63:0] beat_q_t[$];
-  beat_q_t descs[$];
-  beat_q_t descs_after_reset[$];
+
+  // A descriptor, or a host action between descriptors
+  typedef enum int {
+    STEP_DESC,
+    STEP_SYNC,
+    STEP_WORD,
+    STEP_INVALIDATE
+  } step_kind_e;
+
+  class tb_step;
+    step_kind_e      kind;
+    beat_q_t         beats;
+    longint unsigned addr;
+    logic [31:0]     value;
+  endclass
+
+  tb_step steps[$];
+  tb_step steps_after_reset[$];
+
+  typedef struct {
+    longint unsigned cycle;
+    logic [31:0]     tag;
+  } kill_t;
+  kill_t kills[$];
+
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [31:0] info;
+    logic [31:0] pc;
+    logic [31:0] lanes;
+  } record_t;
+  record_t records[$];
 
   typedef struct {
     longint unsigned lo;
@@ -159,8 +189,18 @@ module oc_tb_top;
   longint unsigned max_cycles;
   longint unsigned idle_limit;
   longint unsigned reset_at;
+  bit              reset_in_apb;
   int unsigned     gap_pct;
   int unsigned     done_ready_pct;
+  longint unsigned done_hold_from;
+  longint unsigned done_hold_to;
+  longint unsigned record_from;
+  int unsigned     record_gap;
+  int unsigned     kill_repeat;
+  logic [31:0]     bar_watchdog;
+  logic [31:0]     starve_bound;
+  bit              set_bar_watchdog;
+  bit              set_starve_bound;
   longint unsigned cycle;
   longint unsigned last_progress;
   bit              poll_enable;
@@ -180,7 +220,24 @@ module oc_tb_top;
     $fclose(fd);
   endtask
 
-  // One descriptor per line: hex beats; the last beat on the line gets TLAST
+  typedef string token_q_t[$];
+
+  function automatic token_q_t tokens_of(string line);
+    token_q_t tokens;
+    string token = "";
+    for (int pos = 0; pos <= line.len(); pos++) begin
+      if (pos == line.len() || line[pos] == " " || line[pos] == "\n" || line[pos] == "\t") begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(line[pos])};
+      end
+    end
+    return tokens;
+  endfunction
+
+  // One descriptor per line as hex beats, TLAST on the last; host actions
+  // start with @ (sync, word ADDR VALUE, invalidate)
   task automatic load_descs(string path, bit after_reset);
     int fd;
     string line;
@@ -189,28 +246,42 @@ module oc_tb_top;
     while ($fgets(
         line, fd
     ) > 0) begin
-      beat_q_t beats;
-      int pos = 0;
-      logic [63:0] beat;
-      string token;
-      while (pos < line.len()) begin
-        while (pos < line.len() && (line[pos] == " " || line[pos] == "\n" || line[pos] == "\t"))
-        pos++;
-        if (pos >= line.len()) break;
-        token = "";
-        while (pos < line.len() && !(line[pos] == " " || line[pos] == "\n" || line[pos] == "\t")) begin
-          token = {token, string'(line[pos])};
-          pos++;
+      token_q_t tokens;
+      tb_step step;
+      tokens = tokens_of(line);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      step = new;
+      if (tokens[0] == "@sync") begin
+        step.kind = STEP_SYNC;
+      end else if (tokens[0] == "@invalidate") begin
+        step.kind = STEP_INVALIDATE;
+      end else if (tokens[0] == "@word" && tokens.size() == 3) begin
+        step.kind = STEP_WORD;
+        void'($sscanf(tokens[1], "%h", step.addr));
+        void'($sscanf(tokens[2], "%h", step.value));
+      end else if (tokens[0][0] == "@") begin
+        $fatal(1, "unknown step %s in %s", tokens[0], path);
+      end else begin
+        step.kind = STEP_DESC;
+        foreach (tokens[t]) begin
+          logic [63:0] beat;
+          void'($sscanf(tokens[t], "%h", beat));
+          step.beats.push_back(beat);
         end
-        if (token[0] == "#") break;
-        void'($sscanf(token, "%h", beat));
-        beats.push_back(beat);
       end
-      if (beats.size() > 0) begin
-        if (after_reset) descs_after_reset.push_back(beats);
-        else descs.push_back(beats);
-      end
+      if (after_reset) steps_after_reset.push_back(step);
+      else steps.push_back(step);
     end
+    $fclose(fd);
+  endtask
+
+  // Lines: CYCLE TAG, the tag in hex
+  task automatic load_kills(string path);
+    int fd;
+    kill_t kill;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open kill file %s", path);
+    while ($fscanf(fd, "%d %h", kill.cycle, kill.tag) == 2) kills.push_back(kill);
     $fclose(fd);
   endtask
 
@@ -261,56 +332,99 @@ module oc_tb_top;
   // ==========================================================================
 
   int unsigned descs_sent;
-  bit          driver_enable;
 
-  task automatic drive_descs(bit after_reset);
-    beat_q_t list     [$];
-    bit      accepted;
-    list = after_reset ? descs_after_reset : descs;
-    foreach (list[d]) begin
-      foreach (list[d][b]) begin
-        while ($urandom_range(
-            99
-        ) < gap_pct) begin
-          s_axis_cta_tvalid <= 1'b0;
-          @(posedge clk);
-        end
-        s_axis_cta_tvalid <= 1'b1;
-        s_axis_cta_tdata  <= list[d][b];
-        s_axis_cta_tlast  <= (b == list[d].size() - 1);
-        // tready is sampled half a cycle before the edge that transfers
-        do begin
-          @(negedge clk);
-          accepted = s_axis_cta_tready;
-          @(posedge clk);
-        end while (!accepted);
+  task automatic send_desc(beat_q_t beats, bit first_no_gap);
+    bit accepted;
+    foreach (beats[b]) begin
+      while (!(first_no_gap && b == 0) && $urandom_range(99) < gap_pct) begin
+        s_axis_cta_tvalid <= 1'b0;
+        @(posedge clk);
       end
-      descs_sent++;
+      s_axis_cta_tvalid <= 1'b1;
+      s_axis_cta_tdata  <= beats[b];
+      s_axis_cta_tlast  <= (b == beats.size() - 1);
+      // tready is sampled half a cycle before the edge that transfers
+      do begin
+        @(negedge clk);
+        accepted = s_axis_cta_tready;
+        @(posedge clk);
+      end while (!accepted);
+    end
+    descs_sent++;
+  endtask
+
+  // Write CTRL.INVALIDATE and wait until it reads back zero
+  task automatic invalidate_caches();
+    logic [31:0] value;
+    apb_write(OC_REG_CTRL, 32'h1);
+    do begin
+      apb_read(OC_REG_CTRL, value);
+    end while (value[0]);
+  endtask
+
+  // The first descriptor after a reset goes out in the first cycle, without a gap
+  task automatic drive_descs(bit after_reset);
+    tb_step list[$];
+    bit first;
+    list  = after_reset ? steps_after_reset : steps;
+    first = after_reset;
+    foreach (list[i]) begin
+      if (list[i].kind == STEP_DESC) begin
+        send_desc(list[i].beats, first);
+        first = 1'b0;
+        continue;
+      end
+      s_axis_cta_tvalid <= 1'b0;
+      s_axis_cta_tlast  <= 1'b0;
+      case (list[i].kind)
+        STEP_SYNC: while (dones.size() < descs_sent) @(posedge clk);
+        STEP_WORD: u_mem.write_word(list[i].addr, list[i].value);
+        default:   invalidate_caches();
+      endcase
     end
     s_axis_cta_tvalid <= 1'b0;
     s_axis_cta_tlast  <= 1'b0;
   endtask
+
+  function automatic int unsigned descs_in(bit after_reset);
+    int unsigned count = 0;
+    if (after_reset) begin
+      foreach (steps_after_reset[i]) count += (steps_after_reset[i].kind == STEP_DESC);
+    end else begin
+      foreach (steps[i]) count += (steps[i].kind == STEP_DESC);
+    end
+    return count;
+  endfunction
 
   // ==========================================================================
   // Completion monitor
   // ==========================================================================
 
   logic [63:0] dones[$];
+  bit done_tags[logic [31:0]];
 
+  // tready is held low over the hold window, otherwise random
   always @(posedge clk) begin
     if (rst_n && m_axis_done_tvalid && m_axis_done_tready) begin
       dones.push_back(m_axis_done_tdata);
+      done_tags[m_axis_done_tdata[31:0]] = 1'b1;
       last_progress <= cycle;
     end
-    m_axis_done_tready <= ($urandom_range(99) < done_ready_pct);
+    m_axis_done_tready <= ($urandom_range(99) < done_ready_pct) &&
+        !(cycle >= done_hold_from && cycle < done_hold_to);
   end
 
   // ==========================================================================
   // APB driver
   // ==========================================================================
 
+  // Several processes share the APB driver, one transfer at a time
+  bit apb_busy;
+
   task automatic apb_transfer(logic write, logic [11:0] addr, logic [31:0] wdata,
                               output logic [31:0] rdata);
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -326,6 +440,7 @@ module oc_tb_top;
     // One idle cycle between transfers, so the next setup phase never shares
     // a time step with this deassertion.
     @(posedge clk);
+    apb_busy = 1'b0;
   endtask
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
@@ -358,15 +473,82 @@ module oc_tb_top;
     rst_n <= 1'b1;
   endtask
 
-  // No port may transfer while the block is in reset
+  // No port may transfer while the block is in reset, which lasts two edges
+  // past the rise of rst_n.
+  int unsigned edges_since_reset;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (s_axis_cta_tready || m_axis_done_tvalid || awvalid || wvalid || arvalid) begin
-        $display("TB ERROR: port active during reset");
+    if (!rst_n || edges_since_reset < 2) begin
+      if (s_axis_cta_tready || m_axis_done_tvalid || awvalid || wvalid || arvalid || rready ||
+          bready || pready) begin
+        $display("TB ERROR: port active during reset at cycle %0d", cycle);
         errors++;
       end
     end
+    if (!rst_n) edges_since_reset <= 0;
+    else if (edges_since_reset < 2) edges_since_reset <= edges_since_reset + 1;
   end
+
+  // ==========================================================================
+  // Error records and kills, beside the traffic
+  // ==========================================================================
+
+  bit readers_enable;
+  int unsigned kills_written;
+
+  task automatic read_record(output bit got);
+    logic [31:0] count;
+    record_t record;
+    apb_read(OC_REG_ERR_COUNT, count);
+    got = (count != 0);
+    if (!got) return;
+    apb_read(OC_REG_ERR_TAG, record.tag);
+    apb_read(OC_REG_ERR_INFO, record.info);
+    apb_read(OC_REG_ERR_PC, record.pc);
+    apb_read(OC_REG_ERR_LANES, record.lanes);
+    apb_write(OC_REG_ERR_POP, 32'h0);
+    records.push_back(record);
+  endtask
+
+  // One record per gap, so a full queue holds CTA slots while the reader is slow
+  task automatic record_reader();
+    bit got;
+    while (readers_enable) begin
+      repeat (record_gap) @(posedge clk);
+      if (readers_enable && cycle >= record_from) read_record(got);
+    end
+  endtask
+
+  // A kill written before its CTA is admitted has no effect, so the write is
+  // repeated until the CTA completes.
+  task automatic run_kill(kill_t kill);
+    while (cycle < kill.cycle) @(posedge clk);
+    while (readers_enable && !done_tags.exists(kill.tag)) begin
+      apb_write(OC_REG_KILL_TAG, kill.tag);
+      kills_written++;
+      repeat (kill_repeat) @(posedge clk);
+    end
+  endtask
+
+  task automatic start_background(bit after_reset);
+    readers_enable = 1'b1;
+    fork
+      record_reader();
+    join_none
+    foreach (kills[k]) begin
+      if ((reset_at != 0 && kills[k].cycle >= reset_at) == after_reset) begin
+        fork
+          automatic kill_t kill = kills[k];
+          run_kill(kill);
+        join_none
+      end
+    end
+  endtask
+
+  task automatic write_settings();
+    if (set_bar_watchdog) apb_write(OC_REG_BAR_WATCHDOG, bar_watchdog);
+    if (set_starve_bound) apb_write(OC_REG_STARVE_BOUND, starve_bound);
+  endtask
 
   // ==========================================================================
   // FP32 busy window, sampled through APB
@@ -400,7 +582,7 @@ module oc_tb_top;
 
   task automatic run_and_wait(bit after_reset);
     int unsigned expect_dones;
-    expect_dones = after_reset ? descs_after_reset.size() : descs.size();
+    expect_dones = descs_in(after_reset);
     fork
       drive_descs(after_reset);
     join_none
@@ -409,8 +591,9 @@ module oc_tb_top;
   endtask
 
   task automatic write_results();
-    logic [31:0] count, tag, info, pc, lanes, value;
+    logic [31:0] value;
     longint unsigned counter;
+    bit got;
     string names[6] = '{"cycles", "issued", "fp32_busy", "l1_hit", "l1_miss", "smem_pass"};
 
     foreach (dones[i]) begin
@@ -419,19 +602,18 @@ module oc_tb_top;
       $fdisplay(out_fd, "DONE %08x %0d %0d", done.tag, done.status, done.cause);
     end
 
-    apb_read(OC_REG_ERR_COUNT, count);
-    for (int i = 0; i < int'(count); i++) begin
-      apb_read(OC_REG_ERR_TAG, tag);
-      apb_read(OC_REG_ERR_INFO, info);
-      apb_read(OC_REG_ERR_PC, pc);
-      apb_read(OC_REG_ERR_LANES, lanes);
-      apb_write(OC_REG_ERR_POP, 32'h0);
-      $fdisplay(out_fd, "ERR %08x %0d %0d %08x %08x", tag, info[4:0], info[12:8], pc, lanes);
+    for (int i = 0; i < 64; i++) begin
+      read_record(got);
+      if (!got) break;
     end
     apb_read(OC_REG_ERR_COUNT, value);
     if (value != 0) begin
-      $display("TB ERROR: error records left after popping %0d", count);
+      $display("TB ERROR: %0d error records left after popping", value);
       errors++;
+    end
+    foreach (records[i]) begin
+      $fdisplay(out_fd, "ERR %08x %0d %0d %08x %08x", records[i].tag, records[i].info[4:0],
+                records[i].info[12:8], records[i].pc, records[i].lanes);
     end
 
     for (int n = 0; n < OC_NUM_COUNTERS; n++) begin
@@ -446,6 +628,7 @@ module oc_tb_top;
     $fdisplay(out_fd, "STAT axi_r_beats %0d", u_mem.r_beats);
     $fdisplay(out_fd, "STAT axi_r_stall_cycles %0d", u_mem.r_stall_cycles);
     $fdisplay(out_fd, "STAT axi_protocol_errors %0d", u_mem.protocol_errors);
+    $fdisplay(out_fd, "STAT kills_written %0d", kills_written);
     $fdisplay(out_fd, "STAT tb_errors %0d", errors);
     $fdisplay(out_fd, "STAT tb_cycles %0d", cycle);
 
@@ -455,28 +638,48 @@ module oc_tb_top;
     end
   endtask
 
+  // Stops the background processes between APB transfers
+  task automatic stop_background();
+    readers_enable = 1'b0;
+    poll_enable = 1'b0;
+    while (poll_busy) @(posedge clk);
+    while (apb_busy) @(posedge clk);
+    disable fork;
+  endtask
+
   initial begin
     string path;
     logic [31:0] id_value;
-    logic [31:0] value;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("idle_limit=%d", idle_limit)) idle_limit = 200_000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    reset_in_apb = $test$plusargs("reset_in_apb");
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("done_ready_pct=%d", done_ready_pct)) done_ready_pct = 70;
+    if (!$value$plusargs("done_hold_from=%d", done_hold_from)) done_hold_from = 0;
+    if (!$value$plusargs("done_hold_to=%d", done_hold_to)) done_hold_to = 0;
+    if (!$value$plusargs("record_from=%d", record_from)) record_from = 0;
+    if (!$value$plusargs("record_gap=%d", record_gap)) record_gap = 64;
+    if (!$value$plusargs("kill_repeat=%d", kill_repeat)) kill_repeat = 4000;
+    set_bar_watchdog = $value$plusargs("bar_watchdog=%d", bar_watchdog);
+    set_starve_bound = $value$plusargs("starve_bound=%d", starve_bound);
     if ($value$plusargs("lat_min=%d", u_mem.lat_min));
     if ($value$plusargs("lat_max=%d", u_mem.lat_max));
     if ($value$plusargs("ready_pct=%d", u_mem.ready_pct));
     if ($value$plusargs("resp_pct=%d", u_mem.resp_pct));
+    if ($value$plusargs("slow_lo=%h", u_mem.slow_lo));
+    if ($value$plusargs("slow_hi=%h", u_mem.slow_hi));
+    if ($value$plusargs("slow_lat=%d", u_mem.slow_lat));
     if ($test$plusargs("no_excl")) u_mem.excl_monitor = 1'b0;
     if ($test$plusargs("axi_debug")) u_mem.debug = 1'b1;
     if (!$value$plusargs("out=%s", out_path)) out_path = "tb_out.txt";
     if ($value$plusargs("mem=%s", path)) load_mem(path);
     if ($value$plusargs("desc=%s", path)) load_descs(path, 1'b0);
     if ($value$plusargs("desc_after_reset=%s", path)) load_descs(path, 1'b1);
+    if ($value$plusargs("kills=%s", path)) load_kills(path);
     if ($value$plusargs("errors=%s", path)) load_errors(path);
     if ($value$plusargs("dump=%s", path)) load_dumps(path);
 
@@ -485,42 +688,63 @@ module oc_tb_top;
     last_progress = 0;
     errors = 0;
     descs_sent = 0;
+    kills_written = 0;
+    apb_busy = 1'b0;
     poll_busy = 1'b0;
     poll_enable = 1'b0;
     m_axis_done_tready = 1'b0;
 
     apply_reset(5);
+    @(posedge clk);
+    write_settings();
+    start_background(1'b0);
 
     if (reset_at != 0) begin
-      // Traffic, reset in the middle of it, then a descriptor beat and an
-      // APB read in the first cycle after reset.
+      // Traffic, a reset in the middle of it, then a descriptor beat and an
+      // APB read in the first cycle after the reset ends.
       fork
         drive_descs(1'b0);
       join_none
-      repeat (int'(reset_at)) @(posedge clk);
+      while (cycle < reset_at) @(posedge clk);
+      if (reset_in_apb) begin
+        while (apb_busy) @(posedge clk);
+        fork
+          apb_read(OC_REG_STATUS, id_value);
+        join_none
+        do @(negedge clk); while (!(psel && penable));
+        $display("TB: reset asserted in the access phase of an APB read at cycle %0d", cycle);
+      end
       disable fork;
+      apb_busy = 1'b0;
       apply_reset(3);
       dones.delete();
+      done_tags.delete();
+      records.delete();
       descs_sent = 0;
-      // internal reset ends two edges after rst_n rises
+
+      // The internal reset ends two edges after rst_n rises
       repeat (2) @(posedge clk);
-      #0;
-      if (!s_axis_cta_tready) begin
-        $display("TB ERROR: descriptor port not ready in the first cycle after reset");
-        errors++;
-      end
       fork
+        begin
+          @(negedge clk);
+          if (!s_axis_cta_tready) begin
+            $display("TB ERROR: descriptor port not ready in the first cycle after reset");
+            errors++;
+          end
+        end
         apb_read(OC_REG_ID, id_value);
         run_and_wait(1'b1);
+        begin
+          @(posedge clk);
+          write_settings();
+          start_background(1'b1);
+        end
       join
       if (id_value != OC_ID_VALUE) begin
         $display("TB ERROR: ID read after reset gave %08x", id_value);
         errors++;
       end
     end else begin
-      @(posedge clk);
-      if ($value$plusargs("bar_watchdog=%d", value)) apb_write(OC_REG_BAR_WATCHDOG, value);
-      if ($value$plusargs("starve_bound=%d", value)) apb_write(OC_REG_STARVE_BOUND, value);
       poll_enable = $test$plusargs("poll_busy");
       if (poll_enable) begin
         fork
@@ -529,9 +753,8 @@ module oc_tb_top;
         @(posedge clk);
       end
       run_and_wait(1'b0);
-      poll_enable = 1'b0;
-      while (poll_busy) @(posedge clk);
     end
+    stop_background();
 
     repeat (20) @(posedge clk);
     write_results();
