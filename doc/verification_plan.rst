@@ -19,9 +19,14 @@ model that has random latency per transaction, random backpressure on every
 channel, read responses reordered and interleaved across IDs, an exclusive
 monitor that can be switched off, and SLVERR or DECERR by address range. A
 descriptor driver inserts random gaps, the completion monitor drops
-``tready`` at random, and a cycle watchdog fails a test that hangs. At the end
-the testbench reads the error records and counters through APB and dumps the
-compared regions, and ``dv/model/oc_compare.py`` checks them.
+``tready`` at random or holds it low over a window, and a cycle watchdog fails
+a test that hangs. Error records are read through APB while the test runs, at
+a set pace, so a slow reader can keep the record queue full. A run file can
+also place host actions between descriptors (wait for the earlier CTAs, write
+memory, invalidate the caches), write KILL_TAG at a given cycle, and assert
+``rst_n`` at a given cycle. At the end the testbench reads the remaining
+records and the counters and dumps the compared regions, and
+``dv/model/oc_compare.py`` checks them.
 
 The hardest units have their own testbenches: the FP32/INT32 lanes, the
 variant unit and the SFU against vectors from softfloatpy and NumPy, the
@@ -50,7 +55,83 @@ test            every unit test (``test-*``) and every top-level case
 the L1 protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. None of
 these run in CI yet.
 
-3 Cover points
+3 Fault causes at the top level
+===============================
+
+Every cause of the interface specification's cause table has a top-level
+case, listed in the following table. In each case the faulting CTA runs
+beside a clean CTA whose memory image is compared, and its record must match
+the model. The specification does not define the warp, PC and lanes of a
+KILLED record, so only its tag and cause are compared.
+
+============= ============================================================
+Cause         Cases
+============= ============================================================
+ILLEGAL       cause_decode, faults, tenant_mix_1 to 3
+REG_RANGE     cause_decode, faults, tenant_mix_1 to 3
+PC_RANGE      cause_decode, faults, tenant_mix_1 to 3
+ADDR_RANGE    cause_access, faults, tenant_mix_1 to 3
+MISALIGNED    cause_access, faults, tenant_mix_1 to 3
+PERMISSION    cause_access, faults, tenant_mix_1 to 3
+SLVERR        data read, write: cause_bus_data, bus_ld_lines, bus_st_lines;
+              refill: cause_bus_refill; store to a line valid in the L1:
+              st_slverr_l1; all three: tenant_mix_1 to 3
+DECERR        data read, write: cause_bus_data, bus_ld_lines; refill:
+              cause_bus_refill; load in flight at EXIT: exit_decerr; all
+              three: tenant_mix_1 to 3
+BAR_MISMATCH  cause_barrier, bar_rules, faults, tenant_mix_1 to 3
+BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, tenant_mix_1 to 3
+STACK_OVF     stack_ovf, faults, tenant_mix_3
+KILLED        cause_kill, kill_inflight, kill_held, kill_barrier, reset_kill,
+              tenant_mix_1 to 3
+ATOMIC        atomic_noexcl, tenant_mix_3
+REJ_LENGTH    cause_reject, desc_reject, tenant_mix_1 to 3
+REJ_FIELD     cause_reject, desc_reject, tenant_mix_1 to 3
+REJ_CAPACITY  cause_reject, desc_reject, tenant_mix_1 to 3
+============= ============================================================
+
+The mixed-tenant cases come from ``gen_random_mix.py --tenants`` on fixed
+seeds and are committed with their kernels. Each sends clean random-mix CTAs
+and faulting CTAs of every cause back to back in random order, all with the
+same array split, under random AXI latency, reordering and backpressure, with
+the completion stream held over a window and one record read every 1,500
+cycles. tenant_mix_3 adds STACK_OVF and ATOMIC, which fault differently once
+stack spill and global atomics are built.
+
+4 Drain after a kill
+====================
+
+The launch unit's drain checker prints ``drain max N cycles`` at the end of a
+simulation, the longest time from a killed CTA's last outstanding AXI
+response to the release of its warps, registers and shared memory.
+``oc_run_case.py`` prints the figure and fails a case whose drain exceeds 64
+cycles, or that kills a CTA (any FAULT completion) and prints no figure. The
+slow cases are the following:
+
+* kill_inflight, kills that land on loads, stores, instruction refills and
+  32-lane shared atomics in flight, at four times;
+* kill_held, a kill while the completion stream is held and the record queue
+  holds 16 records;
+* kill_barrier, kills that land on warps waiting at a barrier, one beside a
+  spinning warp and one with every warp waiting and the watchdog off.
+
+5 Reset in traffic
+==================
+
+A reset case asserts ``rst_n`` at a set cycle. The testbench resets its AXI
+memory with the block, checks that no port transfers while the block is in
+reset and for the two edges that the synchronizer takes, then sends a
+descriptor beat and an APB read of ID in the first cycle after the internal
+reset ends. The CTAs before the reset are not compared. A line that one of
+them may have stored to is not defined after the reset, so it is left out of
+the compare, and so is every value loaded from it. The CTAs after the reset
+must match the model, and their inputs are written by the host after the
+reset where the case checks that no cache line survived it. The cases are
+reset_loads, reset_stores, reset_refill, reset_kill (a reset six cycles after
+a kill, while the killed CTA drains) and reset_apb (a reset in the access
+phase of an APB read).
+
+6 Cover points
 ==============
 
 The cover points are listed in the following table with the test that hits
@@ -81,14 +162,21 @@ conflict-free and stride-2 shared access             smem_stride
 32 lanes atomic on one shared word                   atomics
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
-reset in traffic, access in the first cycle after    not yet: no reset case
+reset in traffic, access in the first cycle after    reset_loads, reset_stores,
+                                                     reset_refill, reset_kill,
+                                                     reset_apb
 kill while a spill is in flight                      not yet: spill not built
-APB kill                                             not yet
-cache invalidate between launches                    not yet at top level
+APB kill                                             cause_kill, kill_inflight,
+                                                     kill_held, kill_barrier
+cache invalidate between launches                    inval_relaunch
+load in flight at EXIT, late DECERR, slot reused     exit_decerr
+store rejected on a line valid in the L1             st_slverr_l1
+ALU results flooding one register bank               bank_flood
+mixed tenants under random AXI timing                tenant_mix_1 to 3
 all L1 splits in both configurations                 test-l1
 ==================================================== ==============================
 
-4 Targets measured
+7 Targets measured
 ==================
 
 The figures that tests measure are listed in the following table.
@@ -100,5 +188,6 @@ FP32 lane occupancy, dependent FMA,    >= 90%       top-fma_loop, counter FP32_B
 8 warps per sub-core                                over the issue window
 AXI reads in flight                    64           top-vadd, AXI memory model
 shared access passes                   1 and 2      test-lsu
-drain after kill                       64 cycles    not measured yet
+drain after kill                       64 cycles    every case that kills a CTA, from
+                                                    the drain checker's figure
 ====================================== ============ ==================================
