@@ -51,6 +51,11 @@ def sfu_ok(fn, got, expected):
     return abs(flushed_key(got) - flushed_key(expected)) <= SFU_ULPS[fn]
 
 
+# A "-" or "*" field of an expected record accepts any value
+def field(text, base):
+    return None if text in ("-", "*") else int(text, base)
+
+
 def record_matches(got, option):
     return all(want is None or want == value for value, want in zip(got, option))
 
@@ -65,10 +70,7 @@ def read_expect(path):
             if f[0] == "DONE":
                 dones[int(f[1], 16)] = (int(f[2]), int(f[3]))
             elif f[0] == "ERR":
-                # "*" for a field that the specification does not fix
-                warp = None if f[2] == "*" else int(f[2])
-                pc, lanes = (None if v == "*" else int(v, 16) for v in f[4:6])
-                errs[int(f[1], 16)].append((warp, int(f[3]), pc, lanes))
+                errs[int(f[1], 16)].append((field(f[2], 10), int(f[3]), field(f[4], 16), field(f[5], 16)))
             elif f[0] == "MEM":
                 mems.append((int(f[1], 16), int(f[2], 16), f[3]))
     return dones, errs, mems
