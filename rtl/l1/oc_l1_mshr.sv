@@ -200,7 +200,15 @@ module oc_l1_mshr
 
   // ---- read data ----
   // The serve queue holds every MSHR, so it never refuses a last beat.
-  assign m_axi_rready = !l1_mshr_r_hold_a;
+  // R opens one cycle after reset, so no beat is taken while the MSHRs are in reset
+  logic r_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_open_q <= 1'b0;
+    else r_open_q <= 1'b1;
+  end
+
+  assign m_axi_rready = r_open_q && !l1_mshr_r_hold_a;
   assign r_accept = m_axi_rvalid && m_axi_rready;
   assign r_data = r_accept && !m_axi_rid[IC_BIT];
   assign r_idx = IDX_W'(m_axi_rid);

@@ -165,7 +165,15 @@ module oc_l1_wr
   end
 
   // ---- write tracker ----
-  assign m_axi_bready = 1'b1;
+  // B opens one cycle after reset, so no response is taken while the tracker is in reset
+  logic b_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_open_q <= 1'b0;
+    else b_open_q <= 1'b1;
+  end
+
+  assign m_axi_bready = b_open_q;
   assign b_excl = m_axi_bid == EXCL_ID;
   assign b_fire = m_axi_bvalid && m_axi_bready && !b_excl;
   assign b_bad = (m_axi_bresp == OC_AXI_SLVERR) || (m_axi_bresp == OC_AXI_DECERR);
