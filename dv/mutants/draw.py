@@ -409,7 +409,8 @@ def main():
     chosen.sort(key=lambda k: (UNITS.index(k.split("/")[1]), k.split(":")[0],
                                int(k.split(":")[1])))
 
-    next_id = len(existing) + 1
+    # Rows whose line is gone leave the table, so numbering continues after the highest id
+    next_id = max((int(r["id"][1:]) for r in existing), default=0) + 1
     new_rows = []
     for key in chosen:
         path, number, kind, text, found = pool[key]
