@@ -136,7 +136,14 @@ port. The oc_sfu_lane row has no request register in front of it.
 ---------------
 
 The other units were synthesized from a copy of the committed tree at
-commit f20fbfc with their default parameters. The buffered timing of
+commit f20fbfc with their default parameters, except the second oc_issue
+row, which is the two-stage issue of commit 5b832ed (``make -C syn synth
+TOP=oc_issue``). Its +214 ps is below the 300 ps margin of section 4. The
+next step is to form each warp's next-PC candidates (pc + 1, target and
+reconvergence PC) in the select stage, so that the issue stage only
+selects among them. The oc_launch row is from before the descriptor and
+APB ports were opened by a flop. The run after that change was stopped
+during technology mapping of oc_launch_barrier without a timing report. The buffered timing of
 oc_lsu had not finished when this page was written. oc_writeback has changed
 since (the first half of an FP32/INT32 result is held for the second, and
 the rotation over the queued sources stops on a waiting source) and was not
@@ -159,10 +166,13 @@ oc_icache           30,060    -2474   +350     raw: one NOR2 drives 140 tag
 oc_fetch            16,075    +326    +171     ``lc_all_kill_l`` input to the
                                                fetch request address
 oc_issue            109,352   -1194   -1532    I-buffer head through decode,
-                                               the warp scheduler grant and
+(one stage)                                    the warp scheduler grant and
                                                its fan-out into the SIMT stack
                                                (about 4 ns of logic in one
                                                cycle)
+oc_issue            124,005   +448    +214     picked I-buffer entry through
+(select and issue)                             the head mux into the SIMT stack
+                                               redirect PC
 oc_opcoll           251,949   +878    +1108    bank arbiter to the ALU request
                                                through dispatch
 oc_writeback        25,417    +425    +262     ALU response input to the
@@ -289,9 +299,15 @@ Detailed routing            not reached
 
 The following were not run.
 
-- ``make synth`` on the whole block (oc_sm). At the rate measured here
-  (oc_alu alone took about 45 minutes, mostly technology mapping of its 80
-  lane modules) it needs several hours.
+- ``make synth`` on the whole block (oc_sm, compute build) to completion.
+  It was started on a copy of commit e7a7e00 with two cores and a 15 GB
+  memory limit. After 100 minutes it had finished the slang front end,
+  the hierarchy and memory passes and was in the generic ``SYNTH`` pass
+  (Yosys step 7.1, before technology mapping), using about 1.1 GB. It was
+  stopped there to free memory for the tests on the same machine, so no
+  netlist and no timing exist. At the rate of the unit runs (oc_alu alone
+  takes about 45 minutes of technology mapping) the whole block needs
+  several hours, so the units of section 4 stand in for it.
 - ``make pnr`` (section 6).
 - Timing after placement and routing for every unit but oc_icache, and the
   fast corner beyond the hold figure above.

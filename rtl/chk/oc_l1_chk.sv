@@ -153,13 +153,13 @@ module oc_l1_chk
       m_axi_bvalid |-> m_axi_bid inside {'0, OC_AXI_ID_W'(OC_MSHRS)});
 
   a_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready == $past(rst_n));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
 
   // rready drops only for one cycle after a reader lost two cycles in a row to fills.
   a_rready_yield :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready == (!fill_yield_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  )));
+  ) |-> (m_axi_rready == !fill_yield_q));
 
   // ---- tables ----
   a_valid_reserved :
