@@ -32,7 +32,6 @@ bind oc_opcoll oc_opcoll_chk u_opcoll_chk (
     .rst_n              (rst_n),
     .is_co_issue_valid_i(is_co_issue_valid_i),
     .is_co_issue_i      (is_co_issue_i),
-    .co_is_free_c       (co_is_free_c),
     .alloc_valid_i      (alloc_valid_i),
     .co_alu_req_valid_c (co_alu_req_valid_c),
     .co_alu_req_c       (co_alu_req_c),

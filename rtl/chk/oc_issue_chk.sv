@@ -9,25 +9,33 @@ module oc_issue_chk
     /* verilator lint_off UNUSEDSIGNAL */
     parameter int unsigned WARP_SLOTS = 16
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic             [   WARP_SLOTS-1:0]      grant,
-    input logic             [   WARP_SLOTS-1:0]      candidate,
-    input logic             [   WARP_SLOTS-1:0]      killed,
-    input logic             [   WARP_SLOTS-1:0]      active_q,
-    input logic                                      pick_coll,
-    input oc_instr_t                                 pick_instr,
-    input oc_lane_mask_t                             pick_exec,
-    input logic             [OC_CU_CLASSES-1:0]      co_is_free_c,
-    input logic                                      fe_de_bundle_valid_f1,
-    input oc_fetch_bundle_t                          fe_de_bundle_f1,
-    input logic             [   WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
-    input logic                                      is_co_issue_valid_i,
-    input oc_issue_t                                 is_co_issue_i,
-    input logic                                      sc_lc_bar_valid_i,
-    input oc_bar_arrive_t                            sc_lc_bar_i,
-    input logic                                      sc_lc_fault_valid_i,
-    input oc_fault_t                                 sc_lc_fault_i
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic             [   WARP_SLOTS-1:0]                    grant,
+    input logic             [   WARP_SLOTS-1:0]                    candidate,
+    input logic             [   WARP_SLOTS-1:0]                    killed,
+    input logic             [   WARP_SLOTS-1:0]                    active_q,
+    input logic                                                    pick_coll,
+    input oc_instr_t                                               pick_instr,
+    input oc_lane_mask_t                                           pick_exec,
+    input logic             [   WARP_SLOTS-1:0]                    coll_q,
+    input logic             [   WARP_SLOTS-1:0][              1:0] class_q,
+    input logic                                                    issue_valid_q,
+    input oc_wslot_t                                               issue_wslot_q,
+    input logic                                                    pick_valid,
+    input logic             [   WARP_SLOTS-1:0]                    live,
+    input logic             [   WARP_SLOTS-1:0]                    flush,
+    input logic             [   WARP_SLOTS-1:0]                    head_valid,
+    input logic             [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c,
+    input logic                                                    fe_de_bundle_valid_f1,
+    input oc_fetch_bundle_t                                        fe_de_bundle_f1,
+    input logic             [   WARP_SLOTS-1:0][              1:0] de_fe_ibuf_free_d,
+    input logic                                                    is_co_issue_valid_i,
+    input oc_issue_t                                               is_co_issue_i,
+    input logic                                                    sc_lc_bar_valid_i,
+    input oc_bar_arrive_t                                          sc_lc_bar_i,
+    input logic                                                    sc_lc_fault_valid_i,
+    input oc_fault_t                                               sc_lc_fault_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -53,10 +61,51 @@ module oc_issue_chk
   a_active_set_size :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(active_q) <= ACTIVE_MAX);
 
-  // ---- issue to the collector ----
-  a_class_free :
+  // ---- collector units in flight ----
+  // Free units of each class are counted from the units the collector
+  // reports freed and the instructions presented to it. Picks in select, in
+  // issue and presented to the collector never exceed them.
+  logic [OC_CU_CLASSES-1:0][7:0] known_free_q;
+  logic [OC_CU_CLASSES-1:0]      select_take;
+  logic [OC_CU_CLASSES-1:0]      issue_take_q;
+  logic [OC_CU_CLASSES-1:0]      presented;
+
+  always_comb begin
+    for (int c = 0; c < OC_CU_CLASSES; c++) begin
+      select_take[c] = 1'b0;
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (grant[w] && coll_q[w] && (class_q[w] == 2'(c))) select_take[c] = 1'b1;
+      end
+      presented[c] = is_co_issue_valid_i && (is_co_issue_i.instr.unit_class == oc_class_e'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_free_q <= '0;
+      issue_take_q <= '0;
+    end else begin
+      issue_take_q <= select_take;
+      for (int c = 0; c < OC_CU_CLASSES; c++) begin
+        known_free_q[c] <= known_free_q[c] + 8'(co_is_freed_c[c]) - 8'(presented[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < OC_CU_CLASSES; c++) begin : g_class
+    a_class_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(select_take[c]) + 32'(issue_take_q[c]) + 32'(presented[c]) <=
+        32'(known_free_q[c]) + 32'(co_is_freed_c[c]));
+  end
+
+  // A pick is refused only when its warp was killed, freed or restarted.
+  a_pick_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_coll |-> co_is_free_c[pick_instr.unit_class[1:0]]);
+      issue_valid_q && !pick_valid |-> !live[issue_wslot_q] || flush[issue_wslot_q] ||
+                                      !head_valid[issue_wslot_q]);
+
+  // ---- issue to the collector ----
 
   a_not_ctrl :
   assert property (@(posedge clk) disable iff (!rst_n)

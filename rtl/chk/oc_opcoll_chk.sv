@@ -7,23 +7,22 @@ module oc_opcoll_chk
 (
     // The checker watches whole packets and checks only some fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            is_co_issue_valid_i,
-    input oc_issue_t                       is_co_issue_i,
-    input logic        [OC_CU_CLASSES-1:0] co_is_free_c,
-    input logic                            alloc_valid_i,
-    input logic                            co_alu_req_valid_c,
-    input oc_alu_req_t                     co_alu_req_c,
-    input logic                            co_sfu_req_valid_c,
-    input oc_sfu_req_t                     co_sfu_req_c,
-    input logic                            sfu_co_req_ready_c,
-    input logic                            co_var_req_valid_c,
-    input oc_var_req_t                     co_var_req_c,
-    input logic                            var_co_req_ready_c,
-    input logic                            co_lsu_req_valid_c,
-    input oc_lsu_req_t                     co_lsu_req_c,
-    input logic                            lsu_co_req_ready_c
+    input logic        clk,
+    input logic        rst_n,
+    input logic        is_co_issue_valid_i,
+    input oc_issue_t   is_co_issue_i,
+    input logic        alloc_valid_i,
+    input logic        co_alu_req_valid_c,
+    input oc_alu_req_t co_alu_req_c,
+    input logic        co_sfu_req_valid_c,
+    input oc_sfu_req_t co_sfu_req_c,
+    input logic        sfu_co_req_ready_c,
+    input logic        co_var_req_valid_c,
+    input oc_var_req_t co_var_req_c,
+    input logic        var_co_req_ready_c,
+    input logic        co_lsu_req_valid_c,
+    input oc_lsu_req_t co_lsu_req_c,
+    input logic        lsu_co_req_ready_c
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -36,8 +35,7 @@ module oc_opcoll_chk
   // ---- issue ----
   a_issue_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      is_co_issue_valid_i |-> (is_co_issue_i.instr.unit_class != OC_CLASS_CTRL) &&
-                              co_is_free_c[is_co_issue_i.instr.unit_class[1:0]]);
+      is_co_issue_valid_i |-> (is_co_issue_i.instr.unit_class != OC_CLASS_CTRL));
   a_issue_taken :
   assert property (@(posedge clk) disable iff (!rst_n) is_co_issue_valid_i |-> alloc_valid_i);
   a_issue_pair_var :

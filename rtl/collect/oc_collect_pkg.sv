@@ -32,7 +32,7 @@ package oc_collect_pkg;
   localparam int unsigned SLOT_B_HI = 4;
   localparam int unsigned SLOT_C_HI = 5;
 
-  // ---- collector classes as indices of co_is_free_c ----
+  // ---- collector classes as indices of co_is_freed_c ----
   localparam int unsigned CU_CLASS_ALU = 32'(OC_CLASS_ALU);
   localparam int unsigned CU_CLASS_SFU = 32'(OC_CLASS_SFU);
   localparam int unsigned CU_CLASS_VAR = 32'(OC_CLASS_VAR);

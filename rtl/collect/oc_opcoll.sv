@@ -11,52 +11,52 @@ module oc_opcoll
     parameter int unsigned WARP_SLOTS = 16
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                is_co_issue_valid_i,
-    input  oc_issue_t                                           is_co_issue_i,
-    output logic           [OC_CU_CLASSES-1:0]                  co_is_free_c,
-    output logic                                                co_is_reads_done_valid_c,
-    output oc_reads_done_t                                      co_is_reads_done_c,
-    output logic                                                co_alu_req_valid_c,
-    output oc_alu_req_t                                         co_alu_req_c,
-    output logic                                                co_sfu_req_valid_c,
-    output oc_sfu_req_t                                         co_sfu_req_c,
-    input  logic                                                sfu_co_req_ready_c,
-    output logic                                                co_var_req_valid_c,
-    output oc_var_req_t                                         co_var_req_c,
-    input  logic                                                var_co_req_ready_c,
-    output logic                                                co_lsu_req_valid_c,
-    output oc_lsu_req_t                                         co_lsu_req_c,
-    input  logic                                                lsu_co_req_ready_c,
-    input  logic           [  OC_RF_BANKS-1:0]                  wb_rf_wr_valid_w,
-    input  logic           [  OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] wb_rf_wr_row_w,
-    input  oc_lane_mask_t  [  OC_RF_BANKS-1:0]                  wb_rf_wr_mask_w,
-    input  oc_warp_data_t  [  OC_RF_BANKS-1:0]                  wb_rf_wr_data_w
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  is_co_issue_valid_i,
+    input  oc_issue_t                                             is_co_issue_i,
+    output logic           [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c,
+    output logic                                                  co_is_reads_done_valid_c,
+    output oc_reads_done_t                                        co_is_reads_done_c,
+    output logic                                                  co_alu_req_valid_c,
+    output oc_alu_req_t                                           co_alu_req_c,
+    output logic                                                  co_sfu_req_valid_c,
+    output oc_sfu_req_t                                           co_sfu_req_c,
+    input  logic                                                  sfu_co_req_ready_c,
+    output logic                                                  co_var_req_valid_c,
+    output oc_var_req_t                                           co_var_req_c,
+    input  logic                                                  var_co_req_ready_c,
+    output logic                                                  co_lsu_req_valid_c,
+    output oc_lsu_req_t                                           co_lsu_req_c,
+    input  logic                                                  lsu_co_req_ready_c,
+    input  logic           [  OC_RF_BANKS-1:0]                    wb_rf_wr_valid_w,
+    input  logic           [  OC_RF_BANKS-1:0][  OC_RF_ROW_W-1:0] wb_rf_wr_row_w,
+    input  oc_lane_mask_t  [  OC_RF_BANKS-1:0]                    wb_rf_wr_mask_w,
+    input  oc_warp_data_t  [  OC_RF_BANKS-1:0]                    wb_rf_wr_data_w
 );
 
   // ==========================================================================
   // Unit allocation
   // ==========================================================================
 
-  logic        [     CU_UNITS-1:0]                   cu_busy_q;
-  logic        [     CU_UNITS-1:0]                   cu_busy_d;
-  logic        [     CU_UNITS-1:0]                   cu_finished_q;
-  logic        [     CU_UNITS-1:0]                   cu_finish_c;
-  logic        [     CU_UNITS-1:0]                   cu_ready_c;
-  logic        [     CU_UNITS-1:0]                   cu_release_c;
-  logic        [     CU_UNITS-1:0]                   class_units_i;
-  logic        [     CU_UNITS-1:0]                   free_units_i;
-  logic        [     CU_UNITS-1:0]                   alloc_hit_i;
-  logic                                              alloc_valid_i;
-  logic        [    CU_UNIT_W-1:0]                   alloc_unit_i;
-  logic        [     CU_SLOTS-1:0]                   alloc_need_i;
-  oc_rf_addr_t [     CU_SLOTS-1:0]                   alloc_loc_i;
-  logic        [     CU_SLOTS-1:0][OC_RF_BANK_W-1:0] alloc_bank_i;
-  logic        [     CU_SLOTS-1:0][ OC_RF_ROW_W-1:0] alloc_row_i;
-  logic        [OC_CU_CLASSES-1:0]                   free_class_q;
-  logic        [OC_CU_CLASSES-1:0]                   free_class_d;
-  logic                                              no_read_i;
+  logic        [     CU_UNITS-1:0]                    cu_busy_q;
+  logic        [     CU_UNITS-1:0]                    cu_busy_d;
+  logic        [     CU_UNITS-1:0]                    cu_finished_q;
+  logic        [     CU_UNITS-1:0]                    cu_finish_c;
+  logic        [     CU_UNITS-1:0]                    cu_ready_c;
+  logic        [     CU_UNITS-1:0]                    cu_release_c;
+  logic        [     CU_UNITS-1:0]                    class_units_i;
+  logic        [     CU_UNITS-1:0]                    free_units_i;
+  logic        [     CU_UNITS-1:0]                    alloc_hit_i;
+  logic                                               alloc_valid_i;
+  logic        [    CU_UNIT_W-1:0]                    alloc_unit_i;
+  logic        [     CU_SLOTS-1:0]                    alloc_need_i;
+  oc_rf_addr_t [     CU_SLOTS-1:0]                    alloc_loc_i;
+  logic        [     CU_SLOTS-1:0][ OC_RF_BANK_W-1:0] alloc_bank_i;
+  logic        [     CU_SLOTS-1:0][  OC_RF_ROW_W-1:0] alloc_row_i;
+  logic        [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] freed_q;
+  logic        [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] freed_d;
+  logic                                               no_read_i;
 
   always_comb begin
     case (is_co_issue_i.instr.unit_class)
@@ -253,7 +253,7 @@ module oc_opcoll
   end
 
   // ==========================================================================
-  // Unit release and free classes
+  // Unit release and units freed per class
   // ==========================================================================
 
   // A unit is released after its last chunk and once its reads-done report
@@ -272,18 +272,27 @@ module oc_opcoll
   end
 
   always_comb begin
-    free_class_d               = '0;
-    free_class_d[CU_CLASS_ALU] = (CU_ALU_MASK & ~cu_busy_d) != '0;
-    free_class_d[CU_CLASS_SFU] = (CU_SFU_MASK & ~cu_busy_d) != '0;
-    free_class_d[CU_CLASS_VAR] = (CU_VAR_MASK & ~cu_busy_d) != '0;
-    free_class_d[CU_CLASS_LSU] = (CU_LSU_MASK & ~cu_busy_d) != '0;
+    freed_d               = '0;
+    freed_d[CU_CLASS_ALU] = OC_CU_COUNT_W'($countones(CU_ALU_MASK & cu_release_c));
+    freed_d[CU_CLASS_SFU] = OC_CU_COUNT_W'($countones(CU_SFU_MASK & cu_release_c));
+    freed_d[CU_CLASS_VAR] = OC_CU_COUNT_W'($countones(CU_VAR_MASK & cu_release_c));
+    freed_d[CU_CLASS_LSU] = OC_CU_COUNT_W'($countones(CU_LSU_MASK & cu_release_c));
   end
 
+  // Every unit is reported freed in the first cycle after reset, which gives
+  // issue its starting credit without a copy of the class sizes.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) free_class_q <= '0;
-    else free_class_q <= free_class_d;
+    if (!rst_n) begin
+      freed_q               <= '0;
+      freed_q[CU_CLASS_ALU] <= OC_CU_COUNT_W'($countones(CU_ALU_MASK));
+      freed_q[CU_CLASS_SFU] <= OC_CU_COUNT_W'($countones(CU_SFU_MASK));
+      freed_q[CU_CLASS_VAR] <= OC_CU_COUNT_W'($countones(CU_VAR_MASK));
+      freed_q[CU_CLASS_LSU] <= OC_CU_COUNT_W'($countones(CU_LSU_MASK));
+    end else begin
+      freed_q <= freed_d;
+    end
   end
 
-  assign co_is_free_c = free_class_q;
+  assign co_is_freed_c = freed_q;
 
 endmodule

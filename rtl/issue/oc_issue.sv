@@ -10,55 +10,55 @@ module oc_issue
     parameter int unsigned WARP_SLOTS = 16,
     parameter oc_variant_e VARIANT    = OC_BUILD_VARIANT
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         lc_all_cta_cfg_valid_l,
-    input  oc_cta_t                                      lc_all_cta_cfg_slot_l,
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       lc_all_cta_cfg_valid_l,
+    input  oc_cta_t                                                    lc_all_cta_cfg_slot_l,
     // Only the special-register values of the configuration are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  oc_cta_cfg_t                                  lc_all_cta_cfg_l,
+    input  oc_cta_cfg_t                                                lc_all_cta_cfg_l,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [    OC_CTA_SLOTS-1:0]      lc_all_kill_l,
-    input  logic             [                15:0]      lc_all_starve_bound_l,
-    input  logic                                         lc_sc_warp_init_valid_l,
+    input  logic             [    OC_CTA_SLOTS-1:0]                    lc_all_kill_l,
+    input  logic             [                15:0]                    lc_all_starve_bound_l,
+    input  logic                                                       lc_sc_warp_init_valid_l,
     // The start PC goes to fetch, not here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  oc_warp_init_t                                lc_sc_warp_init_l,
+    input  oc_warp_init_t                                              lc_sc_warp_init_l,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                         lc_sc_warp_free_valid_l,
-    input  oc_wslot_t                                    lc_sc_warp_free_wslot_l,
-    input  logic                                         fe_de_bundle_valid_f1,
-    input  oc_fetch_bundle_t                             fe_de_bundle_f1,
-    output logic             [      WARP_SLOTS-1:0][1:0] de_fe_ibuf_free_d,
-    output logic                                         is_fe_redirect_valid_i,
-    output oc_redirect_t                                 is_fe_redirect_i,
-    output logic             [      WARP_SLOTS-1:0]      ss_fe_rpc_valid_i,
-    output oc_pc_t           [      WARP_SLOTS-1:0]      ss_fe_rpc_i,
-    output logic                                         is_co_issue_valid_i,
-    output oc_issue_t                                    is_co_issue_i,
-    input  logic             [   OC_CU_CLASSES-1:0]      co_is_free_c,
-    input  logic                                         co_is_reads_done_valid_c,
-    input  oc_reads_done_t                               co_is_reads_done_c,
-    input  logic             [OC_RELEASE_PORTS-1:0]      wb_is_release_valid_w,
-    input  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]      wb_is_release_w,
-    input  logic                                         wb_is_pred_wr_valid_w,
-    input  oc_pred_wr_t                                  wb_is_pred_wr_w,
-    input  logic                                         lsu_sc_event_valid_m,
-    input  oc_mem_event_t                                lsu_sc_event_m,
-    output logic                                         is_lsu_stack_req_valid_i,
-    output oc_lsu_req_t                                  is_lsu_stack_req_i,
-    input  logic                                         lsu_is_stack_req_ready_i,
-    input  logic                                         wb_is_fill_valid_w,
-    input  oc_ld_rsp_t                                   wb_is_fill_w,
-    output logic                                         sc_lc_bar_valid_i,
-    output oc_bar_arrive_t                               sc_lc_bar_i,
-    input  logic             [      WARP_SLOTS-1:0]      lc_sc_bar_release_l,
-    output logic                                         sc_lc_fault_valid_i,
-    output oc_fault_t                                    sc_lc_fault_i,
-    output logic                                         sc_lc_retire_valid_i,
-    output oc_wslot_t                                    sc_lc_retire_wslot_i,
-    output logic             [      WARP_SLOTS-1:0]      sc_lc_warp_busy_i,
-    output logic                                         sc_lc_issued_i
+    input  logic                                                       lc_sc_warp_free_valid_l,
+    input  oc_wslot_t                                                  lc_sc_warp_free_wslot_l,
+    input  logic                                                       fe_de_bundle_valid_f1,
+    input  oc_fetch_bundle_t                                           fe_de_bundle_f1,
+    output logic             [      WARP_SLOTS-1:0][              1:0] de_fe_ibuf_free_d,
+    output logic                                                       is_fe_redirect_valid_i,
+    output oc_redirect_t                                               is_fe_redirect_i,
+    output logic             [      WARP_SLOTS-1:0]                    ss_fe_rpc_valid_i,
+    output oc_pc_t           [      WARP_SLOTS-1:0]                    ss_fe_rpc_i,
+    output logic                                                       is_co_issue_valid_i,
+    output oc_issue_t                                                  is_co_issue_i,
+    input  logic             [   OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c,
+    input  logic                                                       co_is_reads_done_valid_c,
+    input  oc_reads_done_t                                             co_is_reads_done_c,
+    input  logic             [OC_RELEASE_PORTS-1:0]                    wb_is_release_valid_w,
+    input  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]                    wb_is_release_w,
+    input  logic                                                       wb_is_pred_wr_valid_w,
+    input  oc_pred_wr_t                                                wb_is_pred_wr_w,
+    input  logic                                                       lsu_sc_event_valid_m,
+    input  oc_mem_event_t                                              lsu_sc_event_m,
+    output logic                                                       is_lsu_stack_req_valid_i,
+    output oc_lsu_req_t                                                is_lsu_stack_req_i,
+    input  logic                                                       lsu_is_stack_req_ready_i,
+    input  logic                                                       wb_is_fill_valid_w,
+    input  oc_ld_rsp_t                                                 wb_is_fill_w,
+    output logic                                                       sc_lc_bar_valid_i,
+    output oc_bar_arrive_t                                             sc_lc_bar_i,
+    input  logic             [      WARP_SLOTS-1:0]                    lc_sc_bar_release_l,
+    output logic                                                       sc_lc_fault_valid_i,
+    output oc_fault_t                                                  sc_lc_fault_i,
+    output logic                                                       sc_lc_retire_valid_i,
+    output oc_wslot_t                                                  sc_lc_retire_wslot_i,
+    output logic             [      WARP_SLOTS-1:0]                    sc_lc_warp_busy_i,
+    output logic                                                       sc_lc_issued_i
 );
 
   localparam int unsigned IB_SLOTS = 2;
@@ -433,33 +433,34 @@ module oc_issue
   // Select
   // ==========================================================================
 
-  // The collector shows a unit taken by the presented instruction as still
-  // free, so that class is masked for a cycle. A single-unit class is also
-  // masked while the issue stage holds an instruction for it. Issue refuses
-  // a pick that finds its class full, and the warp is picked again later.
-  logic      [OC_CU_CLASSES-1:0] coll_free;
-  logic      [OC_CU_CLASSES-1:0] select_free;
-  logic      [   WARP_SLOTS-1:0] ready;
-  logic      [   WARP_SLOTS-1:0] candidate;
-  logic      [   WARP_SLOTS-1:0] grant;
-  logic      [   WARP_SLOTS-1:0] issued;
-  logic                          grant_valid;
-  oc_wslot_t                     grant_wslot;
+  // Select holds a credit per free collector unit. A pick takes its credit
+  // in the cycle of the pick, and units reported freed can be taken in the
+  // cycle of the report, so every pick finds a unit at issue.
+  logic      [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] credit_q;
+  logic      [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] credit_d;
+  logic      [OC_CU_CLASSES-1:0]                    credit_free;
+  logic      [OC_CU_CLASSES-1:0]                    credit_take;
+  logic      [OC_CU_CLASSES-1:0]                    refund;
+  logic      [OC_CU_CLASSES-1:0]                    refund_q;
+  logic      [   WARP_SLOTS-1:0]                    ready;
+  logic      [   WARP_SLOTS-1:0]                    candidate;
+  logic      [   WARP_SLOTS-1:0]                    grant;
+  logic      [   WARP_SLOTS-1:0]                    issued;
+  logic                                             grant_valid;
+  oc_wslot_t                                        grant_wslot;
+  logic                                             issue_held_q;
+  logic      [              1:0]                    issue_class_q;
 
   always_comb begin
-    coll_free = co_is_free_c;
-    if (is_co_issue_valid_i) coll_free[is_co_issue_i.instr.unit_class[1:0]] = 1'b0;
-    select_free = coll_free;
-    if (issue_valid_q && coll_q[issue_slot] && (class_q[issue_slot] != 2'(OC_CLASS_ALU)) &&
-        (class_q[issue_slot] != 2'(OC_CLASS_LSU))) begin
-      select_free[class_q[issue_slot]] = 1'b0;
+    for (int c = 0; c < OC_CU_CLASSES; c++) begin
+      credit_free[c] = (credit_q[c] != '0) || (co_is_freed_c[c] != '0);
     end
   end
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
       ready[w]     = ready_q[w] && live[w] && !in_issue[w];
-      candidate[w] = ready[w] && (!coll_q[w] || select_free[class_q[w]]);
+      candidate[w] = ready[w] && (!coll_q[w] || credit_free[class_q[w]]);
     end
   end
 
@@ -491,9 +492,37 @@ module oc_issue
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
       issue_wslot_q <= '0;
+      issue_held_q  <= 1'b0;
+      issue_class_q <= '0;
     end else begin
       issue_valid_q <= grant_valid;
-      if (grant_valid) issue_wslot_q <= grant_wslot;
+      issue_held_q  <= grant_valid && coll_q[SLOT_W'(grant_wslot)];
+      if (grant_valid) begin
+        issue_wslot_q <= grant_wslot;
+        issue_class_q <= class_q[SLOT_W'(grant_wslot)];
+      end
+    end
+  end
+
+  // ---- collector credit ----
+  always_comb begin
+    for (int c = 0; c < OC_CU_CLASSES; c++) begin
+      credit_take[c] = 1'b0;
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (grant[w] && coll_q[w] && (class_q[w] == 2'(c))) credit_take[c] = 1'b1;
+      end
+      credit_d[c] = credit_q[c] + co_is_freed_c[c] + OC_CU_COUNT_W'(refund_q[c]) -
+                    OC_CU_COUNT_W'(credit_take[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+      refund_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+      refund_q <= refund;
     end
   end
 
@@ -501,8 +530,9 @@ module oc_issue
   // Issue of the picked warp
   // ==========================================================================
 
-  // A pick is dropped when its warp was killed or restarted since select, or
-  // when its collector class filled up.
+  // A pick is dropped when its warp was killed or restarted since select, and
+  // the credit it took is returned. A pick that needs a unit it did not take
+  // at select is dropped as well.
   logic pick_fault;
   logic pick_ovf;
   logic pick_coll;
@@ -514,7 +544,8 @@ module oc_issue
   assign pick_exec = exec[pick_slot];
   assign pick_valid = issue_valid_q && live[pick_slot] && !flush[pick_slot] &&
                       head_valid[pick_slot] &&
-                      (!to_coll[pick_slot] || coll_free[pick_instr.unit_class[1:0]]);
+                      (!to_coll[pick_slot] ||
+                       (issue_held_q && (pick_instr.unit_class[1:0] == issue_class_q)));
   assign pick_fault = pick_valid && faulting[pick_slot];
   assign pick_ovf = pick_valid && !faulting[pick_slot] && stack_ovf[pick_slot];
   assign pick_coll = pick_valid && to_coll[pick_slot];
@@ -523,6 +554,11 @@ module oc_issue
 
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) issued[w] = pick_valid && (pick_slot == SLOT_W'(w));
+  end
+
+  always_comb begin
+    refund = '0;
+    if (issue_held_q && !pick_coll) refund[issue_class_q] = 1'b1;
   end
 
   assign alloc_valid = pick_coll && (pick_instr.rd_wr || pick_instr.pd_wr);

@@ -343,6 +343,7 @@ package oc_pkg;
   } oc_class_e;
 
   localparam int unsigned OC_CU_CLASSES = 4;  // collector classes: ALU, SFU, VAR, LSU
+  localparam int unsigned OC_CU_COUNT_W = 3;  // units of one class, counted
 
   typedef struct packed {
     oc_pc_t      pc;

@@ -61,60 +61,60 @@ module oc_subcore
   // ==========================================================================
 
   // fetch and issue
-  logic                                                     fe_de_bundle_valid_f1;
-  oc_fetch_bundle_t                                         fe_de_bundle_f1;
-  logic             [      WARP_SLOTS-1:0][            1:0] de_fe_ibuf_free_d;
-  logic                                                     is_fe_redirect_valid_i;
-  oc_redirect_t                                             is_fe_redirect_i;
-  logic             [      WARP_SLOTS-1:0]                  ss_fe_rpc_valid_i;
-  oc_pc_t           [      WARP_SLOTS-1:0]                  ss_fe_rpc_i;
+  logic                                                       fe_de_bundle_valid_f1;
+  oc_fetch_bundle_t                                           fe_de_bundle_f1;
+  logic             [      WARP_SLOTS-1:0][              1:0] de_fe_ibuf_free_d;
+  logic                                                       is_fe_redirect_valid_i;
+  oc_redirect_t                                               is_fe_redirect_i;
+  logic             [      WARP_SLOTS-1:0]                    ss_fe_rpc_valid_i;
+  oc_pc_t           [      WARP_SLOTS-1:0]                    ss_fe_rpc_i;
 
   // issue and operand collector
-  logic                                                     is_co_issue_valid_i;
-  oc_issue_t                                                is_co_issue_i;
-  logic             [   OC_CU_CLASSES-1:0]                  co_is_free_c;
-  logic                                                     co_is_reads_done_valid_c;
-  oc_reads_done_t                                           co_is_reads_done_c;
+  logic                                                       is_co_issue_valid_i;
+  oc_issue_t                                                  is_co_issue_i;
+  logic             [   OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c;
+  logic                                                       co_is_reads_done_valid_c;
+  oc_reads_done_t                                             co_is_reads_done_c;
 
   // stack spill and fill
-  logic                                                     is_lsu_stack_req_valid_i;
-  oc_lsu_req_t                                              is_lsu_stack_req_i;
-  logic                                                     lsu_is_stack_req_ready_i;
-  logic                                                     wb_is_fill_valid_w;
-  oc_ld_rsp_t                                               wb_is_fill_w;
+  logic                                                       is_lsu_stack_req_valid_i;
+  oc_lsu_req_t                                                is_lsu_stack_req_i;
+  logic                                                       lsu_is_stack_req_ready_i;
+  logic                                                       wb_is_fill_valid_w;
+  oc_ld_rsp_t                                                 wb_is_fill_w;
 
   // dispatch
-  logic                                                     co_alu_req_valid_c;
-  oc_alu_req_t                                              co_alu_req_c;
-  logic                                                     co_sfu_req_valid_c;
-  oc_sfu_req_t                                              co_sfu_req_c;
-  logic                                                     sfu_co_req_ready_c;
-  logic                                                     co_var_req_valid_c;
-  oc_var_req_t                                              co_var_req_c;
-  logic                                                     var_co_req_ready_c;
-  logic                                                     co_lsu_req_valid_c;
-  oc_lsu_req_t                                              co_lsu_req_c;
-  logic                                                     lsu_co_req_ready_c;
+  logic                                                       co_alu_req_valid_c;
+  oc_alu_req_t                                                co_alu_req_c;
+  logic                                                       co_sfu_req_valid_c;
+  oc_sfu_req_t                                                co_sfu_req_c;
+  logic                                                       sfu_co_req_ready_c;
+  logic                                                       co_var_req_valid_c;
+  oc_var_req_t                                                co_var_req_c;
+  logic                                                       var_co_req_ready_c;
+  logic                                                       co_lsu_req_valid_c;
+  oc_lsu_req_t                                                co_lsu_req_c;
+  logic                                                       lsu_co_req_ready_c;
 
   // results
-  logic                                                     alu_wb_rsp_valid_e4;
-  oc_alu_rsp_t                                              alu_wb_rsp_e4;
-  logic                                                     sfu_wb_rsp_valid_e8;
-  oc_sfu_rsp_t                                              sfu_wb_rsp_e8;
-  logic                                                     wb_sfu_rsp_ready_w;
-  logic                                                     var_wb_rsp_valid_e8;
-  oc_var_rsp_t                                              var_wb_rsp_e8;
-  logic                                                     wb_var_rsp_ready_w;
+  logic                                                       alu_wb_rsp_valid_e4;
+  oc_alu_rsp_t                                                alu_wb_rsp_e4;
+  logic                                                       sfu_wb_rsp_valid_e8;
+  oc_sfu_rsp_t                                                sfu_wb_rsp_e8;
+  logic                                                       wb_sfu_rsp_ready_w;
+  logic                                                       var_wb_rsp_valid_e8;
+  oc_var_rsp_t                                                var_wb_rsp_e8;
+  logic                                                       wb_var_rsp_ready_w;
 
   // write-back
-  logic             [     OC_RF_BANKS-1:0]                  wb_rf_wr_valid_w;
-  logic             [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] wb_rf_wr_row_w;
-  oc_lane_mask_t    [     OC_RF_BANKS-1:0]                  wb_rf_wr_mask_w;
-  oc_warp_data_t    [     OC_RF_BANKS-1:0]                  wb_rf_wr_data_w;
-  logic             [OC_RELEASE_PORTS-1:0]                  wb_is_release_valid_w;
-  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]                  wb_is_release_w;
-  logic                                                     wb_is_pred_wr_valid_w;
-  oc_pred_wr_t                                              wb_is_pred_wr_w;
+  logic             [     OC_RF_BANKS-1:0]                    wb_rf_wr_valid_w;
+  logic             [     OC_RF_BANKS-1:0][  OC_RF_ROW_W-1:0] wb_rf_wr_row_w;
+  oc_lane_mask_t    [     OC_RF_BANKS-1:0]                    wb_rf_wr_mask_w;
+  oc_warp_data_t    [     OC_RF_BANKS-1:0]                    wb_rf_wr_data_w;
+  logic             [OC_RELEASE_PORTS-1:0]                    wb_is_release_valid_w;
+  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]                    wb_is_release_w;
+  logic                                                       wb_is_pred_wr_valid_w;
+  oc_pred_wr_t                                                wb_is_pred_wr_w;
 
   // ==========================================================================
   // Fetch
@@ -178,7 +178,7 @@ module oc_subcore
       .ss_fe_rpc_i             (ss_fe_rpc_i),
       .is_co_issue_valid_i     (is_co_issue_valid_i),
       .is_co_issue_i           (is_co_issue_i),
-      .co_is_free_c            (co_is_free_c),
+      .co_is_freed_c           (co_is_freed_c),
       .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
       .co_is_reads_done_c      (co_is_reads_done_c),
       .wb_is_release_valid_w   (wb_is_release_valid_w),
@@ -214,7 +214,7 @@ module oc_subcore
       .rst_n                   (rst_n),
       .is_co_issue_valid_i     (is_co_issue_valid_i),
       .is_co_issue_i           (is_co_issue_i),
-      .co_is_free_c            (co_is_free_c),
+      .co_is_freed_c           (co_is_freed_c),
       .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
       .co_is_reads_done_c      (co_is_reads_done_c),
       .co_alu_req_valid_c      (co_alu_req_valid_c),

@@ -40,7 +40,7 @@ module oc_collect_tb;
 
   logic is_co_issue_valid_i;
   oc_issue_t is_co_issue_i;
-  logic [OC_CU_CLASSES-1:0] co_is_free_c;
+  logic [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c;
   logic co_is_reads_done_valid_c;
   oc_reads_done_t co_is_reads_done_c;
   logic co_alu_req_valid_c;
@@ -91,7 +91,7 @@ module oc_collect_tb;
       .rst_n                   (rst_n),
       .is_co_issue_valid_i     (is_co_issue_valid_i),
       .is_co_issue_i           (is_co_issue_i),
-      .co_is_free_c            (co_is_free_c),
+      .co_is_freed_c           (co_is_freed_c),
       .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
       .co_is_reads_done_c      (co_is_reads_done_c),
       .co_alu_req_valid_c      (co_alu_req_valid_c),
@@ -189,6 +189,7 @@ module oc_collect_tb;
   int fills_seen;
   int flushed;
   int resets;
+  int unit_credit[OC_CU_CLASSES];  // units reported freed and not yet taken
 
   // ALU results, fixed latency
   bit alu_pipe_valid[8];
@@ -298,7 +299,7 @@ module oc_collect_tb;
     else if (choice < 70) cls = OC_CLASS_LSU;
     else if (choice < 85) cls = OC_CLASS_SFU;
     else cls = OC_CLASS_VAR;
-    if (!co_is_free_c[cls[1:0]]) return 0;
+    if (unit_credit[cls[1:0]] == 0) return 0;
 
     pair = (cls == OC_CLASS_VAR) && !INT8;
     if (mode == 1) begin
@@ -854,7 +855,8 @@ module oc_collect_tb;
       lc_sc_warp_init_l       = init_pending.pop_front();
     end
 
-    // issue, one warp at a time, obeying reads outstanding and free classes
+    // issue, one warp at a time, obeying reads outstanding and unit credit
+    for (int c = 0; c < OC_CU_CLASSES; c++) unit_credit[c] += int'(co_is_freed_c[c]);
     issue_on = 1'b0;
     if (!zero_phase && cycle >= quiet_until && cycle < run_cycles && $urandom_range(99) < 85) begin
       start = $urandom_range(WARP_SLOTS - 1);
@@ -867,6 +869,7 @@ module oc_collect_tb;
       if (issue_on) begin
         is_co_issue_valid_i = 1'b1;
         is_co_issue_i       = issue_pkt;
+        unit_credit[issue_pkt.instr.unit_class[1:0]]--;
       end
     end
 
@@ -1011,6 +1014,7 @@ module oc_collect_tb;
     free_pending.delete();
     init_pending.delete();
     fills_expected = fills_seen;
+    foreach (unit_credit[c]) unit_credit[c] = 0;
     for (int w = 0; w < WARP_SLOTS; w++) begin
       warp_reads[w] = 1'b0;
       warp_epoch[w] = warp_epoch[w] + 1'b1;
@@ -1045,6 +1049,7 @@ module oc_collect_tb;
     fills_seen = 0;
     flushed = 0;
     resets = 0;
+    foreach (unit_credit[c]) unit_credit[c] = 0;
     foreach (alu_pipe_valid[i]) alu_pipe_valid[i] = 1'b0;
     foreach (inst_valid[i]) inst_valid[i] = 1'b0;
     for (int w = 0; w < WARP_SLOTS; w++) begin

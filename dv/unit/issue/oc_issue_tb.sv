@@ -18,45 +18,45 @@ module oc_issue_tb;
   // Device
   // ==========================================================================
 
-  logic                                         cfg_valid;
-  oc_cta_t                                      cfg_slot;
-  oc_cta_cfg_t                                  cfg;
-  logic             [    OC_CTA_SLOTS-1:0]      kill;
-  logic             [                15:0]      starve_bound;
-  logic                                         init_valid;
-  oc_warp_init_t                                init;
-  logic                                         free_valid;
-  oc_wslot_t                                    free_wslot;
-  logic                                         bundle_valid;
-  oc_fetch_bundle_t                             bundle;
-  logic             [           WARPS-1:0][1:0] ibuf_free;
-  logic                                         redir_valid;
-  oc_redirect_t                                 redir;
-  logic             [           WARPS-1:0]      rpc_valid;
-  oc_pc_t           [           WARPS-1:0]      rpc;
-  logic                                         issue_valid;
-  oc_issue_t                                    issue;
-  logic             [   OC_CU_CLASSES-1:0]      coll_free;
-  logic                                         rdone_valid;
-  oc_reads_done_t                               rdone;
-  logic             [OC_RELEASE_PORTS-1:0]      rel_valid;
-  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]      rel;
-  logic                                         pwr_valid;
-  oc_pred_wr_t                                  pwr;
-  logic                                         ev_valid;
-  oc_mem_event_t                                ev;
-  logic                                         stack_req_valid;
-  oc_lsu_req_t                                  stack_req;
-  oc_ld_rsp_t                                   fill;
-  logic                                         bar_valid;
-  oc_bar_arrive_t                               bar;
-  logic             [           WARPS-1:0]      bar_release;
-  logic                                         fault_valid;
-  oc_fault_t                                    fault;
-  logic                                         retire_valid;
-  oc_wslot_t                                    retire_wslot;
-  logic             [           WARPS-1:0]      warp_busy;
-  logic                                         issued;
+  logic                                                       cfg_valid;
+  oc_cta_t                                                    cfg_slot;
+  oc_cta_cfg_t                                                cfg;
+  logic             [    OC_CTA_SLOTS-1:0]                    kill;
+  logic             [                15:0]                    starve_bound;
+  logic                                                       init_valid;
+  oc_warp_init_t                                              init;
+  logic                                                       free_valid;
+  oc_wslot_t                                                  free_wslot;
+  logic                                                       bundle_valid;
+  oc_fetch_bundle_t                                           bundle;
+  logic             [           WARPS-1:0][              1:0] ibuf_free;
+  logic                                                       redir_valid;
+  oc_redirect_t                                               redir;
+  logic             [           WARPS-1:0]                    rpc_valid;
+  oc_pc_t           [           WARPS-1:0]                    rpc;
+  logic                                                       issue_valid;
+  oc_issue_t                                                  issue;
+  logic             [   OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] coll_freed;
+  logic                                                       rdone_valid;
+  oc_reads_done_t                                             rdone;
+  logic             [OC_RELEASE_PORTS-1:0]                    rel_valid;
+  oc_sb_release_t   [OC_RELEASE_PORTS-1:0]                    rel;
+  logic                                                       pwr_valid;
+  oc_pred_wr_t                                                pwr;
+  logic                                                       ev_valid;
+  oc_mem_event_t                                              ev;
+  logic                                                       stack_req_valid;
+  oc_lsu_req_t                                                stack_req;
+  oc_ld_rsp_t                                                 fill;
+  logic                                                       bar_valid;
+  oc_bar_arrive_t                                             bar;
+  logic             [           WARPS-1:0]                    bar_release;
+  logic                                                       fault_valid;
+  oc_fault_t                                                  fault;
+  logic                                                       retire_valid;
+  oc_wslot_t                                                  retire_wslot;
+  logic             [           WARPS-1:0]                    warp_busy;
+  logic                                                       issued;
 
   assign fill = '0;
 
@@ -84,7 +84,7 @@ module oc_issue_tb;
       .ss_fe_rpc_i             (rpc),
       .is_co_issue_valid_i     (issue_valid),
       .is_co_issue_i           (issue),
-      .co_is_free_c            (coll_free),
+      .co_is_freed_c           (coll_freed),
       .co_is_reads_done_valid_c(rdone_valid),
       .co_is_reads_done_c      (rdone),
       .wb_is_release_valid_w   (rel_valid),
@@ -230,17 +230,18 @@ module oc_issue_tb;
   bit tb_pend[WARPS][OC_SB_ENTRIES];
   int tb_reads[WARPS];
   int tb_mem[WARPS];
-  bit busy_class[OC_CU_CLASSES];
 
   int errors = 0;
   int n_issue = 0;
 
-  // Collector units per class, modelled only while unit_model is set: a unit
-  // is taken when the issue is presented and returned a few cycles after its
-  // reads, and the free flags follow the collector's one-cycle lag.
+  // Collector units per class: a unit is taken when the issue is presented
+  // and returned after its reads, in the next cycle or, while unit_model is
+  // set, after a random delay. Every unit is reported freed once after reset,
+  // and no unit is returned while hold_units is set.
   bit unit_model = 0;
+  bit hold_units = 0;
   int wb_extra = 0;
-  int units_free[OC_CU_CLASSES];
+  int units_free[OC_CU_CLASSES] = '{4, 1, 1, 2};
   int unit_release_q[$];
   int n_free_and_pick = 0;
   int n_refused = 0;
@@ -286,12 +287,9 @@ module oc_issue_tb;
         fail($sformatf("w%0d pc %0d issued across a pending write", w, in.pc));
     end
     if (tb_reads[w] != 0) fail($sformatf("w%0d pc %0d issued with reads outstanding", w, in.pc));
-    if (busy_class[in.unit_class[1:0]]) fail($sformatf("w%0d issued to a busy class", w));
-    if (unit_model) begin
-      if (units_free[in.unit_class[1:0]] == 0)
-        fail($sformatf("w%0d pc %0d found no free unit of class %0d", w, in.pc, in.unit_class));
-      else units_free[in.unit_class[1:0]]--;
-    end
+    if (units_free[in.unit_class[1:0]] == 0)
+      fail($sformatf("w%0d pc %0d found no free unit of class %0d", w, in.pc, in.unit_class));
+    else units_free[in.unit_class[1:0]]--;
     if (in.rd_wr || in.pd_wr) begin
       if (tb_pend[w][is.sb_idx]) fail($sformatf("w%0d entry %0d reused", w, is.sb_idx));
       tb_pend[w][is.sb_idx]  = 1;
@@ -318,7 +316,7 @@ module oc_issue_tb;
           $urandom_range(4, 10);
       lat += wb_extra;
       if (p.is.instr.unit_class == OC_CLASS_LSU) mem_q.push_back('{due: cycle + 2, is: p.is});
-      if (unit_model) unit_release_q.push_back(int'(p.is.instr.unit_class[1:0]));
+      unit_release_q.push_back(int'(p.is.instr.unit_class[1:0]));
       if (p.is.instr.rd_wr || p.is.instr.pd_wr) wb_q.push_back('{due: cycle + lat, is: p.is});
     end
 
@@ -350,15 +348,21 @@ module oc_issue_tb;
       end
     end
 
-    // one unit returned per cycle, and the free flags of the next cycle
-    if (unit_model) begin
-      if ((unit_release_q.size() != 0) && ($urandom_range(1) == 0)) begin
-        units_free[unit_release_q.pop_front()]++;
-        if (issue_valid) n_free_and_pick++;
-      end
-      for (int c = 0; c < OC_CU_CLASSES; c++) coll_free[c] = (units_free[c] != 0);
-      if (u_dut.issue_valid_q && !u_dut.pick_valid) n_refused++;
+    // one unit returned per cycle, reported freed in the next cycle
+    coll_freed = '0;
+    if (cycle == 1) begin
+      for (int c = 0; c < OC_CU_CLASSES; c++) coll_freed[c] = OC_CU_COUNT_W'(units_free[c]);
     end
+    if (!hold_units && (unit_release_q.size() != 0) && (!unit_model || ($urandom_range(
+            1
+        ) == 0))) begin
+      int c;
+      c = unit_release_q.pop_front();
+      units_free[c]++;
+      coll_freed[c]++;
+      if (issue_valid) n_free_and_pick++;
+    end
+    if (unit_model && u_dut.issue_valid_q && !u_dut.pick_valid) n_refused++;
 
     // memory events: entered, then done
     ev_valid = 0;
@@ -434,7 +438,6 @@ module oc_issue_tb;
         fetch_pc[redir.wslot]  = redir.pc;
         fetch_run[redir.wslot] = 1;
       end
-      for (int c = 0; c < OC_CU_CLASSES; c++) busy_class[c] = !coll_free[c];
     end
   end
 
@@ -507,7 +510,7 @@ module oc_issue_tb;
     kill                                              = '0;
     bar_release                                       = '0;
     starve_bound                                      = 16'd64;
-    coll_free                                         = '1;
+    coll_freed                                        = '0;
     rel_valid                                         = '0;
     pwr_valid                                         = 0;
     rdone_valid                                       = 0;
@@ -587,8 +590,20 @@ module oc_issue_tb;
     end
 
     // ---- 3: every collector class busy, then freed ----
+    // Warp 14 takes every collector unit while none is returned.
     begin
       int w;
+      hold_units  = 1;
+      prog[14][0] = enc(OC_OP_ST, 0, 20, 21, 0, 0, 4);
+      prog[14][1] = enc(OC_OP_ST, 0, 20, 21, 0, 0, 4);
+      for (int k = 0; k < 4; k++) prog[14][2+k] = enc(OC_OP_IADD, 1 + k, 20, 21);
+      prog[14][6] = enc(OC_OP_MUFU, 5, 20, 0, 0, 4'(OC_SFU_RCP));
+      prog[14][7] = enc(OC_OP_DADD, 6, 20, 22);
+      prog[14][8] = enc(OC_OP_EXIT);
+      start_warp(14, 0, '1, 6);
+      run(60);
+      if (issue_count[14] != 8) fail($sformatf("case 3 warp 14 issued %0d of 8", issue_count[14]));
+      if (units_free != '{0, 0, 0, 0}) fail("case 3 collector units left free");
       w          = 2;
       prog[w][0] = enc(OC_OP_LD, 1, 2, 0, 0, 0, 0);
       prog[w][1] = enc(OC_OP_IADD, 3, 1, 1);  // waits for the load
@@ -598,11 +613,11 @@ module oc_issue_tb;
       prog[w][5] = enc(OC_OP_FENCE);
       prog[w][6] = enc(OC_OP_EXIT);
       for (int pc = 0; pc < 5; pc++) expect_q[w].push_back('{pc: oc_pc_t'(pc), mask: '1});
-      coll_free = '0;
       start_warp(w, 0, '1, 2);
       run(40);
       if (issue_count[w] != 0) fail("case 3 issued with every collector busy");
-      coll_free = '1;
+      hold_units = 0;
+      wait_retire(14, 200);
       wait_retire(w, 600);
       if (expect_q[w].size() != 0) fail("case 3 incomplete");
     end
@@ -731,7 +746,6 @@ module oc_issue_tb;
       kill[1]      = 0;
       starve_bound = 16'd64;
       wb_extra     = 12;
-      units_free   = '{4, 1, 1, 2};
       unit_model   = 1;
       for (int w = 8; w < 16; w++) begin
         int d;
