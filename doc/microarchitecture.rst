@@ -152,15 +152,15 @@ flops by t + 2, when its ready bit is formed again. This covers an entry that
 decode writes in the cycle of the producer's issue. The outstanding-read rule
 already keeps a warp that used a collector from issuing again before t + 3.
 
-Select uses the collector's free flag per class, with the class of the
-instruction presented to the collector in that cycle masked, because the
-collector shows that unit free for one more cycle. The single-unit classes
-(SFU and variant) are also masked while the issue stage holds an instruction
-for them. Issue checks the class again against the same flags and refuses
-the pick when the last unit has been taken. A refused pick changes no state,
-and the warp is picked again once a unit is free. The starvation count
-restarts when a warp issues, not when it is picked, so a refused pick does
-not reset it.
+Select keeps a credit count per collector class, which starts from the
+units that the collector reports freed after reset (four ALU, one SFU, one
+variant and two load-store units). A pick that needs a collector unit takes a
+credit of its class in the cycle of the pick. The collector registers the
+number of units of each class released in a cycle and reports it in the next
+cycle, and select can take those units in the cycle of the report. A pick
+therefore always finds a unit at the collector. A pick that the issue stage
+drops returns its credit a cycle later. The starvation count restarts when a
+warp issues, not when it is picked, so a dropped pick does not reset it.
 
 The issue stage drops a pick whose warp was killed, freed or restarted since
 select. It forms the execution mask from the guard predicate and the top
@@ -241,9 +241,9 @@ waiting for its kill. Other warps keep issuing during every spill and fill.
 
 A kill drops a request that has not been accepted and marks a fill in flight
 as dead. The dead fill's response is still consumed, and nothing is written.
-The drain bound covers spills and fills only if the scoreboard's memory
-counters include the stack's requests, which the current scoreboard does not
-do (see the known issues).
+Every spill and fill accepted by the load-store unit is counted in the warp's
+memory counters like a store or a load, so EXIT, BAR, FENCE and the drain
+wait for its response.
 
 3.6 Warp scheduler
 ------------------
@@ -549,6 +549,7 @@ waiting for them.
 Reset clears every valid bit, counter, queue pointer and state machine. RAM
 contents are not cleared, because registers and shared memory are zeroed at
 admission and cache lines are invalid after reset. No port transfers while
-the block is in reset. The descriptor and APB ports are opened by a flop one
-cycle after the internal reset ends, so the reset net drives flop reset pins
-only and never a ready output.
+the block is in reset. The descriptor and APB ports and the AXI
+``rready`` and ``bready`` outputs are opened by flops one cycle after the
+internal reset ends, so the reset net drives flop reset pins only and never
+a ready output.
