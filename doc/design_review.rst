@@ -87,70 +87,61 @@ SR6   high     A store rejected by memory stays visible in  A write error invali
 ========================================
 
 The issue stage was split into select and issue, and the L1 serve path was
-given a second line buffer. Both changes were reviewed in the same way, with
-an event registered in one cycle taken to reach the ready flops at the end of
-the next. The cases in the following table were found. The last column names
-the test or run that must cover each case. Whether those tests already contain
-the case was not checked.
+given a second line buffer. Both changes were reviewed before their RTL was
+written, with an event registered in one cycle taken to reach the ready flops
+at the end of the next. The cases in the following table were found. The fix
+column gives what was built, and the last column the test or run that covers
+the case, or says that none does yet.
 
 ===== ======== ============================================ ============================================ ========================================
 ID    Severity Failing case                                 Fix                                          Covered by
 ===== ======== ============================================ ============================================ ========================================
-SR7   high     FMA R1 then FMA R2 = R1 in one warp. The     A warp picked in one cycle is not picked in  test-issue (pairs picked one and two
-               second is held in the cycle after the first  the next two, so every event of the pick is  cycles apart, register and predicate,
-               pick and is picked one cycle later, before   in its ready flops first. No rate is lost,   store then overwrite, LDG then EXIT);
-               the allocation of R1 reaches its ready bit.  because the operand reads of the first pick  formal-issue; top-dep_pair
-               ISETP P0 then @P0 BRA fails the same way.    keep the warp waiting longer.
-               The exception also lets IADD R4 follow a
-               store of R4 whose reads are outstanding, and
-               EXIT follow LDG on counters that still read
-               zero.
-SR8   high     LDG R1 is alone in the I-buffer. Its         The events applied in a cycle also update an test-issue (I-buffer write in the issue
-               successor IADD R3 = R1 + R4 is written in    entry written at the end of the cycle        cycle of a producer); formal-issue
-               the cycle LDG issues, with a ready bit       before, so with the SR7 hold the entry is
-               formed from a scoreboard that does not yet   correct before it can be picked.
-               hold R1, and is picked on it one cycle
+SR7   high     FMA R1 then FMA R2 = R1 in one warp. The     A warp picked in one cycle cannot be picked  test-issue (case 8: producer and
+               second is held in the cycle after the first  in the next two, because its ready flop is   consumer at distances 1 to 8, register,
+               pick and is picked one cycle later, before   cleared while it is in the issue stage.      predicate, SEL, branch, store then
+               the allocation of R1 reaches its ready bit.  Every event of the pick is in the flops      overwrite, LD then EXIT, full
+               ISETP P0 then @P0 BRA fails the same way, as before the next pick.                        scoreboard); a_pick_spacing; formal-
+               do IADD R4 after a store of R4 whose reads                                                issue-scoreboard with its WAR assertion;
+               are outstanding and EXIT after LDG.                                                       top-dep_pair
+SR8   high     LDG R1 is alone in the I-buffer. Its         The ready flop is formed again every cycle   test-issue (case 8 with random fetch
+               successor IADD R3 = R1 + R4 is written in    from the scoreboard, so an entry written     timing); formal-issue-scoreboard
+               the cycle LDG issues, with a ready bit       during its producer's issue is checked
+               formed from a scoreboard that does not yet   against that allocation before it can be
+               hold R1, and is picked on it one cycle       picked.
                later.
-SR9   high     One FP32 collector unit is free. Warp A is   Select keeps a free count per class, lowered test-issue (last unit of a class raced,
-               picked, and warp B is picked one cycle later by its own pick in the cycle of the pick and free and pick in one cycle);
-               on the availability bit, which has not yet   raised by the registered free. A free and a  formal-issue
-               seen the grant. B reaches issue with no      pick in one cycle leave it unchanged.
-               unit. A free and a grant of one class in the
+SR9   high     One FP32 collector unit is free. Warp A is   Select keeps a credit per collector class,   test-issue (case 8, no pick refused;
+               picked, and warp B is picked one cycle later taken at the pick and restored from the      case 3 with every unit taken);
+               on the availability bit, which has not yet   collector's registered count of units freed. a_class_in_flight; test-collect; top-
+               seen the grant. B reaches issue with no      A dropped pick returns its credit a cycle    fma_loop
+               unit. A free and a grant of one class in the later.
                same cycle can also lose the free.
-SR10  high     Every R beat writes 8 of the 32 banks with   The row is read by quarters, each in a cycle test-l1 (64 misses, four targets per
-               priority, so the one-cycle row read into a   when no beat writes it, in two cycles per    line, latency 256, interleaved R,
-               line buffer waits until rready drops. Four   line. A quarter deferred twice takes         acceptance counted); top-vadd
-               beat cycles and one read cycle per line give priority and the beat waits one cycle in a
-               about 80% R acceptance against the stated    beat register.
-               figure of about 98%.
-SR11  medium   Four targets per line at full R use the      Served targets and hits have separate        test-l1 (full R with one hit per line,
-               single load return in every cycle. Each hit  returns into the load table, and the load    acceptance counted)
-               takes a cycle from the serve, so one hit per queue of each sub-core takes two entries a
-               line lowers R acceptance to 80%.             cycle.
-SR12  medium   A fifth load to a missing line finds four    Targets are chained through the load table,  test-l1 (five and eight targets on one
-               targets and waits in m2, holding every later so an MSHR takes any number of them. A line  line, then requests to other lines)
-               request of every sub-core for up to about    is served in one cycle per target.
+SR10  high     Every R beat writes 8 of the 32 banks with   The serve read takes every word group of its test-l1-rate (64 misses, four targets
+               priority, so a one-cycle row read into a     line that the fill beat of the cycle leaves  per line, latency 256, acceptance
+               line buffer waits until rready drops, and R  free. After a reader has lost two cycles in  counted; the pnr array misses the figure
+               acceptance falls to about 80% against the    a row to fills, rready is held low for one   in one split, known issue K5); top-vadd
+               stated figure of about 98%.                  cycle.
+SR11  medium   Four targets per line at full R use the      Not built. Served targets and hits still     none yet (known issue K14)
+               single load return in every cycle. Each hit  share one return.
+               takes a cycle from the serve, so one hit per
+               line lowers R acceptance to 80%.
+SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR still takes four targets. none yet (known issue K14)
+               targets and waits in m2, holding every later
+               request of every sub-core for up to about
                260 cycles.
-SR13  medium   A killed and a live CTA share an MSHR. The   A kill marks its targets dead in the MSHRs,  test-l1 (kill with a full serve queue);
-               line waits in the serve queue behind 20      the serve queue and the line buffers, and    test-launch (drain with dead targets
-               four-target lines, so the dead target        clears its load counters. A dead target      queued); the drain bound is not measured
-               leaves, and the drain ends, about 80 cycles  keeps its load-table entry until it is       yet
-               after the last beat.                         served, and the epoch drops its data. A
-                                                            split change also waits for an empty serve
-                                                            queue.
-SR14  medium   In the pnr array with split 1, macro 0 of    Bank access is granted per quarter of banks, test-l1 (pnr array, splits 1 and 3, LDS
-               each bank holds the shared rows and one L1   and a pass or hit replays the quarters it    and hit during a fill stream);
-               slice. A stream of 32 lines of that slice    missed like a bank conflict. A pass deferred top-smem_stride under fill traffic in
-               writes it in every cycle for 128 cycles, and twice takes its banks and the beat waits one the pnr configuration
-               a conflict-free LDS waits throughout with    cycle in a beat register.
-               every request behind it. A 32-bank hit to
-               the slice being filled waits the same way in
-               both arrays.
-SR15  high     Warps G and S both stream independent MUFU   The starvation count runs while the head     test-issue (two warps streaming SFU
-               instructions, and G is older. When the SFU   entry waits only for the scheduler, the SR7  instructions, the younger issues within
-               collector unit frees, both become ready in   hold or a collector unit, and is cleared     the bound)
-               the same cycle and G wins. S then loses its  only when the warp issues.
-               ready bit with the class availability, so a
-               count of cycles ready restarts and S never
-               reaches the starvation bound.
+SR13  medium   A killed and a live CTA share an MSHR. The   Not built. The L1 serves a killed CTA's      oc_drain_chk on every top-level kill
+               line waits in the serve queue behind many    targets like any other, in serve-queue       case; no case with a full serve queue
+               four-target lines, so the dead target        order.                                       (known issue K14)
+               leaves, and the drain ends, long after the
+               last beat.
+SR14  medium   In the pnr array with split 1, macro 0 of    Partly built. The yield of SR10 bounds the   test-l1 (hits and full shared passes
+               each bank holds the shared rows and one L1   wait of m3 to two cycles lost in a row. Per- during a one-slice fill stream); the L1
+               slice. A stream of fills to that slice       quarter grants were not built.               checker's bound
+               blocks a conflict-free LDS, and every
+               request behind it, for the whole stream.
+SR15  high     Warps G and S both stream MUFU instructions, The starvation count restarts when a warp    test-issue (starvation bound); no case
+               and G is older. When the SFU collector unit  issues, not when it is picked or loses its   with two warps streaming SFU
+               frees, G wins, S loses its ready bit with    ready bit.                                   instructions
+               the class availability, and a count of
+               cycles ready restarts, so S never reaches
+               the starvation bound.
 ===== ======== ============================================ ============================================ ========================================
