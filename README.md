@@ -40,7 +40,9 @@ finish.
 
 - Four sub-cores of 16 warp slots, each with two decoders, a two-entry
   I-buffer per warp, a six-entry scoreboard per warp, an eight-entry SIMT
-  stack per warp and a greedy-then-oldest two-level scheduler.
+  stack per warp that spills to and fills from local memory, and a
+  greedy-then-oldest two-level scheduler that selects from registered ready
+  bits one stage ahead of issue.
 - 64 KB register file per sub-core in four banks of `fakeregfile_128x64`
   macros, behind eight operand collector units.
 - 16 FP32/INT32 lanes per sub-core with a four-stage fused multiply-add,
@@ -49,6 +51,8 @@ finish.
 - 32 KB 4-way instruction cache with four fetch ports.
 - 128 KB array split per launch into 32, 64 or 96 KB of shared memory and a
   4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
+- Shared and global atomics, the global ones as AXI exclusive read and write
+  sequences with a retry limit.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
   APB4.
@@ -58,19 +62,22 @@ The instruction set, ports, registers and microarchitecture are specified in
 
 ## Build and test
 
-The flow needs Verilator 5, slang, Yosys with `read_slang`, g++ and Python 3
-with `softfloatpy` and `numpy`. CI runs `bash .ci/run`, which installs the
-Python packages in a virtual environment and then runs:
+The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++,
+ccache and Python 3 with `softfloatpy`, `numpy` and `docutils`. CI runs
+`bash .ci/run`, which installs the missing packages, sends Verilator's C++
+through ccache and then runs:
 
 ```
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit tests and top-level cases, ends with "N passed, N failed"
+make mutants   # 30 one-line RTL faults, each against its unit test
 ```
 
-Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi
-models of the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7
-through the OpenROAD flow). The file lists are `rtl/oc_sm_compute.f` and
+Other targets: `make formal` (SymbiYosys proofs), `make rand SEEDS="..."`
+(random kernels beyond the committed seeds), `make model` (Murphi models of
+the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
+the OpenROAD flow). The file lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
 
@@ -82,16 +89,18 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Top-level cases that match the model | 25 of 32 (both builds and the pnr configuration) | `make test` (`top-*`) |
+| Tests that pass | 83 of 94 unit and top-level tests, the other 11 listed as known failures | `make test` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
-| Misses in flight, L1 alone | 64 lines, four targets each | `make test-l1` |
+| L1 R acceptance, 64 misses of four targets, latency 256 | 98.0% to 99.6% (128 KB array), 97.7% to 98.8% (64 KB array), target 98% | `make test-l1-rate` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
-| FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 81.8% (target 90%) | `make top-fma_loop` |
+| FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 72.0% (target 90%) | `make top-fma_loop` |
+| Drain after kill, directed kill cases | at most 9 cycles after the last AXI response (bound 64, checked by `oc_drain_chk`) | `make top-faults top-kill_inflight top-kill_held` |
+| Write-back grant bound | SFU, variant and load results written within 23 cycles under an ALU flood | `make test-writeback` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
-| Mutants | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| Worst slack at 2.5 ns, slow corner, before placement | oc_alu -37 ps, oc_variant -72 ps, oc_issue -1,532 ps | `make -C syn synth TOP=...` |
+| MSHR responses | none lost or duplicated, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
+| Worst slack at 2.5 ns, slow corner, before placement | oc_issue +214 ps; oc_alu -37 ps and oc_variant -72 ps before their last change | `make -C syn synth TOP=...` |
 
 `make pnr` has not been run to completion: the reduced configuration is about
 one million cells (see `doc/timing.rst`).
