@@ -33,25 +33,25 @@ DR5   medium   Write-after-read through the collectors: a   No issue while an ol
                younger instruction overwrites a store's     warp has operand reads outstanding.          st_overwrite
                data register before the store reads it.
 DR6   high     A kill cancels an unsent fill that a live    No MSHR is cancelled by a kill: every issued make model (kill in the message model);
-               CTA merged into.                             request completes (microarchitecture 7.3).   MSHR proof does not exist yet
+               CTA merged into.                             request completes (microarchitecture 7.3).   formal-l1 (MSHR proof, kill and merge)
 DR7   medium   The error record follows detection time, not Per-warp sequence numbers; an older fault of test-launch (record replacement); top-
                program order.                               the recorded warp replaces the record; any   faults
                                                             warp's first fault is accepted.
 DR8   medium   L1 set mapping fixed for the full array maps Sets, index and slice select derive from the test-l1 (all splits, both array sizes)
                fills into shared rows in the pnr array.     array size; tags keep every bit above the
                                                             low index bits.
-DR9   medium   A global atomic against a slave without an   OKAY to the exclusive read faults the CTA;   top-atomic_noexcl; fails while global
-               exclusive monitor retries for ever.          retries stop at a programmable limit.        atomics are not built (known issue K1)
+DR9   medium   A global atomic against a slave without an   OKAY to the exclusive read faults the CTA;   test-lsu (no monitor, retries past the
+               exclusive monitor retries for ever.          retries stop at a programmable limit.        limit); top-atomic_noexcl (K16)
 DR10  high     One instruction per fetch and one tag lookup Two instructions per 32-byte sector, shared  test-icache (loop throughput with an
                per cycle feed only about 57% FP32 busy.     row reads, per-port tags, two decoders.      issue stand-in); top-fma_loop
-DR11  high     Four targets per line reading a row each     Serve queue with a one-row buffer; MSHR      test-l1 (64 misses, four targets per
-               exceed the bank bandwidth on fills.          freed at the last beat; fills first; rready  line); top-vadd. The acceptance rate
-                                                            drops only while the serve queue is full.    misses the stated figure (known issue
-                                                                                                         K5)
+DR11  high     Four targets per line reading a row each     Serve queue with a one-row buffer; MSHR      test-l1-rate (64 misses, four targets
+               exceed the bank bandwidth on fills.          freed at the last beat; fills first; rready  per line, latency 256); top-vadd. The
+                                                            drops only while the serve queue is full.    pnr array misses the figure in one
+                                                                                                         split (known issue K5)
 DR12  medium   A 32-lane same-address shared atomic after a A killed CTA's shared atomic passes are      test-lsu (atomic killed); test-launch
                kill, or a slow completion reader, holds     abandoned; only the CTA slot waits for the   (completion stream held, record queue
-               execution resources.                         record and completion queues.                full); the drain bound is not measured
-                                                                                                         yet
+               execution resources.                         record and completion queues.                full); top-kill_held, top-kill_inflight
+
 ===== ======== ============================================ ============================================ ========================================
 
 2 Second review
@@ -65,9 +65,9 @@ ID    Severity Failing case                                 Fix                 
 ===== ======== ============================================ ============================================ ========================================
 SR1   high     Neither cache is invalidated when memory     CTRL.INVALIDATE invalidates both caches      test-icache (invalidate in traffic);
                changes between launches, so a new CTA runs  before the next admission; fills in flight   test-l1 (invalidate); test-launch (CTRL
-               an old kernel on old data.                   install nothing.                             invalidate); no top-level test yet
+               an old kernel on old data.                   install nothing.                             invalidate); top-inval_relaunch
 SR2   high     A load in flight at EXIT: the slot is        EXIT issues only when the warp's loads and   test-issue (EXIT waits for the
-               reused, then a late DECERR kills the next    stores have completed, so a warp never       counters); no top-level test yet
+               reused, then a late DECERR kills the next    stores have completed, so a warp never       counters); top-exit_decerr
                tenant, or the fault is lost.                retires with memory in flight.
 SR3   high     Eight compute-only warps fill the active set The starvation bound also applies to ready   test-issue (eight looping warps and a
                and lock another CTA out for ever.           pending warps, which then replace a member   ninth)
@@ -78,8 +78,8 @@ SR4   high     A store waiting for a failed or cancelled    The wait ends when t
 SR5   medium   The kill drops an older instruction whose    A kill stops fetch and issue only; issued    top-faults (early DECERR before a later
                fault should be recorded.                    instructions finish their checks and AXI     illegal encoding)
                                                             accesses.
-SR6   high     A store rejected by memory stays visible in  A write error invalidates the line in the    test-l1 (rejected write, then load); no
-               the L1 to the next CTA.                      L1, and a fill in flight for it installs     top-level test yet
+SR6   high     A store rejected by memory stays visible in  A write error invalidates the line in the    test-l1 (rejected write, then load);
+               the L1 to the next CTA.                      L1, and a fill in flight for it installs     top-st_slverr_l1
                                                             nothing.
 ===== ======== ============================================ ============================================ ========================================
 

@@ -213,3 +213,16 @@ not been proved by eqy or mcy.
 A row leaves the table only when it does not build or when its line is
 gone. Later draws use a new seed and only add rows, with the next free
 identifiers and a new draw comment that records the seed and revision.
+
+The two-stage issue and the double line buffer rewrote the lines of M11
+(``rtl/issue/oc_issue.sv``) and M29 (``rtl/l1/oc_l1.sv``), so both rows left
+the table at revision 3e4d1d3. Two rows were then drawn in their place with
+the following command, which numbers new rows after the highest identifier
+in the table::
+
+   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 2" --control 1 --datapath 1
+
+They are M31 (``rtl/launch/oc_launch_done.sv:67``, control, and_to_or,
+test-launch) and M32 (``rtl/fetch/oc_fetch.sv:286``, datapath, land_to_lor,
+test-icache).
+

@@ -36,4 +36,11 @@ tb-build: $(TB_BINS)
 top-%: $(BUILD)/model/cases/%/expect.txt $$(BUILD)/tb/$$(call case_config,$$*)/Voc_tb_top
 	$(PYTHON) $(TB_DIR)/oc_run_case.py $* --build $(BUILD)
 
-TOP_TESTS += $(foreach c,$(MODEL_CASES),top-$(c))
+# Cases that run for more than a few minutes stay out of make test
+LONG_CASES := $(shell sed 's/\#.*//' dv/tests/long_cases.txt 2>/dev/null)
+TOP_TESTS  += $(foreach c,$(filter-out $(LONG_CASES),$(MODEL_CASES)),top-$(c))
+
+.PHONY: long
+long: $(TB_BINS)
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
+	  $(foreach c,$(LONG_CASES),top-$(c))
