@@ -37,10 +37,13 @@ K6    Admission is serial.                     Register granules are allocated a
 K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores. A fix
       ready low stalls the load returns of     needs return storage or credits per sub-core sized for the misses in
       every sub-core.                          flight.
-K9    CI runs no coverage and no formal        make formal (scoreboard, SIMT stack, operand-collector and MSHR
-      target.                                  proofs) runs outside CI, because the SIMT stack proof at depth 14 took
-                                               28 minutes on a loaded machine and was not timed on an idle one.
-                                               Coverage is not collected. make mutants runs in CI.
+K9    CI runs no coverage, formal or mutant    make formal (scoreboard, SIMT stack, operand-collector and MSHR
+      target, and its two-core time is not     proofs) and make mutants run outside CI. The SIMT stack proof at depth
+      measured.                                14 took 28 minutes on a loaded machine, and a mutant run takes about
+                                               25 minutes with three mutants at a time, so together with make test
+                                               they would take CI well past half an hour on two cores. make long runs
+                                               the two long mixed-tenant cases outside CI. Coverage is not collected.
+                                               CI was timed on eight cores only (doc/verification_plan.rst).
 K13   FP32 lane occupancy of the dependent-FMA Measured by top-fma_loop from the FP32_BUSY counter (37,440 half-warp
       kernel is 72.0%, below the 90% target.   cycles in 13,002 cycles on four sub-cores), with the two-stage issue
                                                and the collector credits. The one-stage issue gave 81.8%. The credit
@@ -83,4 +86,9 @@ K20   Some records and images are compared     The specification gives no warp, 
 K21   The SIMT stack proof does not reach a    make formal-issue-simt is bounded at depth 14, and a spill followed by
       fill.                                    a fill and its pop needs about 36 steps. The round trip is checked in
                                                simulation by a_fill_returns_spill of the SIMT stack checker.
+K22   A barrier-count mismatch of one mixed-   In top-tenant_mix_2 (make long, 956,765 cycles) CTA 0x20116 completes
+      tenant case is recorded as a barrier     with BAR_TIMEOUT and a record of warp 0 at PC 0x1a8, where the model
+      timeout.                                 expects BAR_MISMATCH from warp 0 at PC 0x1a8 or warp 1 at PC 0x1b0.
+                                               The cause is not known. top-tenant_mix_1 passes, and top-cause_barrier
+                                               and top-bar_rules, which have mismatches of their own, pass.
 ===== ======================================== ======================================================================

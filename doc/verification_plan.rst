@@ -49,14 +49,14 @@ elab            Yosys reads both builds and fails on a latch, a combinational
                 loop, an undriven or a multiply driven net
 test            every unit test (``test-*``) and every top-level case
                 (``top-*``), with the tally of passed and failed tests
-mutants         the 30 rows of ``dv/mutants/mutants.tsv``, each applied to a
-                copy and run against its unit test (doc/mutants.rst)
 =============== ================================================================
 
-``make formal`` runs the SymbiYosys proofs, ``make rand`` random kernels
-beyond the committed seeds, ``make model`` the Murphi models of the L1
-protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. These run
-outside CI.
+``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv``, each applied
+to a copy and run against its unit test (doc/mutants.rst). ``make formal``
+runs the SymbiYosys proofs, ``make long`` the mixed-tenant cases listed in
+``dv/tests/long_cases.txt``, ``make rand`` random kernels beyond the committed
+seeds, ``make model`` the Murphi models of the L1 protocol, and ``make
+synth`` and ``make pnr`` the ASAP7 flow. These run outside CI.
 
 The top-level testbench is built once per configuration (full compute, full
 inference and pnr compute), beside the unit tests, and the top-level cases
@@ -66,16 +66,16 @@ random kernels of the ``rand_`` cases come from ``dv/model/oc_rand_kernel.py``
 with the seed and options in their run files. CI runs three seeds per
 configuration, one more with global atomics and one with deep divergence.
 
-The CI times measured on this project's 8-core machine are given in the
-following table. The two-core figure has not been measured.
+CI runs lint and elab beside make test. The times of one ``bash .ci/run`` on
+a fresh clone on this project's 8-core machine are given in the following
+table. The machine was also running a mutant run with three mutants at a
+time, so the figures are upper bounds. The run on two cores has not been
+measured.
 
 =============== ================================================================
 Step            Wall time, 8 cores
 =============== ================================================================
-lint            CI_LINT
-elab            CI_ELAB
-test            CI_TEST
-mutants         CI_MUT
+CI_ROWS
 =============== ================================================================
 
 3 Fault causes at the top level
