@@ -177,6 +177,18 @@ M30 rtl/l1/oc_l1_wr.sv:161              control  eq_to_ne       test-l1      sur
 Line numbers are those of the draw. ``oc_sfu.sv`` changed between the draw
 and the run, and M21 was applied at its carried-forward line 104.
 
+4.1 Run of the current table
+----------------------------
+
+The table as it stands (M01 to M32 without M11 and M29) was run at revision
+aeb112f with ``make mutants MUTANT_FLAGS=--no-baseline``, three mutants at a
+time with Verilator's C++ through ccache, on the 8-core machine beside other
+builds. It took 1,351 s of wall time. The tally was 29 killed, 1 survived
+(M06, waived as in section 5) and 0 not counted. The unit tests were not run
+unmutated by this run. They pass in ``make test`` on the same revision,
+except the separate targets test-l1-rate and test-launch-barrier-kill, which
+no mutant names. ``make mutants`` runs outside CI (known issue K9).
+
 5 Survivors
 ===========
 

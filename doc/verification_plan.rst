@@ -66,16 +66,23 @@ random kernels of the ``rand_`` cases come from ``dv/model/oc_rand_kernel.py``
 with the seed and options in their run files. CI runs three seeds per
 configuration, one more with global atomics and one with deep divergence.
 
-CI runs lint and elab beside make test. The times of one ``bash .ci/run`` on
-a fresh clone on this project's 8-core machine are given in the following
-table. The machine was also running a mutant run with three mutants at a
-time, so the figures are upper bounds. The run on two cores has not been
-measured.
+CI runs lint and elab beside make test. The times measured on this
+project's 8-core machine are given in the following table. The machine was
+also running a mutant run with three mutants at a time, so the figures are
+upper bounds. The run on two cores has not been measured.
 
 =============== ================================================================
 Step            Wall time, 8 cores
 =============== ================================================================
-CI_ROWS
+lint            384 s, in ``bash .ci/run`` on a fresh clone, beside make test
+elab            919 s, in the same run
+test            1,334 s for ``make test`` in the working tree with a cold
+                testbench build (653 s of it for the three binaries), while
+                the two mixed-tenant cases now in ``make long`` (about 650 s
+                each) were still part of it. The fresh-clone run had not
+                finished when this table was written.
+mutants         1,351 s for ``make mutants`` with three mutants at a time and
+                no baseline run, outside CI
 =============== ================================================================
 
 3 Fault causes at the top level

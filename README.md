@@ -90,7 +90,8 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 83 of 94 unit and top-level tests, the other 11 listed as known failures | `make test` |
+| Tests that pass | 72 of 83 unit and top-level tests, the other 11 listed as known failures | `make test` |
+| Long mixed-tenant cases | 1 of 2 pass (the other is known issue K22) | `make long` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
