@@ -41,6 +41,6 @@ LONG_CASES := $(shell sed 's/\#.*//' dv/tests/long_cases.txt 2>/dev/null)
 TOP_TESTS  += $(foreach c,$(filter-out $(LONG_CASES),$(MODEL_CASES)),top-$(c))
 
 .PHONY: long
-long: $(TB_BINS)
+long:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  $(foreach c,$(LONG_CASES),top-$(c))
+	  --prereq "$(TEST_PREREQS)" $(foreach c,$(LONG_CASES),top-$(c))
