@@ -136,14 +136,17 @@ port. The oc_sfu_lane row has no request register in front of it.
 ---------------
 
 The other units were synthesized from a copy of the committed tree at
-commit f20fbfc with their default parameters, except the second oc_issue
-row, which is the two-stage issue of commit 5b832ed (``make -C syn synth
+commit f20fbfc with their default parameters, except two rows. The second
+oc_issue row is the two-stage issue of commit 5b832ed (``make -C syn synth
 TOP=oc_issue``). Its +214 ps is below the 300 ps margin of section 4. The
 next step is to form each warp's next-PC candidates (pc + 1, target and
 reconvergence PC) in the select stage, so that the issue stage only
-selects among them. The oc_launch row is from before the descriptor and
-APB ports were opened by a flop. The run after that change was stopped
-during technology mapping of oc_launch_barrier without a timing report. The buffered timing of
+selects among them. The second oc_launch row is from commit cd4a30b, in
+which the descriptor and APB ports open from a flop one cycle after reset
+(``make -C syn synth TOP=oc_launch``). It has no false path on the reset.
+In its netlist ``rst_n`` reaches only the asynchronous reset and set pins
+of the flops, so no reset net reaches a data pin or an output. The first
+oc_launch row is from before that change. The buffered timing of
 oc_lsu had not finished when this page was written. oc_writeback has changed
 since (the first half of an FP32/INT32 result is held for the second, and
 the rotation over the queued sources stops on a waiting source) and was not
@@ -159,6 +162,8 @@ oc_launch           158,012   -32988  -32991   ``rst_n`` input, 11,938 loads and
                                                and the ``s_apb_pready`` output.
                                                Without paths from ``rst_n``:
                                                +574 and +410, barrier table sum
+oc_launch           192,907   +580    +422     kill flag of the containment
+(ports from a flop)                            unit into the barrier table sum
 oc_icache           30,060    -2474   +350     raw: one NOR2 drives 140 tag
                                                RAM mask pins. Buffered: lookup
                                                line through the miss unit to
@@ -293,6 +298,21 @@ Global routing              not finished: still removing overflow after 11
                             routing congestion at this utilization
 Detailed routing            not reached
 =========================== ===================================================
+
+oc_fetch (16,093 cells after synthesis) was taken through the flow from
+commit cd4a30b with 2 cores (``make -C syn pnr-unit TOP=oc_fetch``).
+Floorplan, placement and resizing completed, and the clock tree was built
+with four buffers on every clock path. The flow then stopped in the hold
+repair after clock-tree synthesis, because it reached its limit on
+inserted buffers. At the fast corner 3,423 endpoints failed hold before the
+repair, most of them flops loaded straight from an input port, whose
+minimum input delay of 50 ps is below the clock insertion delay. After
+3,974 hold buffers the worst hold slack was still -75 ps. A second run with
+the unit's minimum input delay raised to 150 ps, as an estimate of a
+neighbouring flop's insertion delay and clock-to-Q, ended the same way at
+-16.7 ps after 3,971 buffers. That change is not in ``syn/constraint.sdc``.
+A unit can be routed only once its inputs get a minimum delay taken from
+the clock tree of the sending unit.
 
 7 Not run
 =========
