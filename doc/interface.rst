@@ -55,6 +55,14 @@ state. A reset in the middle of traffic abandons every
 outstanding AXI transaction, so the memory side must be reset together with
 the block.
 
+A reset also abandons a descriptor or an APB transfer that it cuts, and the
+block keeps no part of either. The descriptor source and the APB requester
+must be reset with the block. After the reset the source starts again with
+beat 0 of a whole descriptor, and the requester starts a new transfer with its
+setup phase. A source that instead sends the rest of a cut descriptor delivers
+a descriptor of the wrong length, which is rejected with REJ_LENGTH and takes
+its tag from the first beat delivered.
+
 3 CTA descriptor
 ================
 

@@ -161,6 +161,16 @@ reset_loads, reset_stores, reset_refill, reset_kill (a reset six cycles after
 a kill, while the killed CTA drains) and reset_apb (a reset in the access
 phase of an APB read).
 
+The launch unit test test-launch-reset asserts the reset inside a descriptor
+and inside an APB write, in its setup or its access phase, while a CTA runs.
+Both ports offer transfers through the reset. In the cycle in which the reset
+ends the stream offers its next beat and an APB access starts its setup phase.
+The test checks that nothing is taken during the reset, that the beat is taken
+in the second cycle and the access completes without a wait state, and that
+the cut write has no effect. The stream either starts a whole descriptor,
+which must complete, or sends the rest of the cut one, which must be rejected
+with REJ_LENGTH under the tag of its first beat.
+
 6 Cover points
 ==============
 
@@ -194,7 +204,7 @@ launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
                                                      reset_refill, reset_kill,
-                                                     reset_apb
+                                                     reset_apb, test-launch-reset
 kill while a spill is in flight                      not yet: spill not built
 APB kill                                             cause_kill, kill_inflight,
                                                      kill_held, kill_barrier

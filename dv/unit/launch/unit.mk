@@ -47,3 +47,31 @@ test-launch-barrier-kill: $(LAUNCH_BUILD)/full/Voc_launch_tb
 	grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/full/barrier_kill.log
 
 UNIT_TESTS += test-launch-barrier-kill
+
+# Reset inside a descriptor and an APB transfer, then the first cycle after it
+LAUNCH_RESET_DEPS := $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv rtl/launch/*.sv rtl/chk/oc_launch*.sv
+
+$(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
+	@mkdir -p $(LAUNCH_BUILD)/reset-full
+	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_reset_tb --Mdir $(LAUNCH_BUILD)/reset-full \
+	  $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv
+
+$(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
+	@mkdir -p $(LAUNCH_BUILD)/reset-pnr
+	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_reset_tb --Mdir $(LAUNCH_BUILD)/reset-pnr \
+	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
+	  $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv
+
+.PHONY: test-launch-reset
+test-launch-reset: $(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb \
+                   $(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb
+	for config in full pnr; do \
+	  for seed in $(LAUNCH_SEEDS); do \
+	    $(LAUNCH_BUILD)/reset-$$config/Voc_launch_reset_tb +verilator+rand+reset+2 \
+	      +verilator+seed+$$seed +seed=$$seed >$(LAUNCH_BUILD)/reset-$$config/seed$$seed.log; \
+	    grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log | tail -5; \
+	    grep -q "^PASS oc_launch_reset_tb" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log || exit 1; \
+	  done; \
+	done
+
+UNIT_TESTS += test-launch-reset
