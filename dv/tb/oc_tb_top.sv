@@ -346,6 +346,10 @@ module oc_tb_top;
       // tready is sampled half a cycle before the edge that transfers
       do begin
         @(negedge clk);
+        if (!s_axis_cta_tvalid || s_axis_cta_tdata != beats[b]) begin
+          $display("TB ERROR: descriptor beat %0d missing from the port at cycle %0d", b, cycle);
+          errors++;
+        end
         accepted = s_axis_cta_tready;
         @(posedge clk);
       end while (!accepted);
@@ -374,8 +378,15 @@ module oc_tb_top;
         first = 1'b0;
         continue;
       end
-      s_axis_cta_tvalid <= 1'b0;
-      s_axis_cta_tlast  <= 1'b0;
+      // The stream goes idle in a time step of its own. Verilator 5.052 can
+      // apply this deassertion after the next beat's assertion when both fall
+      // in one time step, which kept the first beat of a descriptor after a
+      // memory write off the port.
+      if (s_axis_cta_tvalid) begin
+        s_axis_cta_tvalid <= 1'b0;
+        s_axis_cta_tlast  <= 1'b0;
+        @(posedge clk);
+      end
       case (list[i].kind)
         STEP_SYNC: while (dones.size() < descs_sent) @(posedge clk);
         STEP_WORD: u_mem.write_word(list[i].addr, list[i].value);
