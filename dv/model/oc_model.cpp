@@ -52,10 +52,16 @@ struct Kill {
   uint32_t tag;
 };
 
+struct ForcedFailure {
+  uint64_t addr;
+  unsigned count;
+};
+
 struct RunFile {
   Config cfg;
   Memory mem;
   std::vector<AxiError> errors;
+  std::vector<ForcedFailure> forced;
   std::vector<Step> steps;
   std::vector<Kill> kills;
   bool synced = false;
@@ -413,6 +419,10 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       e.hi = number(t[4], where);
       if (e.lo % kLineBytes || e.hi % kLineBytes) run.warnings.push_back(where + ": error range is not line aligned");
       run.errors.push_back(e);
+    } else if (cmd == "excl_fail" && t.size() == 3) {
+      ForcedFailure f{number(t[1], where), unsigned(number(t[2], where))};
+      if (f.count == 0) fail(where, "excl_fail ADDR N with N at least 1");
+      run.forced.push_back(f);
     } else if (cmd == "cta") {
       add_step(run, Step::kDesc, parse_cta(run, t, where));
     } else if (cmd == "desc" && t.size() >= 2) {
@@ -470,6 +480,9 @@ const char* kind_name(uint8_t kind, char* buffer) {
 
 int run_model(const std::string& run_path, const std::string& outdir, const std::string& hexdir) {
   RunFile run = read_run(run_path, hexdir);
+  if (run.after_reset && !run.forced.empty()) {
+    throw std::runtime_error(run_path + ": forced exclusive failures and a reset in one run file");
+  }
 
   // stimulus for the testbench
   {
@@ -522,6 +535,17 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
       out << text;
     }
   }
+  // Only a case with forced exclusive failures gets the file, and with it the check that all were used
+  const std::string forced_path = outdir + "/excl_fail.txt";
+  std::remove(forced_path.c_str());
+  if (!run.forced.empty()) {
+    std::ofstream out(forced_path);
+    char text[64];
+    for (auto& f : run.forced) {
+      std::snprintf(text, sizeof text, "%012llx %u\n", (unsigned long long)f.addr, f.count);
+      out << text;
+    }
+  }
   {
     std::ofstream out(outdir + "/dump.txt");
     char text[64];
@@ -539,6 +563,7 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
 
   // every descriptor and host write, in stream order
   Simulator sim(run.cfg, run.mem, run.errors);
+  for (auto& f : run.forced) sim.force_exclusive_failures(f.addr, f.count);
   std::vector<CtaResult> results;
   std::set<uint64_t> undefined_lines;
   bool reset_done = false;
@@ -594,6 +619,14 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
   }
 
   for (auto& w : sim.warnings) run.warnings.push_back(w);
+
+  // The testbench fails a run that leaves forced failures unused, so the model must use them all
+  for (uint64_t addr : sim.forced_failures_unused()) {
+    char text[96];
+    std::snprintf(text, sizeof text, "forced exclusive failures on line %012llx are not all used",
+                  (unsigned long long)addr);
+    throw std::runtime_error(text);
+  }
 
   // a faulting CTA's stores outside its own checked regions are not reproducible
   std::set<uint32_t> bad_tags;

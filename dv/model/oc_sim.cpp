@@ -4,8 +4,10 @@
 
 #include "oc_sim.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <set>
 #include <stdexcept>
 
 #include "oc_fp.h"
@@ -218,6 +220,7 @@ CtaResult Simulator::run_cta(const Descriptor& desc, bool killed) {
   Cta cta;
   cta.desc = desc;
   cta.index = ctas_run_++;
+  cta.killed = killed;
   shared_writers_.clear();
   cta.result.tag = desc.tag;
   unsigned nwarps = (desc.threads + kLanes - 1) / kLanes;
@@ -530,6 +533,9 @@ void Simulator::exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uin
   }
 
   const bool atomic = in.opcode == kOpAtom;
+  if (atomic && !shared && exclusive_retries_fail(cta, w, in, exec, offset)) {
+    return fault(cta, w, pc, kCauseAtomic, exec);
+  }
   for (int l = 0; l < kLanes; l++) {
     if (!(exec & lane_bit(l))) continue;
     uint64_t word = shared ? offset[l] >> 2 : (d.gwin[in.sub].base + offset[l]) >> 2;
@@ -612,6 +618,68 @@ void Simulator::bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t ex
       mem_.write(phys, mem_.read(phys), kDerived);
     }
   }
+}
+
+void Simulator::force_exclusive_failures(uint64_t addr, unsigned count) {
+  forced_[addr / kLineBytes].left += count;
+}
+
+std::vector<uint64_t> Simulator::forced_failures_unused() const {
+  std::vector<uint64_t> lines;
+  for (const auto& f : forced_) {
+    if (f.second.left) lines.push_back(f.first * kLineBytes);
+  }
+  std::sort(lines.begin(), lines.end());
+  return lines;
+}
+
+// Takes the forced exclusive-write failures of every line that a global
+// atomic reaches. A line is tried once and retried up to atom_retry times, so
+// more failures than that fault the instruction. The failing line is then
+// unchanged, and the atomic's other lines are written or not depending on the
+// order of lines, which is not specified.
+bool Simulator::exclusive_retries_fail(Cta& cta, const Warp& w, const Instr& in, uint32_t exec,
+                                       const uint32_t* offset) {
+  const uint64_t base = cta.desc.gwin[in.sub].base;
+  std::set<uint64_t> lines;
+  for (int l = 0; l < kLanes; l++) {
+    if (exec & lane_bit(l)) lines.insert((base + offset[l]) / kLineBytes);
+  }
+
+  // Only one warp may meet a line's failures, or their split would depend on the interleaving or the kill
+  bool failed = false;
+  uint64_t failed_line = 0;
+  unsigned forced_lines = 0;
+  for (uint64_t line : lines) {
+    auto it = forced_.find(line);
+    if (it == forced_.end()) continue;
+    ForcedFailures& f = it->second;
+    if (f.used && (f.cta != cta.index || f.warp != w.index)) {
+      throw std::runtime_error("forced exclusive failures of one line reached by two warps");
+    }
+    if (cta.killed) throw std::runtime_error("forced exclusive failures reached by a killed CTA");
+    f.used = true;
+    f.cta = cta.index;
+    f.warp = w.index;
+    forced_lines++;
+    if (f.left > cfg_.atom_retry) {
+      f.left -= cfg_.atom_retry + 1;
+      failed = true;
+      failed_line = line;
+    } else {
+      f.left = 0;
+    }
+  }
+  if (!failed) return false;
+  if (forced_lines > 1) throw std::runtime_error("retry fault of an atomic with forced failures on several lines");
+
+  for (int l = 0; l < kLanes; l++) {
+    if (!(exec & lane_bit(l))) continue;
+    uint64_t phys = base + offset[l];
+    cta.result.touched_lines.insert(phys / kLineBytes);
+    if (phys / kLineBytes != failed_line) mem_.write(phys, mem_.read(phys), kDerived);
+  }
+  return true;
 }
 
 // Warns when another warp touched a word without a barrier between, or another CTA wrote it

@@ -80,6 +80,7 @@ struct Config {
   bool inference = false;
   unsigned stack_entries = 8;
   bool exclusive_monitor = true;
+  unsigned atom_retry = 16;  // ATOM_RETRY at reset
   bool bar_watchdog = true;
   bool error_write_keeps = false;
   uint64_t step_limit = 20000000;
@@ -192,6 +193,8 @@ class Simulator {
       : cfg_(cfg), mem_(mem), errors_(errors) {}
 
   CtaResult run_cta(const Descriptor& desc, bool killed = false);
+  void force_exclusive_failures(uint64_t addr, unsigned count);
+  std::vector<uint64_t> forced_failures_unused() const;
   std::vector<std::string> warnings;
 
  private:
@@ -204,6 +207,14 @@ class Simulator {
     CtaResult result;
     unsigned index = 0;
     unsigned generation = 0;  // barrier releases so far
+    bool killed = false;
+  };
+
+  // Exclusive writes to a line that the testbench memory fails on purpose
+  struct ForcedFailures {
+    unsigned left = 0;
+    bool used = false;
+    unsigned cta = 0, warp = 0;
   };
 
   // Last plain writer of a word, for the race warnings
@@ -222,6 +233,7 @@ class Simulator {
   void bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t exec, uint32_t failed, const uint32_t* offset);
   void exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
   Cause axi_error(uint64_t addr, bool write) const;
+  bool exclusive_retries_fail(Cta& cta, const Warp& w, const Instr& in, uint32_t exec, const uint32_t* offset);
 
   const Config& cfg_;
   Memory& mem_;
@@ -230,6 +242,7 @@ class Simulator {
   const std::vector<AxiError>& errors_;
   std::unordered_map<uint64_t, Writer> global_writers_;
   std::unordered_map<uint64_t, Writer> shared_writers_;
+  std::unordered_map<uint64_t, ForcedFailures> forced_;
   unsigned ctas_run_ = 0;
   unsigned race_warnings_ = 0;
 };
