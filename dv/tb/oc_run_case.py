@@ -10,6 +10,7 @@ import sys
 
 DRAIN_LIMIT = 64
 DRAIN_LINE = re.compile(r"drain max (\d+) cycles")
+FORCED_LINE = re.compile(r"exclusive write failures forced (\d+), left (\d+)")
 
 
 def read_lines(path):
@@ -73,16 +74,31 @@ def check_drain(drains, expect_path):
     return []
 
 
+# Every exclusive-write failure that the case forces must have been used
+def check_forced(forced, case_dir):
+    if not os.path.exists(os.path.join(case_dir, "excl_fail.txt")):
+        return []
+    if not forced:
+        return ["the AXI memory printed no count of forced exclusive failures"]
+    used, left = forced[-1]
+    print("exclusive write failures forced %d, %d left unused" % (used, left))
+    return ["%d forced exclusive failures left unused" % left] if left else []
+
+
 def simulate(command):
     drains = []
+    forced = []
     proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     for line in proc.stdout:
         sys.stdout.write(line)
         match = DRAIN_LINE.search(line)
         if match:
             drains.append(int(match.group(1)))
+        match = FORCED_LINE.search(line)
+        if match:
+            forced.append((int(match.group(1)), int(match.group(2))))
     sys.stdout.flush()
-    return proc.wait(), drains
+    return proc.wait(), drains, forced
 
 
 def main():
@@ -104,7 +120,7 @@ def main():
         "+dump=" + os.path.join(case_dir, "dump.txt"),
     ]
     for name, plusarg in (("errors.txt", "errors"), ("kills.txt", "kills"),
-                          ("desc_after_reset.txt", "desc_after_reset")):
+                          ("desc_after_reset.txt", "desc_after_reset"), ("excl_fail.txt", "excl_fail")):
         if os.path.exists(os.path.join(case_dir, name)):
             plusargs.append("+%s=%s" % (plusarg, os.path.join(case_dir, name)))
     plusargs += read_lines(os.path.join(case_dir, "plusargs.txt"))
@@ -113,7 +129,7 @@ def main():
     if os.path.exists(out):
         os.remove(out)
     print("run:", binary, " ".join(plusargs), flush=True)
-    returncode, drains = simulate([binary] + plusargs)
+    returncode, drains, forced = simulate([binary] + plusargs)
     if returncode != 0 or not os.path.exists(out):
         print("FAIL: testbench exited with %d" % returncode)
         return 1
@@ -123,6 +139,7 @@ def main():
     failures = [] if compare.returncode == 0 else ["results differ from the model"]
     failures += check_targets(args.case, stats_of(out), config)
     failures += check_drain(drains, expect)
+    failures += check_forced(forced, case_dir)
     for failure in failures:
         print("FAIL:", failure)
     if not failures:

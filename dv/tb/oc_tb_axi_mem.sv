@@ -73,6 +73,16 @@ module oc_tb_axi_mem #(
   } err_range_t;
   err_range_t err_ranges[$];
 
+  // Forced exclusive failures: the first count exclusive writes to a line
+  // are answered OKAY and write nothing, whatever the reservation says
+  typedef struct {
+    longint unsigned line;
+    int unsigned     count;
+  } excl_fail_t;
+  excl_fail_t  excl_fails[$];
+  bit          excl_fail_on = 1'b0;
+  int unsigned excl_fail_forced = 0;
+
   // ---- storage, one byte per entry ----
   logic [7:0] mem[longint unsigned];
 
@@ -97,6 +107,42 @@ module oc_tb_axi_mem #(
     end
     return 2'b00;
   endfunction
+
+  function automatic bit excl_fail_take(longint unsigned addr);
+    foreach (excl_fails[i]) begin
+      if (excl_fails[i].line == addr / 128 && excl_fails[i].count > 0) begin
+        excl_fails[i].count--;
+        excl_fail_forced++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Lines of "ADDR COUNT" from +excl_fail=FILE
+  initial begin
+    string           path;
+    int              fd;
+    longint unsigned addr;
+    int unsigned     count;
+    if ($value$plusargs("excl_fail=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+      while ($fscanf(fd, "%h %d", addr, count) == 2)
+        excl_fails.push_back('{line: addr / 128, count: count});
+      $fclose(fd);
+      excl_fail_on = 1'b1;
+    end
+  end
+
+  // The run script fails a case that leaves forced failures unused
+  final begin
+    if (excl_fail_on) begin
+      automatic int unsigned left = 0;
+      foreach (excl_fails[i]) left += excl_fails[i].count;
+      $display("exclusive write failures forced %0d, left %0d", excl_fail_forced, left);
+    end
+  end
 
   // ---- statistics ----
   int unsigned     reads_outstanding;
@@ -251,6 +297,16 @@ module oc_tb_axi_mem #(
         wr.line = longint'(awaddr);
         wr.excl_ok = awlock && excl_monitor && excl_addr.exists(awid) &&
             (excl_addr[awid] == longint'(awaddr));
+        if (awlock && excl_monitor && wr.resp == 2'b00 && excl_fail_take(longint'(awaddr)))
+          wr.excl_ok = 1'b0;
+
+        // Every write that updates memory, a successful exclusive one
+        // included, clears the other IDs' reservations on its line, so two
+        // interleaved exclusive sequences on one line cannot both succeed.
+        if (wr.resp == 2'b00 && (!awlock || wr.excl_ok)) begin
+          foreach (excl_addr[id])
+          if (id != awid && excl_addr[id] / 128 == longint'(awaddr) / 128) excl_addr.delete(id);
+        end
         if (awsize != 3'd5 || awburst != 2'b01) protocol_errors++;
         if ((awaddr % 128) + (64'(awlen) + 1) * BYTES > 128) protocol_errors++;
         aw_queue.push_back(wr);
@@ -298,18 +354,6 @@ module oc_tb_axi_mem #(
         bid_n    <= b_queue[0].id;
         bresp_n  <= b_queue[0].resp;
       end
-    end
-  end
-
-  // Every write that updates memory, a successful exclusive one included,
-  // clears the other IDs' reservations on its line, so two interleaved
-  // exclusive sequences on one line cannot both succeed.
-  always @(posedge clk) begin
-    if (rst_n && awvalid && awready && error_for(longint'(awaddr), 1'b1) == 2'b00 &&
-        (!awlock || (excl_monitor && excl_addr.exists(awid) &&
-                     excl_addr[awid] == longint'(awaddr)))) begin
-      foreach (excl_addr[id])
-      if (id != awid && excl_addr[id] / 128 == longint'(awaddr) / 128) excl_addr.delete(id);
     end
   end
 
