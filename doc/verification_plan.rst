@@ -17,8 +17,9 @@ ranges, compared regions) and the expected completions, error records and
 memory image. The testbench (``dv/tb``) drives the block with an AXI4 memory
 model that has random latency per transaction, random backpressure on every
 channel, read responses reordered and interleaved across IDs, an exclusive
-monitor that can be switched off, and SLVERR or DECERR by address range. A
-descriptor driver inserts random gaps, the completion monitor drops
+monitor that can be switched off, SLVERR or DECERR by address range, and
+exclusive writes failed on purpose (the first N to a given line are answered
+OKAY). A descriptor driver inserts random gaps, the completion monitor drops
 ``tready`` at random or holds it low over a window, and a cycle watchdog fails
 a test that hangs. Error records are read through APB while the test runs, at
 a set pace, so a slow reader can keep the record queue full. A run file can
@@ -100,21 +101,28 @@ Cause         Cases
 ILLEGAL       cause_decode, faults, tenant_mix_1 to 3
 REG_RANGE     cause_decode, faults, tenant_mix_1 to 3
 PC_RANGE      cause_decode, faults, tenant_mix_1 to 3
-ADDR_RANGE    cause_access, faults, tenant_mix_1 to 3
-MISALIGNED    cause_access, faults, tenant_mix_1 to 3
-PERMISSION    cause_access, faults, tenant_mix_1 to 3
+ADDR_RANGE    cause_access, faults, tenant_mix_1 to 3; global atomic:
+              gatom_access
+MISALIGNED    cause_access, faults, tenant_mix_1 to 3; global atomic:
+              gatom_access
+PERMISSION    cause_access, faults, tenant_mix_1 to 3; global atomic to a
+              read-only, a write-only and a closed window: gatom_access
 SLVERR        data read, write: cause_bus_data, bus_ld_lines, bus_st_lines;
               refill: cause_bus_refill; store to a line valid in the L1:
-              st_slverr_l1; all three: tenant_mix_1 to 3
+              st_slverr_l1; exclusive read and exclusive write of a global
+              atomic: gatom_buserr; all three: tenant_mix_1 to 3
 DECERR        data read, write: cause_bus_data, bus_ld_lines; refill:
-              cause_bus_refill; load in flight at EXIT: exit_decerr; all
-              three: tenant_mix_1 to 3
+              cause_bus_refill; load in flight at EXIT: exit_decerr;
+              exclusive read and exclusive write of a global atomic:
+              gatom_buserr; all three: tenant_mix_1 to 3
 BAR_MISMATCH  cause_barrier, bar_rules, faults, tenant_mix_1 to 3
 BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, tenant_mix_1 to 3
 STACK_OVF     stack_ovf, faults, tenant_mix_3
 KILLED        cause_kill, kill_inflight, kill_held, kill_barrier, reset_kill,
               tenant_mix_1 to 3
-ATOMIC        atomic_noexcl, tenant_mix_3
+ATOMIC        no exclusive monitor: atomic_noexcl, tenant_mix_3; exclusive
+              writes failed once more than ATOM_RETRY allows:
+              gatom_retry_limit
 REJ_LENGTH    cause_reject, desc_reject, tenant_mix_1 to 3
 REJ_FIELD     cause_reject, desc_reject, tenant_mix_1 to 3
 REJ_CAPACITY  cause_reject, desc_reject, tenant_mix_1 to 3
@@ -190,6 +198,9 @@ load miss, store, load on one line                   ld_st_ld
 64 reads in flight                                   vadd
 conflict-free and stride-2 shared access             smem_stride
 32 lanes atomic on one shared word                   atomics
+32 lanes atomic on one global word                   atomics, gatom_retry
+global atomic retried below and at ATOM_RETRY        gatom_retry
+global atomic past ATOM_RETRY, one or two lines      gatom_retry_limit
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
