@@ -46,6 +46,7 @@ module oc_launch_barrier
   logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0] count_q;
 
   // ---- arrival stage ----
+  logic           [OC_CTA_SLOTS-1:0]                     cta_live;
   logic           [NUM_SUBCORES-1:0]                     arr_valid_q;
   oc_bar_arrive_t [NUM_SUBCORES-1:0]                     arr_q;
   logic           [NUM_SUBCORES-1:0]                     arr_live;
@@ -103,11 +104,19 @@ module oc_launch_barrier
     arr_q <= sc_lc_bar_i;
   end
 
+  // A CTA's first warps start while its last ones are still being set up, so
+  // arrivals and waits count from SETUP on, not only once the CTA is in RUN.
+  always_comb begin
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      cta_live[c] = ((al_all_state_l[c] == OC_CTA_SETUP) || (al_all_state_l[c] == OC_CTA_RUN))
+          && !lc_all_kill_l[c];
+    end
+  end
+
   // ---- group arrivals of one cycle by barrier ----
   always_comb begin
     for (int j = 0; j < NUM_SUBCORES; j++) begin
-      arr_live[j]   = arr_valid_q[j] && (al_all_state_l[arr_q[j].cta] == OC_CTA_RUN)
-          && !lc_all_kill_l[arr_q[j].cta];
+      arr_live[j] = arr_valid_q[j] && cta_live[arr_q[j].cta];
       arr_key[j] = {arr_q[j].cta, arr_q[j].bar_id};
       arr_target[j] = (arr_q[j].count == '0) ? al_all_threads_l[arr_q[j].cta] : arr_q[j].count;
     end
@@ -223,8 +232,7 @@ module oc_launch_barrier
   // ---- watchdog ----
   always_comb begin
     for (int c = 0; c < OC_CTA_SLOTS; c++) begin
-      waiting[c] = ((cta_member_l[c] & wait_q) != '0) && (al_all_state_l[c] == OC_CTA_RUN)
-          && !lc_all_kill_l[c];
+      waiting[c] = ((cta_member_l[c] & wait_q) != '0) && cta_live[c];
       expired[c] = waiting[c] && (ap_bw_watchdog_l != '0) && (idle_q[c] >= ap_bw_watchdog_l);
     end
   end
