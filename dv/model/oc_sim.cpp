@@ -26,6 +26,9 @@ uint8_t combine(uint8_t a, uint8_t b) { return (a == kExact && b == kExact) ? kE
 constexpr uint64_t kSpillEntryMinBytes = 8;
 constexpr uint64_t kSpillEntryMaxBytes = 32;
 
+// Barrier arrival orders followed per CTA beyond the round-robin one
+constexpr unsigned kMaxOrders = 64;
+
 }  // namespace
 
 // ==========================================================================
@@ -234,21 +237,11 @@ CtaResult Simulator::run_cta(const Descriptor& desc, bool killed) {
   }
   cta.smem.assign((desc.smem_bytes + 3) / 4, 0);
   cta.smem_kinds.assign(cta.smem.size(), kExact);
+  cta.killed = killed;
+  orders_run_ = 0;
 
-  // round-robin, one instruction per warp
   const std::string name = "CTA " + std::to_string(desc.tag);
-  bool budget_spent = false;
-  for (;;) {
-    bool progress = false;
-    for (Warp& w : cta.warps) {
-      if (w.state != WarpState::kRunning) continue;
-      step(cta, w);
-      progress = true;
-      if (++cta.result.steps > cfg_.step_limit) throw std::runtime_error(name + " ran past the step limit");
-      if (killed && cta.result.steps >= cfg_.kill_steps) budget_spent = true;
-    }
-    if (!progress || budget_spent) break;
-  }
+  const bool budget_spent = run_warps(cta);
 
   // A killed CTA must still run when its kill arrives, or its outcome would
   // depend on the kill's timing.
@@ -261,21 +254,46 @@ CtaResult Simulator::run_cta(const Descriptor& desc, bool killed) {
     cta.result.status = kDoneFault;
     return cta.result;
   }
-  if (waiting && !cfg_.bar_watchdog && cta.result.status != kDoneFault) {
-    throw std::runtime_error(name + " waits at a barrier for ever with the watchdog off");
-  }
+  settle(cta);
+  merge_orders(cta);
+  return cta.result;
+}
 
-  // warps left waiting with nothing else running: the watchdog fires
+// Round-robin, one instruction per warp, until no warp runs
+bool Simulator::run_warps(Cta& cta) {
+  const std::string name = "CTA " + std::to_string(cta.desc.tag);
+  bool budget_spent = false;
+  for (;;) {
+    bool progress = false;
+    for (Warp& w : cta.warps) {
+      if (w.state != WarpState::kRunning) continue;
+      step(cta, w);
+      progress = true;
+      if (++cta.result.steps > cfg_.step_limit) throw std::runtime_error(name + " ran past the step limit");
+      if (cta.killed && cta.result.steps >= cfg_.kill_steps) budget_spent = true;
+    }
+    if (!progress || budget_spent) break;
+  }
+  return budget_spent;
+}
+
+// Warps left waiting with nothing else running: the watchdog fires
+void Simulator::settle(Cta& cta) {
+  bool waiting = false;
+  for (Warp& w : cta.warps) waiting |= w.state == WarpState::kBarrier;
+  if (waiting && !cfg_.bar_watchdog && cta.result.status != kDoneFault) {
+    throw std::runtime_error("CTA " + std::to_string(cta.desc.tag) +
+                             " waits at a barrier for ever with the watchdog off");
+  }
   if (cta.result.status != kDoneFault) {
     for (Warp& w : cta.warps) {
       if (w.state == WarpState::kBarrier) {
-        cta.result.faults.push_back({desc.tag, w.index, w.bar_pc * 8, kCauseBarTimeout, w.bar_lanes});
+        cta.result.faults.push_back({cta.desc.tag, w.index, w.bar_pc * 8, kCauseBarTimeout, w.bar_lanes});
         cta.result.status = kDoneFault;
         break;
       }
     }
   }
-  return cta.result;
 }
 
 void Simulator::fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lanes) {
@@ -417,8 +435,9 @@ void Simulator::step(Cta& cta, Warp& w) {
     case kOpExit: w.live &= ~exec; break;
     case kOpBar:
       if (exec) {
+        const Warp before = w;
         w.stack.back().pc = next;
-        exec_barrier(cta, w, in, pc, exec);
+        exec_barrier(cta, w, before, in, pc, exec);
         if (w.state != WarpState::kFaulted) normalize(cta, w);
         return;
       }
@@ -443,9 +462,14 @@ void Simulator::step(Cta& cta, Warp& w) {
 // Barriers
 // ==========================================================================
 
-void Simulator::exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec) {
+void Simulator::exec_barrier(Cta& cta, Warp& w, const Warp& before, const Instr& in, uint32_t pc, uint32_t exec) {
   Barrier& b = cta.bars[in.mod & 7];
   unsigned raw = in.imm & 0x7FF;
+  const unsigned own_target = raw ? raw : cta.desc.threads;
+  unsigned sum = b.sum + unsigned(popcount(exec));
+  if (b.open && !cta.killed && (b.raw_count != raw || sum > b.target) && unsigned(popcount(exec)) == own_target) {
+    arrive_first(cta, w, before, in, pc, exec);
+  }
   if (b.open && b.raw_count != raw) {
     // In another interleaving a waiting warp arrives second and takes the fault
     for (unsigned idx : b.waiters) {
@@ -457,10 +481,10 @@ void Simulator::exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, ui
   if (!b.open) {
     b.open = true;
     b.raw_count = raw;
-    b.target = raw ? raw : cta.desc.threads;
+    b.target = own_target;
     b.sum = 0;
+    sum = unsigned(popcount(exec));
   }
-  unsigned sum = b.sum + unsigned(popcount(exec));
   if (sum > b.target) return fault(cta, w, pc, kCauseBarMismatch, exec);
   b.sum = sum;
   if (b.sum == b.target) {
@@ -475,6 +499,79 @@ void Simulator::exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, ui
   w.bar_pc = pc;
   w.bar_lanes = exec;
   b.waiters.push_back(w.index);
+  b.arrived.push_back(before);
+}
+
+// An arrival that faults against an open phase could as well have come before
+// every waiting warp of that phase. When its own lanes reach its own count,
+// that order completes the phase at once and the others wait in a new one.
+// The order runs on a copy of the CTA and of memory, merged at the end.
+void Simulator::arrive_first(Cta& cta, const Warp& w, const Warp& before, const Instr& in, uint32_t pc,
+                             uint32_t exec) {
+  if (++orders_run_ > kMaxOrders) {
+    throw std::runtime_error("CTA " + std::to_string(cta.desc.tag) + " has more than " +
+                             std::to_string(kMaxOrders) + " barrier arrival orders");
+  }
+  Cta other = cta;
+  other.orders.clear();
+  Barrier& b = other.bars[in.mod & 7];
+  for (const Warp& waiter : b.arrived) other.warps[waiter.index] = waiter;
+  b = Barrier();
+
+  const Memory saved_mem = mem_;
+  const auto saved_global = global_writers_;
+  const auto saved_shared = shared_writers_;
+  const size_t saved_warnings = warnings.size();
+  const unsigned saved_races = race_warnings_;
+
+  Warp& mover = other.warps[w.index];
+  exec_barrier(other, mover, before, in, pc, exec);
+  if (mover.state != WarpState::kFaulted) normalize(other, mover);
+  run_warps(other);
+  settle(other);
+  merge_orders(other);
+  cta.orders.push_back({other.result, mem_});
+
+  mem_ = saved_mem;
+  global_writers_ = saved_global;
+  shared_writers_ = saved_shared;
+  warnings.resize(saved_warnings);
+  race_warnings_ = saved_races;
+}
+
+// Records of every order are accepted, and words that differ are not compared.
+// A CTA that completes in one order and faults in another has no defined result.
+void Simulator::merge_orders(Cta& cta) {
+  for (const Order& order : cta.orders) {
+    const CtaResult& r = order.result;
+    if (r.status != cta.result.status) {
+      throw std::runtime_error("CTA " + std::to_string(cta.desc.tag) +
+                               " completes or faults depending on the order of barrier arrivals");
+    }
+    for (const FaultRecord& f : r.faults) {
+      bool known = false;
+      for (const FaultRecord& g : cta.result.faults) {
+        known |= f.warp == g.warp && f.pc_bytes == g.pc_bytes && f.cause == g.cause && f.lanes == g.lanes &&
+                 f.any_pc == g.any_pc && f.any_warp == g.any_warp;
+      }
+      if (!known) cta.result.faults.push_back(f);
+    }
+    cta.result.written_lines.insert(r.written_lines.begin(), r.written_lines.end());
+    cta.result.touched_lines.insert(r.touched_lines.begin(), r.touched_lines.end());
+    if (r.max_stack > cta.result.max_stack) cta.result.max_stack = r.max_stack;
+
+    std::vector<uint64_t> differ;
+    for (const auto& word : order.mem.words()) {
+      const uint64_t addr = word.first << 2;
+      if (mem_.read(addr) != word.second || mem_.kind(addr) != order.mem.kind(addr)) differ.push_back(addr);
+    }
+    for (const auto& word : mem_.words()) {
+      const uint64_t addr = word.first << 2;
+      if (!order.mem.written(addr) && word.second != 0) differ.push_back(addr);
+    }
+    for (uint64_t addr : differ) mem_.write(addr, mem_.read(addr), kDerived);
+  }
+  cta.orders.clear();
 }
 
 // ==========================================================================

@@ -184,6 +184,7 @@ struct Barrier {
   unsigned target = 0;
   unsigned sum = 0;
   std::vector<unsigned> waiters;
+  std::vector<Warp> arrived;  // each waiter as it was before its BAR
 };
 
 class Simulator {
@@ -195,6 +196,12 @@ class Simulator {
   std::vector<std::string> warnings;
 
  private:
+  // Outcome of the same CTA under another order of barrier arrivals
+  struct Order {
+    CtaResult result;
+    Memory mem;
+  };
+
   struct Cta {
     Descriptor desc;
     std::vector<Warp> warps;
@@ -204,6 +211,8 @@ class Simulator {
     CtaResult result;
     unsigned index = 0;
     unsigned generation = 0;  // barrier releases so far
+    bool killed = false;
+    std::vector<Order> orders;
   };
 
   // Last plain writer of a word, for the race warnings
@@ -211,6 +220,8 @@ class Simulator {
     unsigned cta, warp, generation;
   };
 
+  bool run_warps(Cta& cta);
+  void settle(Cta& cta);
   void step(Cta& cta, Warp& w);
   void normalize(Cta& cta, Warp& w);
   bool push_fits(Cta& cta, Warp& w, uint32_t pc, uint32_t active, size_t depth);
@@ -220,7 +231,9 @@ class Simulator {
   void exec_alu(Cta& cta, Warp& w, const Instr& in, uint32_t exec);
   void exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
   void bus_error_writes(Cta& cta, Warp& w, const Instr& in, uint32_t exec, uint32_t failed, const uint32_t* offset);
-  void exec_barrier(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
+  void exec_barrier(Cta& cta, Warp& w, const Warp& before, const Instr& in, uint32_t pc, uint32_t exec);
+  void arrive_first(Cta& cta, const Warp& w, const Warp& before, const Instr& in, uint32_t pc, uint32_t exec);
+  void merge_orders(Cta& cta);
   Cause axi_error(uint64_t addr, bool write) const;
 
   const Config& cfg_;
@@ -231,6 +244,7 @@ class Simulator {
   std::unordered_map<uint64_t, Writer> global_writers_;
   std::unordered_map<uint64_t, Writer> shared_writers_;
   unsigned ctas_run_ = 0;
+  unsigned orders_run_ = 0;
   unsigned race_warnings_ = 0;
 };
 

@@ -218,9 +218,12 @@ def test_faults(c, model, work):
     for tag, records in expect.items():
         c.check("fault record %x" % tag, sorted(errs.get(tag, [])) == sorted(records), str(errs.get(tag)))
         c.check("fault done %x" % tag, dones[tag][0] == 1)
+    # Warp 1's BAR 1, 32 reaches its own count alone when it arrives first, and
+    # warp 0 then waits for the watchdog.
     mismatch = sorted(errs.get(0x309, []))
-    c.check("barrier mismatch alternatives", [r[1] for r in mismatch] == [9, 9] and
-            sorted(r[0] for r in mismatch) == [0, 1], str(mismatch))
+    c.check("barrier mismatch alternatives", mismatch == [(0, 9, 0x1A8, MASK), (0, 10, 0x1A8, MASK),
+                                                          (1, 9, 0x1B0, MASK)], str(mismatch))
+    c.check("barrier mismatch done cause", dones[0x309] == (1, -1), str(dones[0x309]))
     clean = [tag for tag in dones if 0x100 <= tag < 0x200]
     c.check("clean CTAs complete", clean and all(dones[tag] == (0, 0) for tag in clean))
     c.check("write-only store CTA completes", dones[0x30C] == (0, 0))
@@ -423,6 +426,20 @@ def test_barrier_rules(c, model, work):
     c.check("count-0 barrier after exits times out", errs.get(0xC02) == [(1, 10, 8 * bars[-1], 0xFFFFFF00)] and
             dones[0xC02] == (1, 10), str(errs.get(0xC02)))
     c.check("clean CTA beside barrier faults", dones[0xC03] == (0, 0))
+
+    # every order of two arrivals, written from the barrier rules
+    mem, dones, errs, out = load_case(model, work, "bar_mismatch_mix")
+    words, statements, labels = kernel("bar_mismatch_mix")
+    bars = [8 * pc for pc, w in enumerate(words) if w >> 56 == 0x03]
+    orders = {
+        0xB50: [(0, 9, bars[0], MASK), (0, 10, bars[0], MASK), (1, 9, bars[1], MASK)],
+        0xB51: [(0, 9, bars[2], MASK), (0, 10, bars[2], MASK), (1, 9, bars[3], MASK)],
+        0xB52: [(0, 10, bars[4], 0xFFFF), (1, 9, bars[4], MASK)],
+    }
+    for tag, records in orders.items():
+        c.check("arrival orders %x" % tag, sorted(errs.get(tag, [])) == records and dones[tag] == (1, -1),
+                "%s %s" % (errs.get(tag), dones.get(tag)))
+    c.check("clean CTA beside arrival orders", dones[0xB53] == (0, 0))
 
 
 # ---- MUFU rules written from the specification's table ----
