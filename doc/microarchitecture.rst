@@ -498,11 +498,32 @@ mask, granule map and epoch.
 7.2 Barriers
 ------------
 
-Each CTA has eight named barriers. An arrival adds its executing lanes, and the
-barrier releases its waiting warps when the count is reached. A barrier-count
-mismatch faults the CTA. A CTA with a warp waiting at a barrier and no
-barrier progress for the watchdog limit faults with BAR_TIMEOUT, naming the
-lowest waiting warp.
+Each CTA slot has eight named barriers in ``oc_launch_barrier``. A barrier
+holds an open bit, the encoded count of its phase and the sum of the lanes
+that have arrived. Arrivals from the sub-cores are registered, and the
+arrivals of one cycle at one barrier are added as a group. When the sum
+reaches the count (the CTA's thread count for a count of 0), the phase closes
+and its waiting warps are released in the next cycle. An arrival whose count
+differs from the open phase, a group whose counts differ, or a sum above the
+count is a barrier-count mismatch. Its record names the arriving warp, or the
+warp on the lowest sub-core of a group, and the barrier is left unchanged.
+
+Warps of a CTA start over several cycles, and the CTA enters RUN only after
+the last one has started. Arrivals and waiting warps therefore count from the
+start of setup, so a warp that reaches BAR before its last sibling has
+started is never lost. Admission clears every barrier of the CTA slot before
+the first warp starts, so a CTA never inherits the arrival counts of the CTA
+that held the slot before it, even when that one was killed with warps
+waiting.
+
+A kill releases every waiting warp of the CTA in the cycle in which the CTA's
+kill level rises, and later arrivals of the CTA are ignored. The released
+warps issue nothing more, because fetch and issue have stopped for them.
+
+The watchdog keeps an idle count per CTA. It counts while a warp of the CTA
+waits and is cleared by every arrival of the CTA. When it reaches the
+BAR_WATCHDOG limit, the CTA faults with BAR_TIMEOUT, naming the lowest waiting
+warp with the PC and lanes of its arrival.
 
 7.3 Kill and drain
 ------------------
