@@ -135,8 +135,23 @@ The launch unit's drain checker prints ``drain max N cycles`` at the end of a
 simulation, the longest time from a killed CTA's last outstanding AXI
 response to the release of its warps, registers and shared memory.
 ``oc_run_case.py`` prints the figure and fails a case whose drain exceeds 64
-cycles, or that kills a CTA (any FAULT completion) and prints no figure. The
-slow cases are the following:
+cycles, or that kills a CTA (any FAULT completion) and prints no figure.
+
+The checker follows every L1 request of a CTA until its answer. A load is
+pending from its acceptance by the L1 until the L1 returns its data, and a
+store line until its B on ID 0, in store order. The exclusive read and write
+of a global atomic are kept apart, because they use ID 64 and are answered on
+the L1's atomic response ports. Each is pending until that answer, and its
+RLAST or B counts as a response of the atomic's CTA. The count starts again
+at the kill and at every counted response. At the release the checker
+asserts that nothing of the CTA is pending and that the drain is within 64
+cycles. It also asserts that no exclusive response arrives without an
+exclusive access pending. A failure message names the event that started the
+count, what was still pending, and the cycles of the CTA's last L1 request,
+last L1 answer, last memory event to the scoreboard, last load data to the
+write-back, last busy warp and first warp release.
+
+The slow cases are the following:
 
 * kill_inflight, kills that land on loads, stores, instruction refills and
   32-lane shared atomics in flight, at four times;
