@@ -149,7 +149,8 @@ cycles. It also asserts that no exclusive response arrives without an
 exclusive access pending. A failure message names the event that started the
 count, what was still pending, and the cycles of the CTA's last L1 request,
 last L1 answer, last memory event to the scoreboard, last load data to the
-write-back, last busy warp and first warp release.
+write-back, last memory instruction into the load-store unit, last barrier
+arrival and release, last busy warp and first warp release.
 
 The slow cases are the following:
 

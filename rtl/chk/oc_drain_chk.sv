@@ -20,12 +20,18 @@ module oc_drain_chk
     input oc_wslot_t     [NUM_SUBCORES-1:0] lc_sc_warp_free_wslot_l,
 
     // sub-cores
-    input logic          [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] sc_lc_warp_busy_i,
-    input logic          [NUM_SUBCORES-1:0]                 lsu_sc_event_valid_m,
-    input oc_mem_event_t [NUM_SUBCORES-1:0]                 lsu_sc_event_m,
-    input logic          [NUM_SUBCORES-1:0]                 lsu_sc_ld_rsp_valid_m7,
-    input oc_ld_rsp_t    [NUM_SUBCORES-1:0]                 lsu_sc_ld_rsp_m7,
-    input logic          [NUM_SUBCORES-1:0]                 sc_lsu_ld_rsp_ready_w,
+    input logic           [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] sc_lc_warp_busy_i,
+    input logic           [NUM_SUBCORES-1:0]                 lsu_sc_event_valid_m,
+    input oc_mem_event_t  [NUM_SUBCORES-1:0]                 lsu_sc_event_m,
+    input logic           [NUM_SUBCORES-1:0]                 lsu_sc_ld_rsp_valid_m7,
+    input oc_ld_rsp_t     [NUM_SUBCORES-1:0]                 lsu_sc_ld_rsp_m7,
+    input logic           [NUM_SUBCORES-1:0]                 sc_lsu_ld_rsp_ready_w,
+    input logic           [NUM_SUBCORES-1:0]                 sc_lsu_req_valid_c,
+    input oc_lsu_req_t    [NUM_SUBCORES-1:0]                 sc_lsu_req_c,
+    input logic           [NUM_SUBCORES-1:0]                 lsu_sc_req_ready_m0,
+    input logic           [NUM_SUBCORES-1:0]                 sc_lc_bar_valid_i,
+    input oc_bar_arrive_t [NUM_SUBCORES-1:0]                 sc_lc_bar_i,
+    input logic           [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] lc_sc_bar_release_l,
 
     // load-store unit to L1
     input logic                         lsu_l1_req_valid_m1,
@@ -88,6 +94,10 @@ module oc_drain_chk
     longint unsigned data;
     longint unsigned busy;
     longint unsigned first_free;
+    longint unsigned instruction;
+    oc_pc_t          instruction_pc;
+    longint unsigned arrival;
+    longint unsigned bar_release;
   } activity_t;
 
   longint unsigned                                    cycle_q;
@@ -177,6 +187,10 @@ module oc_drain_chk
         activity_q[c].data                <= 0;
         activity_q[c].busy                <= 0;
         activity_q[c].first_free          <= 0;
+        activity_q[c].instruction         <= 0;
+        activity_q[c].instruction_pc      <= '0;
+        activity_q[c].arrival             <= 0;
+        activity_q[c].bar_release         <= 0;
       end
     end else begin
       logic         [OC_CTA_SLOTS-1:0] restart;
@@ -285,8 +299,14 @@ module oc_drain_chk
         if (lsu_sc_ld_rsp_valid_m7[s] && sc_lsu_ld_rsp_ready_w[s]) begin
           activity_q[warp_cta_q[s][lsu_sc_ld_rsp_m7[s].tag.wslot]].data <= cycle_q;
         end
+        if (sc_lsu_req_valid_c[s] && lsu_sc_req_ready_m0[s]) begin
+          activity_q[sc_lsu_req_c[s].cta].instruction    <= cycle_q;
+          activity_q[sc_lsu_req_c[s].cta].instruction_pc <= sc_lsu_req_c[s].pc;
+        end
+        if (sc_lc_bar_valid_i[s]) activity_q[sc_lc_bar_i[s].cta].arrival <= cycle_q;
         for (int w = 0; w < WARP_SLOTS; w++) begin
           if (sc_lc_warp_busy_i[s][w]) activity_q[warp_cta_q[s][w]].busy <= cycle_q;
+          if (lc_sc_bar_release_l[s][w]) activity_q[warp_cta_q[s][w]].bar_release <= cycle_q;
         end
       end
 
