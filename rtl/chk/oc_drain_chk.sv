@@ -376,10 +376,20 @@ module oc_drain_chk
                 activity_q[c].event_cycle
             ),
             $sformatf(
-                "; last load data at %0d; warps last busy at %0d; first warp freed at %0d",
+                "; last load data at %0d; last memory instruction (pc 0x%0h) at %0d",
                 activity_q[c].data,
+                activity_q[c].instruction_pc,
+                activity_q[c].instruction
+            ),
+            $sformatf(
+                "; last barrier arrival at %0d, release at %0d",
+                activity_q[c].arrival,
+                activity_q[c].bar_release
+            ),
+            $sformatf(
+                "; warps last busy at %0d; first warp freed at %0d",
                 activity_q[c].busy,
-                activity_q[c].first_free
+                freeing_q[c] ? activity_q[c].first_free : cycle_q
             )
           };
         end else if ((freed != 0) && (warps_q[c] + started == freed)) begin
