@@ -10,7 +10,8 @@ module oc_simt_stack_chk
     /* verilator lint_off UNUSEDSIGNAL */
     parameter int unsigned WARP_SLOTS = 16,
     parameter int unsigned SP_W       = 4,
-    parameter int unsigned GRP_W      = 11
+    parameter int unsigned GRP_W      = 11,
+    parameter int unsigned GROUP      = 4
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -47,11 +48,28 @@ module oc_simt_stack_chk
     input oc_lane_mask_t [WARP_SLOTS-1:0]            live_q,
     input oc_lane_mask_t [WARP_SLOTS-1:0]            tos_mask_q,
     input logic          [WARP_SLOTS-1:0][ SP_W-1:0] sp_q,
-    input logic          [WARP_SLOTS-1:0]            pop_busy_q
+    input logic          [WARP_SLOTS-1:0]            pop_busy_q,
+    input logic                                      pop_go,
+    input oc_wslot_t                                 pop_wslot,
+    input oc_cta_warp_t  [WARP_SLOTS-1:0]            is_ss_cta_warp_i,
+    input logic          [WARP_SLOTS-1:0][     15:0] is_ss_stack_bytes_i,
+    input logic                                      fill_rsp,
+    input logic                                      fill_ok,
+    input logic                                      fill_dead_q,
+    input oc_wslot_t                                 fill_wslot_q,
+    input oc_ld_rsp_t                                wb_ss_fill_w
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned MASK_W = OC_LANES;
+  localparam int unsigned ENTRIES = 2 * GROUP;
+
+  // On-chip entries after a split, top included
+  function automatic logic [SP_W:0] split_after(input oc_ss_split_t plan,
+                                                input logic [SP_W-1:0] sp);
+    return {1'b0, sp} + (SP_W + 1)'(!plan.replace) + (SP_W + 1)'(plan.keep_taken) +
+        (SP_W + 1)'(plan.keep_not_taken);
+  endfunction
 
   // ---- split: children disjoint, union equal to the parent ----
   a_split_disjoint :
@@ -115,11 +133,14 @@ module oc_simt_stack_chk
   assert property (@(posedge clk) disable iff (!rst_n) (fill_wr_en & op_wr_en) == '0);
 
   // ---- depth and issue ----
+  logic [SP_W:0] op_after;
+
+  assign op_after = split_after(op_plan, op_sp);
+
   a_no_split_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (is_ss_op_valid_i && op_split) |-> !oc_ss_split_ovf(
-      op_plan, op_sp, room[is_ss_op_wslot_i]
-  ));
+      (is_ss_op_valid_i && op_split) |->
+      (room[is_ss_op_wslot_i] || (op_after <= (SP_W + 1)'(ENTRIES))));
 
   a_spill_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,6 +155,19 @@ module oc_simt_stack_chk
       ss_lsu_req_i
   )));
 
+  // A group lies inside its own warp's region.
+  logic [31:0] req_base;
+  logic [31:0] req_end;
+
+  assign req_base = 32'(is_ss_cta_warp_i[ss_lsu_req_i.wslot]) *
+                    32'(is_ss_stack_bytes_i[ss_lsu_req_i.wslot]);
+  assign req_end = req_base + 32'(is_ss_stack_bytes_i[ss_lsu_req_i.wslot]);
+
+  a_req_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_lsu_req_valid_i |-> ((ss_lsu_req_i.offset >= req_base) &&
+                              ((ss_lsu_req_i.offset + 8 * GROUP) <= req_end)));
+
   a_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       ss_lsu_req_valid_i |-> ((ss_lsu_req_i.space == OC_SPACE_LOCAL) &&
@@ -143,7 +177,7 @@ module oc_simt_stack_chk
   // ---- entries that went out come back unchanged ----
   // Each warp's spilled groups are kept here in order; a fill writes the last
   // one back. A kill or a new warp clears the warp's list.
-  typedef oc_ss_entry_t [3:0] group_t;
+  typedef oc_ss_entry_t [GROUP-1:0] group_t;
 
   group_t       spilled      [WARP_SLOTS][$];
   logic   [1:0] fill_bad;
@@ -153,7 +187,7 @@ module oc_simt_stack_chk
     if (rst_n) begin
       if (ss_lsu_req_valid_i && lsu_ss_req_ready_i && (ss_lsu_req_i.op == OC_MEM_SPILL)) begin
         group_t g;
-        for (int k = 0; k < 4; k++) begin
+        for (int k = 0; k < GROUP; k++) begin
           g[k] = '{
               pc: ss_lsu_req_i.data[2*k][15:0],
               rpc: ss_lsu_req_i.data[2*k][31:16],
@@ -174,7 +208,7 @@ module oc_simt_stack_chk
     fill_unknown = (fill_wr_en != '0) && (spilled[fill_wslot].size() == 0);
     for (int b = 0; b < 2; b++) begin
       fill_bad[b] = fill_wr_en[b] && (spilled[fill_wslot].size() != 0) &&
-                    (fill_wr_data[b] != spilled[fill_wslot][$][{fill_wr_row[b], b[0]}]);
+                    (fill_wr_data[b] != spilled[fill_wslot][$][2*fill_wr_row[b]+b]);
     end
   end
 
@@ -184,6 +218,23 @@ module oc_simt_stack_chk
   // Fill data arrives only for the one fill in flight.
   a_fill_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wb_ss_fill_valid_w |-> fill_out_q);
+
+  // ---- a fill with a bus error holds its warp until the kill ----
+  logic [WARP_SLOTS-1:0] fill_err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_err_q <= '0;
+    end else begin
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (is_ss_flush_i[w] || (lc_ss_init_valid_l && (lc_ss_init_wslot_l == oc_wslot_t'(w))))
+          fill_err_q[w] <= 1'b0;
+        else if (fill_rsp && wb_ss_fill_w.last && !fill_ok && !fill_dead_q &&
+                 (fill_wslot_q == oc_wslot_t'(w)))
+          fill_err_q[w] <= 1'b1;
+      end
+    end
+  end
 
   a_no_op_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,12 +246,22 @@ module oc_simt_stack_chk
         !pop_busy_q[w] |-> ((tos_mask_q[w] & ~live_q[w]) == '0));
 
     a_sp_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(sp_q[w]) <= 7);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(sp_q[w]) < ENTRIES);
 
     // A fill is asked for only when the on-chip entries are gone.
     a_fill_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
         fill_wait_q[w] |-> ((sp_q[w] == '0) && (groups_q[w] != '0) && !spill_pend_q[w]));
+
+    a_fill_err_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_err_q[w] |-> (fill_wait_q[w] && ss_is_busy_i[w] &&
+                           !(fill_done && (fill_wslot == oc_wslot_t'(w)))));
+
+    // No pop reads a level that is out in the region.
+    a_pop_on_chip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pop_go && (pop_wslot == oc_wslot_t'(w))) |-> ((sp_q[w] != '0) && !fill_wait_q[w]));
 
     a_spill_busy :
     assert property (@(posedge clk) disable iff (!rst_n) spill_pend_q[w] |-> ss_is_busy_i[w]);

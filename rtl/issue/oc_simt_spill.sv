@@ -8,16 +8,18 @@ module oc_simt_spill
 #(
     parameter  int unsigned WARP_SLOTS = 16,
     parameter  int unsigned RAM_ADDR_W = 6,
+    parameter  int unsigned GROUP      = SS_GROUP,
+    parameter  int unsigned GRP_W      = SS_GRP_W,
     localparam int unsigned SLOT_W     = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // work from the stack
-    input logic [WARP_SLOTS-1:0]               ss_sp_spill_req_i,
-    input logic [WARP_SLOTS-1:0]               ss_sp_fill_req_i,
-    input logic [WARP_SLOTS-1:0][SS_GRP_W-1:0] ss_sp_groups_i,
-    input logic [WARP_SLOTS-1:0]               is_ss_flush_i,
+    input logic [WARP_SLOTS-1:0]            ss_sp_spill_req_i,
+    input logic [WARP_SLOTS-1:0]            ss_sp_fill_req_i,
+    input logic [WARP_SLOTS-1:0][GRP_W-1:0] ss_sp_groups_i,
+    input logic [WARP_SLOTS-1:0]            is_ss_flush_i,
 
     // warp context
     input oc_cta_t      [WARP_SLOTS-1:0]       is_ss_cta_i,
@@ -54,7 +56,9 @@ module oc_simt_spill
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned WORDS = 2 * SS_GROUP;
+  localparam int unsigned WORDS = 2 * GROUP;
+  localparam int unsigned ROWS = GROUP / 2;
+  localparam int unsigned GROUP_SHIFT = SS_GROUP_SHIFT + $clog2(GROUP) - $clog2(SS_GROUP);
   localparam int unsigned OFFSET_W = 24;
   localparam oc_lane_mask_t GROUP_LANES = oc_lane_mask_t'((1 << WORDS) - 1);
 
@@ -75,7 +79,7 @@ module oc_simt_spill
   oc_wslot_t                                    eng_wslot_q;
   logic                                         eng_fill_q;
   logic                                         eng_half_q;
-  logic         [  SS_GRP_W-1:0]                eng_group_q;
+  logic         [     GRP_W-1:0]                eng_group_q;
   oc_cta_warp_t                                 eng_cta_warp_q;
   logic         [          15:0]                eng_bytes_q;
   oc_cta_t                                      eng_cta_q;
@@ -124,6 +128,18 @@ module oc_simt_spill
   assign pick_slot = SLOT_W'(pick_wslot);
   assign accept    = (state_q == ENG_REQ) && lsu_ss_req_ready_i;
 
+  // ---- rows of a group ----
+  // A group of two entries is one row of both banks, a group of four two rows.
+  logic rd_row;
+
+  assign rd_row = (ROWS > 1) && (state_q == ENG_RD_END);
+
+  function automatic logic [RAM_ADDR_W-1:0] group_row(input oc_wslot_t w, input logic half,
+                                                      input logic row);
+    if (ROWS > 1) return {w, half, row};
+    return RAM_ADDR_W'({w, half});
+  endfunction
+
   // ---- state ----
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +150,7 @@ module oc_simt_spill
           if (pick) state_q <= ss_sp_spill_req_i[pick_slot] ? ENG_RD_LO : ENG_ADDR;
         end
         ENG_ADDR: state_q <= eng_flush ? ENG_IDLE : ENG_REQ;
-        ENG_RD_LO: state_q <= eng_flush ? ENG_IDLE : ENG_RD_HI;
+        ENG_RD_LO: state_q <= eng_flush ? ENG_IDLE : ((ROWS > 1) ? ENG_RD_HI : ENG_RD_END);
         ENG_RD_HI: state_q <= eng_flush ? ENG_IDLE : ENG_RD_END;
         ENG_RD_END: state_q <= eng_flush ? ENG_IDLE : ENG_REQ;
         ENG_REQ: begin
@@ -152,7 +168,7 @@ module oc_simt_spill
     if (pick) begin
       eng_wslot_q    <= pick_wslot;
       eng_fill_q     <= !ss_sp_spill_req_i[pick_slot];
-      eng_group_q    <= ss_sp_groups_i[pick_slot] - SS_GRP_W'(1);
+      eng_group_q    <= ss_sp_groups_i[pick_slot] - GRP_W'(1);
       eng_half_q     <= !ss_sp_groups_i[pick_slot][0];
       eng_cta_warp_q <= is_ss_cta_warp_i[pick_slot];
       eng_bytes_q    <= is_ss_stack_bytes_i[pick_slot];
@@ -163,24 +179,20 @@ module oc_simt_spill
     end
     if ((state_q == ENG_ADDR) || (state_q == ENG_RD_LO)) begin
       eng_offset_q <= OFFSET_W'(eng_cta_warp_q) * OFFSET_W'(eng_bytes_q) +
-          (OFFSET_W'(eng_group_q) << SS_GROUP_SHIFT);
+          (OFFSET_W'(eng_group_q) << GROUP_SHIFT);
     end
-    // The low row returns entries 0 and 1, the high row entries 2 and 3.
+    // Row r of the group returns entries 2r and 2r + 1.
     for (int b = 0; b < 2; b++) begin
       if ((state_q == ENG_RD_HI) || (state_q == ENG_RD_END)) begin
-        eng_data_q[{
-          state_q==ENG_RD_END, b[0], 1'b0
-        }] <= {
-          ss_sp_rd_data_i[b].rpc, ss_sp_rd_data_i[b].pc
-        };
-        eng_data_q[{state_q==ENG_RD_END, b[0], 1'b1}] <= ss_sp_rd_data_i[b].mask;
+        eng_data_q[4*rd_row+2*b]   <= {ss_sp_rd_data_i[b].rpc, ss_sp_rd_data_i[b].pc};
+        eng_data_q[4*rd_row+2*b+1] <= ss_sp_rd_data_i[b].mask;
       end
     end
   end
 
   // ---- group read: even entries in bank 0, odd in bank 1 ----
   assign sp_ss_rd_en_i   = (state_q == ENG_RD_LO) || (state_q == ENG_RD_HI);
-  assign sp_ss_rd_addr_i = {eng_wslot_q, eng_half_q, state_q == ENG_RD_HI};
+  assign sp_ss_rd_addr_i = group_row(eng_wslot_q, eng_half_q, state_q == ENG_RD_HI);
 
   // ==========================================================================
   // Local-memory request
@@ -223,13 +235,13 @@ module oc_simt_spill
   logic                                     fill_half_q;
   oc_lane_mask_t                            fill_lanes_q;
   logic          [WORDS-1:0][OC_WORD_W-1:0] fill_data_q;
-  logic          [      1:0][          1:0] fill_wr_pend_q;
+  logic          [      1:0][     ROWS-1:0] fill_wr_pend_q;
   logic                                     fill_rsp;
   logic                                     fill_flush;
   logic                                     fill_ok;
   logic          [      1:0]                fill_wr_go;
   logic          [      1:0]                fill_wr_row;
-  logic          [      1:0][          1:0] fill_wr_left;
+  logic          [      1:0][     ROWS-1:0] fill_wr_left;
 
   assign fill_flush = is_ss_flush_i[SLOT_W'(fill_wslot_q)];
   assign fill_rsp   = wb_ss_fill_valid_w && fill_out_q && (fill_wr_pend_q == '0) &&
@@ -246,14 +258,14 @@ module oc_simt_spill
   // ---- writes into the free cycles of each bank ----
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      fill_wr_row[b]  = !fill_wr_pend_q[b][0];
+      fill_wr_row[b]  = (ROWS > 1) && !fill_wr_pend_q[b][0];
       fill_wr_go[b]   = (fill_wr_pend_q[b] != '0) && !ss_sp_wr_busy_i[b];
       fill_wr_left[b] = fill_wr_pend_q[b];
       if (fill_wr_go[b]) fill_wr_left[b][fill_wr_row[b]] = 1'b0;
       sp_ss_wr_en_i[b] = fill_wr_go[b] && !fill_flush;
-      sp_ss_wr_addr_i[b] = {fill_wslot_q, fill_half_q, fill_wr_row[b]};
-      sp_ss_wr_data_i[b] = word_entry(fill_data_q[{fill_wr_row[b], b[0], 1'b0}],
-                                      fill_data_q[{fill_wr_row[b], b[0], 1'b1}]);
+      sp_ss_wr_addr_i[b] = group_row(fill_wslot_q, fill_half_q, fill_wr_row[b]);
+      sp_ss_wr_data_i[b] =
+          word_entry(fill_data_q[4*fill_wr_row[b]+2*b], fill_data_q[4*fill_wr_row[b]+2*b+1]);
     end
   end
 

@@ -6,7 +6,9 @@ module oc_simt_stack
   import oc_pkg::*;
   import oc_issue_pkg::*;
 #(
-    parameter int unsigned WARP_SLOTS = 16
+    parameter int unsigned WARP_SLOTS = 16,
+    // Entries per spill or fill. Two groups are kept on chip.
+    parameter int unsigned GROUP      = SS_GROUP
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,16 +70,42 @@ module oc_simt_stack
 
   typedef oc_ss_entry_t ss_entry_t;
 
-  localparam int unsigned SP_W = SS_SP_W;
-  localparam int unsigned GRP_W = SS_GRP_W;
+  localparam int unsigned ENTRIES = 2 * GROUP;
+  localparam int unsigned SP_W = $clog2(ENTRIES + 1);
+  localparam int unsigned GROUP_SHIFT = SS_GROUP_SHIFT + $clog2(GROUP) - $clog2(SS_GROUP);
+  localparam int unsigned GRP_W = 16 - GROUP_SHIFT;
   localparam int unsigned SLOT_W = (WARP_SLOTS > 1) ? $clog2(WARP_SLOTS) : 1;
-  localparam int unsigned LEVELS = 8;
+  localparam int unsigned LEVELS = ENTRIES;
+  localparam int unsigned LEVEL_W = $clog2(LEVELS);
   localparam int unsigned BANK_LEVELS = LEVELS / 2;
   localparam int unsigned ROWS_USED = WARP_SLOTS * BANK_LEVELS;
   // The wrapper tiles 64-row macros, so a smaller configuration still takes 64 rows.
   localparam int unsigned RAM_DEPTH = (ROWS_USED < 64) ? 64 : ROWS_USED;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned ENTRY_W = $bits(ss_entry_t);
+
+  // A split adds at most two entries and a spill must bring the warp back
+  // below the on-chip limit, so a group holds two entries or more.
+  if ((GROUP != 2) && (GROUP != 4)) begin : g_bad_group
+    $error("oc_simt_stack: GROUP must be 2 or 4");
+  end
+
+  // ---- stack growth at this size ----
+  function automatic logic [SP_W:0] split_after(input oc_ss_split_t plan,
+                                                input logic [SP_W-1:0] sp);
+    return {1'b0, sp} + (SP_W + 1)'(!plan.replace) + (SP_W + 1)'(plan.keep_taken) +
+        (SP_W + 1)'(plan.keep_not_taken);
+  endfunction
+
+  function automatic logic split_ovf(input oc_ss_split_t plan, input logic [SP_W-1:0] sp,
+                                     input logic has_room);
+    return !has_room && (split_after(plan, sp) > (SP_W + 1)'(ENTRIES));
+  endfunction
+
+  function automatic logic split_spill(input oc_ss_split_t plan, input logic [SP_W-1:0] sp,
+                                       input logic has_room);
+    return has_room && (split_after(plan, sp) >= (SP_W + 1)'(ENTRIES));
+  endfunction
 
   // ---- per-warp state ----
   oc_lane_mask_t [WARP_SLOTS-1:0]            live_q;
@@ -102,7 +130,7 @@ module oc_simt_stack
   always_comb begin
     for (int w = 0; w < WARP_SLOTS; w++) begin
       deep[w] = (sp_q[w] != '0) || (groups_q[w] != '0);
-      room[w] = (16'(groups_q[w]) < (is_ss_stack_bytes_i[w] >> SS_GROUP_SHIFT));
+      room[w] = (16'(groups_q[w]) < (is_ss_stack_bytes_i[w] >> GROUP_SHIFT));
     end
   end
 
@@ -148,7 +176,7 @@ module oc_simt_stack
   assign op_wr_lo = op_wr_reconv || op_wr_not_taken;
   assign op_wr_hi = op_wr_reconv && op_wr_not_taken;
   assign op_sp_next = op_sp + SP_W'(op_wr_lo) + SP_W'(op_wr_hi);
-  assign op_spill = op_split && oc_ss_split_spill(op_plan, op_sp, room[op_slot]);
+  assign op_spill = op_split && split_spill(op_plan, op_sp, room[op_slot]);
 
   always_comb begin
     op_next_pc = is_ss_op_pc_i + oc_pc_t'(1);
@@ -167,10 +195,10 @@ module oc_simt_stack
       (op_deep && (op_next_pc == tos_rpc_q[op_slot]));
 
   // ---- stack RAM, even and odd levels ----
-  // On-chip entry i of warp w (0 is the oldest) sits at level i + 4 x groups
-  // modulo 8, so a spill or fill moves the four levels of one half. Level L
-  // is in bank L[0] at row {w, L[2:1]}. A split writes at most the top level
-  // and the one above, which always fall in different banks.
+  // On-chip entry i of warp w (0 is the oldest) sits at level i + GROUP x
+  // groups modulo 2 x GROUP, so a spill or fill moves the levels of one half.
+  // Level L is in bank L[0] at row {w, L[top:1]}. A split writes at most the
+  // top level and the one above, which always fall in different banks.
   logic      [1:0]                 ram_wr_en;
   logic      [1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   ss_entry_t [1:0]                 ram_wr_data;
@@ -188,10 +216,10 @@ module oc_simt_stack
   // Bit 0 of the level selects the bank, not the row.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RAM_ADDR_W-1:0] row_of(input oc_wslot_t w, input logic grp_odd,
-                                                   input logic [2:0] idx);
-    logic [2:0] level;
-    level = idx + {grp_odd, 2'b00};
-    return {w, level[2:1]};
+                                                   input logic [LEVEL_W-1:0] idx);
+    logic [LEVEL_W-1:0] level;
+    level = idx + {grp_odd, {(LEVEL_W - 1) {1'b0}}};
+    return {w, level[LEVEL_W-1:1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -206,11 +234,12 @@ module oc_simt_stack
     for (int b = 0; b < 2; b++) begin
       if (op_sp[0] == b[0]) begin
         op_wr_en[b]   = is_ss_op_valid_i && op_wr_lo;
-        op_wr_addr[b] = row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[2:0]);
+        op_wr_addr[b] = row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[LEVEL_W-1:0]);
         op_wr_data[b] = op_wr_reconv ? entry_reconv : entry_not_taken;
       end else begin
-        op_wr_en[b]   = is_ss_op_valid_i && op_wr_hi;
-        op_wr_addr[b] = row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[2:0] + 3'd1);
+        op_wr_en[b] = is_ss_op_valid_i && op_wr_hi;
+        op_wr_addr[b] =
+            row_of(is_ss_op_wslot_i, groups_q[op_slot][0], op_sp[LEVEL_W-1:0] + LEVEL_W'(1));
         op_wr_data[b] = entry_not_taken;
       end
     end
@@ -253,7 +282,9 @@ module oc_simt_stack
 
   oc_simt_spill #(
       .WARP_SLOTS(WARP_SLOTS),
-      .RAM_ADDR_W(RAM_ADDR_W)
+      .RAM_ADDR_W(RAM_ADDR_W),
+      .GROUP     (GROUP),
+      .GRP_W     (GRP_W)
   ) u_spill (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -301,7 +332,7 @@ module oc_simt_stack
   logic      [WARP_SLOTS-1:0] pop_req;
   logic      [WARP_SLOTS-1:0] pop_grant;
   oc_wslot_t                  pop_wslot;
-  logic      [           2:0] pop_idx;
+  logic      [   LEVEL_W-1:0] pop_idx;
   logic                       pop_go;
   logic                       rd_valid_q;
   oc_wslot_t                  rd_wslot_q;
@@ -332,7 +363,7 @@ module oc_simt_stack
     for (int w = 0; w < WARP_SLOTS; w++) begin
       if (pop_grant[w]) pop_wslot = oc_wslot_t'(w);
     end
-    pop_idx = 3'(sp_q[SLOT_W'(pop_wslot)] - SP_W'(1));
+    pop_idx = LEVEL_W'(sp_q[SLOT_W'(pop_wslot)] - SP_W'(1));
     for (int b = 0; b < 2; b++) begin
       ram_rd_en[b] = spill_rd_en || (pop_go && (pop_idx[0] == b[0]));
       ram_rd_addr[b] = spill_rd_en ? spill_rd_addr :
@@ -453,7 +484,7 @@ module oc_simt_stack
           // The pop still pending reads the top of the filled group.
           fill_wait_q[w] <= 1'b0;
           groups_q[w]    <= groups_q[w] - GRP_W'(1);
-          sp_q[w]        <= SP_W'(SS_GROUP);
+          sp_q[w]        <= SP_W'(GROUP);
         end else if (rd_apply && (rd_wslot_q == oc_wslot_t'(w))) begin
           tos_mask_q[w] <= rd_mask;
           tos_rpc_q[w]  <= rd_entry.rpc;
@@ -476,7 +507,7 @@ module oc_simt_stack
                 tos_mask_q[w] <= op_plan.keep_taken ? op_taken : op_not_taken;
                 tos_rpc_q[w]  <= is_ss_op_rpc_i;
                 if (op_spill) begin
-                  sp_q[w]         <= op_sp_next - SP_W'(SS_GROUP);
+                  sp_q[w]         <= op_sp_next - SP_W'(GROUP);
                   groups_q[w]     <= groups_q[w] + GRP_W'(1);
                   spill_pend_q[w] <= 1'b1;
                 end else begin
@@ -556,7 +587,7 @@ module oc_simt_stack
       ss_is_busy_i[w]      = pop_pend_q[w] || pop_busy_q[w] || redir_q[w] || bar_wait_q[w] ||
                              spill_pend_q[w];
       ss_is_bar_wait_i[w] = bar_wait_q[w];
-      ss_is_ovf_i[w] = oc_ss_split_ovf(head_plan[w], sp_q[w], room[w]);
+      ss_is_ovf_i[w] = split_ovf(head_plan[w], sp_q[w], room[w]);
       ss_fe_rpc_valid_i[w] = deep[w];
       ss_fe_rpc_i[w] = tos_rpc_q[w];
     end
