@@ -223,3 +223,94 @@ shared access passes                   1 and 2      test-lsu
 drain after kill                       64 cycles    every case that kills a CTA, from
                                                     the drain checker's figure
 ====================================== ============ ==================================
+
+8 Proofs
+========
+
+8.1 SIMT stack
+--------------
+
+``make formal-issue-simt`` checks the SIMT stack with SymbiYosys at a reduced
+size, with groups of two entries instead of four. The stack keeps two groups
+on chip, so four entries are on chip, and the local-memory layout, the spill
+and fill rules and the overflow rule are those of the interface
+specification (stack region) at that size. The sizes are listed in the
+following table.
+
+=========================== =====
+Size                        Proof
+=========================== =====
+entries per group           2
+on-chip entries, top incl.  4
+stack region per warp       1 group (16 bytes)
+entries per warp in all     6
+warp slots                  2
+PC bits that can be set     2
+=========================== =====
+
+The harness drives the stack as issue does: an operation only for a live warp
+that is not busy, EXIT only for active lanes, and no split that would exceed
+the stack, which issue faults with STACK_OVF. Kills, barrier releases and new
+warps in free slots come at any time. A local-memory model accepts each
+request after any delay, keeps the words that a spill wrote, and answers a
+fill after any delay with those words or with a bus error. The harness keeps a
+reference stack of the mask, PC, reconvergence PC and parent of every stack
+position. The proof reads a model of the register-file macro that keeps the
+four rows that this size addresses and fails on any other row.
+
+The properties are the following, checked in every cycle of the bound:
+
+* the children of a split are disjoint and their union is the parent;
+* a split stores the old top and the not-taken child with the masks of the
+  branch rules, and the kept child that runs first becomes the top;
+* every stored position lies inside its parent and apart from its siblings,
+  and the top lies inside the live lanes, inside its parent and apart from
+  its siblings;
+* the on-chip entries plus the spilled entries equal the reference depth;
+* a pop returns the entry of the reference position, less the exited lanes,
+  also when the entry came back from the region;
+* a fill writes back exactly the entries of the reference positions that
+  were spilled;
+* no pop reads a level that is out in the region or before its fill has been
+  written;
+* every spill and fill is one group inside its own warp's region;
+* the overflow output is asserted for a diverging branch exactly when the
+  branch would exceed the stack;
+* after a fill answered with a bus error the warp writes nothing, pops
+  nothing and stays busy until it is killed.
+
+The properties that need no reference stack are also written as concurrent
+SVA in the SIMT stack checker, which runs in the unit test and at the top
+level at the shipped size: the split masks and stored entries, pops only
+from on-chip levels, a spill or fill inside its region, a fill that returns
+what was spilled, the overflow rule and the hold after a fill error. The
+reference-stack properties are written only in the harness, and in
+simulation the unit test compares the active mask and the next PC with its
+own stack model instead.
+
+The tasks of the target are listed in the following table, with the warps
+that the harness sets up and the lanes that can be active. The times were
+taken with ``make formal-issue-simt``, which runs the four tasks two at a
+time, on the project's 8-core machine while it carried other runs.
+
+========== ===== ===== ===== ===== ================================= =========
+Task       Warps Lanes Mode  Depth Result                            Wall time
+========== ===== ===== ===== ===== ================================= =========
+deep       1     3     BMC   21    no assertion fails in steps 0     111 s
+                                   to 20
+reach      1     3     cover 21    spill, fill, pop of the filled    44 s
+                                   entry and fill bus error reached
+pair       2     4     BMC   14    no assertion fails in steps 0     39 s
+                                   to 13
+pair_reach 2     4     cover 14    spill and overflow reached        9 s
+========== ===== ===== ===== ===== ================================= =========
+
+A cover run fails unless every one of its cover points is reached. The pop of
+a filled entry is first reached in step 20, after the spill in step 8 and the
+fill in step 18, so the deep task holds every step of that path. An overflow
+needs three nested splits and so four lanes, which only the pair size has. The
+pair task checks two warps that share the spill engine and the single fill
+buffer, to a depth that holds a spill and the pops after it but not a fill.
+The whole target took 112 s. In an earlier run of the deep and reach sizes,
+with a load average above 30 on the machine, the deep check reached step 20
+after 230 s and the reach run reached the pop of the filled entry after 403 s.
