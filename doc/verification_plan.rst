@@ -296,13 +296,13 @@ time, on the project's 8-core machine while it carried other runs.
 ========== ===== ===== ===== ===== ================================= =========
 Task       Warps Lanes Mode  Depth Result                            Wall time
 ========== ===== ===== ===== ===== ================================= =========
-deep       1     3     BMC   21    no assertion fails in steps 0     111 s
+deep       1     3     BMC   21    no assertion fails in steps 0     80 s
                                    to 20
-reach      1     3     cover 21    spill, fill, pop of the filled    44 s
+reach      1     3     cover 21    spill, fill, pop of the filled    32 s
                                    entry and fill bus error reached
 pair       2     4     BMC   14    no assertion fails in steps 0     39 s
                                    to 13
-pair_reach 2     4     cover 14    spill and overflow reached        9 s
+pair_reach 2     4     cover 14    spill and overflow reached        7 s
 ========== ===== ===== ===== ===== ================================= =========
 
 A cover run fails unless every one of its cover points is reached. The pop of
@@ -311,6 +311,6 @@ fill in step 18, so the deep task holds every step of that path. An overflow
 needs three nested splits and so four lanes, which only the pair size has. The
 pair task checks two warps that share the spill engine and the single fill
 buffer, to a depth that holds a spill and the pops after it but not a fill.
-The whole target took 112 s. In an earlier run of the deep and reach sizes,
+The whole target took 82 s. In an earlier run of the deep and reach sizes,
 with a load average above 30 on the machine, the deep check reached step 20
 after 230 s and the reach run reached the pop of the filled entry after 403 s.

@@ -378,15 +378,15 @@ module oc_simt_stack_fv
         a_split_disjoint : assert ((u_dut.op_taken & u_dut.op_not_taken) == '0);
         a_split_union : assert ((u_dut.op_taken | u_dut.op_not_taken) == op_active);
         a_split_stored_lo :
-        assert ((u_dut.ram_wr_en[lo_bank] ==
+        assert ((u_dut.op_wr_en[lo_bank] ==
                  ((!replace && (keep_taken || keep_not_taken)) || (keep_taken && keep_not_taken))) &&
-                (!u_dut.ram_wr_en[lo_bank] ||
-                 (u_dut.ram_wr_data[lo_bank].mask ==
+                (!u_dut.op_wr_en[lo_bank] ||
+                 (u_dut.op_wr_data[lo_bank].mask ==
                   oc_lane_mask_t'(replace ? op_not_taken : op_active[LANES-1:0]))));
         a_split_stored_hi :
-        assert ((u_dut.ram_wr_en[!lo_bank] == (!replace && keep_taken && keep_not_taken)) &&
-                (!u_dut.ram_wr_en[!lo_bank] ||
-                 (u_dut.ram_wr_data[!lo_bank].mask == oc_lane_mask_t'(op_not_taken))));
+        assert ((u_dut.op_wr_en[!lo_bank] == (!replace && keep_taken && keep_not_taken)) &&
+                (!u_dut.op_wr_en[!lo_bank] ||
+                 (u_dut.op_wr_data[!lo_bank].mask == oc_lane_mask_t'(op_not_taken))));
       end
 
       if (split_q) begin
