@@ -17,8 +17,12 @@ UNIT_TESTS   :=
 TOP_TESTS    :=
 FORMAL       :=
 TEST_PREREQS :=
+DURATIONS    := dv/tools/durations.txt
 
-.PHONY: all lint elab test formal model synth pnr clean
+# Proofs that finish in a few minutes run in CI
+FORMAL_QUICK := formal-issue-scoreboard formal-collect formal-l1
+
+.PHONY: all lint elab test formal formal-quick model synth pnr clean
 all: lint elab test
 
 # ---- lint ----
@@ -55,10 +59,15 @@ include $(wildcard dv/mutants/mutants.mk)
 # The top-level binaries build once, beside the unit tests
 test:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --prereq "$(TEST_PREREQS)" $(UNIT_TESTS) $(TOP_TESTS)
+	  --summary test --durations $(DURATIONS) --prereq "$(TEST_PREREQS)" $(UNIT_TESTS) $(TOP_TESTS)
 
 formal:
-	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
+	  --summary formal --durations $(DURATIONS) $(FORMAL)
+
+formal-quick:
+	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
+	  --summary formal-quick --durations $(DURATIONS) $(FORMAL_QUICK)
 
 # ---- synthesis and layout ----
 synth:

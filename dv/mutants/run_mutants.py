@@ -14,6 +14,8 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 MAX_JOBS = 3
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "old", "new"]
+CLASSES = ("control", "datapath")
 
 COUNTED = ("killed", "survived")
 
@@ -38,7 +40,7 @@ def read_table(path):
         if columns is None:
             columns = fields
             continue
-        rows.append(dict(zip(columns, fields), drawn=drawn))
+        rows.append(dict(zip(columns, fields), drawn=drawn, fields=len(fields)))
     return rows
 
 
@@ -69,6 +71,57 @@ def read_waivers(path):
             ident, reason = raw.rstrip("\n").split("\t", 1)
             waivers[ident] = reason
     return waivers
+
+
+def read_operators(path):
+    names = set()
+    for raw in open(path):
+        if raw.startswith("#") or not raw.strip():
+            continue
+        names.add(raw.split("\t", 1)[0])
+    return names
+
+
+def check_table(path, rows, waivers, operators):
+    """Problems that make the table unusable, one line each."""
+    problems = []
+    header = None
+    for raw in open(path):
+        if not raw.startswith("#") and raw.strip():
+            header = raw.rstrip("\n").split("\t")
+            break
+    if header != COLUMNS:
+        problems.append(f"columns are {header}, expected {COLUMNS}")
+        return problems
+    seen = set()
+    for row in rows:
+        ident = row.get("id", "")
+        if row["fields"] != len(COLUMNS):
+            problems.append(f"{ident}: expected {len(COLUMNS)} fields")
+            continue
+        if not re.fullmatch(r"M\d\d", ident):
+            problems.append(f"{ident}: id is not M and two digits")
+        if ident in seen:
+            problems.append(f"{ident}: id repeated")
+        seen.add(ident)
+        if row["drawn"] is None:
+            problems.append(f"{ident}: no draw line above the row")
+        if not row["line"].isdigit():
+            problems.append(f"{ident}: line {row['line']} is not a number")
+        if row["class"] not in CLASSES:
+            problems.append(f"{ident}: class {row['class']}")
+        if row["operator"] not in operators:
+            problems.append(f"{ident}: operator {row['operator']} is not in operators.tsv")
+        if row["old"].strip() == row["new"].strip():
+            problems.append(f"{ident}: new text equals old text")
+        if not row["test"].startswith("test-"):
+            problems.append(f"{ident}: test {row['test']} is not a unit test target")
+        if not row["file"].startswith("rtl/") or not row["file"].endswith(".sv"):
+            problems.append(f"{ident}: file {row['file']} is not an RTL source")
+    for ident in waivers:
+        if ident not in seen:
+            problems.append(f"waiver {ident} names no row of the table")
+    return problems
 
 
 # ---- copies ----
@@ -161,6 +214,22 @@ def run_mutant(row, args, base_seconds, base_ok):
     return ident, status, seconds, evidence(log_path) if status == "killed" else ""
 
 
+def read_results(path, tests):
+    """Results of the same revision's make test, so the baseline is not run twice."""
+    seconds = {}
+    ok = {}
+    if path and os.path.exists(path):
+        for raw in open(path):
+            fields = raw.rstrip("\n").split("\t")
+            if len(fields) == 3 and fields[0] in tests and fields[1].lstrip("-").isdigit():
+                seconds[fields[0]] = float(fields[2])
+                ok[fields[0]] = fields[1] == "0"
+    for test in sorted(seconds):
+        state = "passes" if ok[test] else "FAILS"
+        print(f"base {test:14s} {state:8s} {seconds[test]:7.1f} s  (make test)", flush=True)
+    return seconds, ok
+
+
 def run_baseline(tests, args):
     copy = os.path.join(args.work, "base")
     make_copy(args.rev, copy)
@@ -187,14 +256,17 @@ def main():
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
     parser.add_argument("--rev", default="HEAD")
     parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("--jobs", type=int, default=0)
+    parser.add_argument("--baseline", default="",
+                        help="make test results of the same revision (target, code, seconds)")
     parser.add_argument("--timeout", type=float, default=0.0)
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
-    args.jobs = max(1, min(args.jobs, MAX_JOBS))
+    # each mutant build compiles with two threads
+    args.jobs = max(1, min(args.jobs or len(os.sched_getaffinity(0)) // 2, MAX_JOBS))
     args.rev = subprocess.run(["git", "rev-parse", args.rev], check=True, capture_output=True,
                               text=True).stdout.strip()
     args.work = os.path.abspath(args.work)
@@ -204,8 +276,16 @@ def main():
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids]
     waivers = read_waivers(args.waivers)
+    problems = check_table(args.table, read_table(args.table), waivers,
+                           read_operators(os.path.join(HERE, "operators.tsv")))
     if len(waivers) > 2:
-        print(f"{len(waivers)} waivers listed, at most two are allowed")
+        problems.append(f"{len(waivers)} waivers listed, at most two are allowed")
+    if args.ids and len(rows) != len(set(args.ids)):
+        problems.append("an id given on the command line is not in the table")
+    if problems:
+        print("mutant table is inconsistent:")
+        for problem in problems:
+            print(f"  {problem}")
         return 1
 
     print(f"mutants: {len(rows)} rows, revision {args.rev}, {args.jobs} at a time", flush=True)
@@ -214,7 +294,15 @@ def main():
     if args.no_baseline:
         base_seconds, base_ok = {}, {}
     else:
-        base_seconds, base_ok = run_baseline(tests, args)
+        base_seconds, base_ok = read_results(args.baseline, tests)
+        missing = [test for test in tests if test not in base_ok]
+        if missing:
+            more_seconds, more_ok = run_baseline(missing, args)
+            base_seconds.update(more_seconds)
+            base_ok.update(more_ok)
+
+    # longest tests first, so the last mutants to start are short ones
+    rows.sort(key=lambda r: -base_seconds.get(r["test"], 0.0))
 
     for row in rows:
         row["rev"] = args.rev

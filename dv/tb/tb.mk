@@ -43,4 +43,4 @@ TOP_TESTS  += $(foreach c,$(filter-out $(LONG_CASES),$(MODEL_CASES)),top-$(c))
 .PHONY: long
 long:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --prereq "$(TEST_PREREQS)" $(foreach c,$(LONG_CASES),top-$(c))
+	  --summary long --prereq "$(TEST_PREREQS)" $(foreach c,$(LONG_CASES),top-$(c))

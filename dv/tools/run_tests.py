@@ -30,6 +30,17 @@ def read_known(path):
     return known
 
 
+def read_durations(path):
+    """Expected seconds per target; a target not listed counts as the longest."""
+    durations = {}
+    if path and os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].split()
+            if len(line) == 2:
+                durations[line[0]] = float(line[1])
+    return durations
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
@@ -38,6 +49,10 @@ def main():
                         help="targets built once, before any target that starts with --after")
     parser.add_argument("--prereq-jobs", type=int, default=3)
     parser.add_argument("--after", default="top-")
+    parser.add_argument("--summary", default="summary",
+                        help="name of the result table and end marker in the log folder")
+    parser.add_argument("--durations", default="",
+                        help="expected seconds per target, so the longest start first")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
@@ -79,21 +94,45 @@ def main():
         code, seconds = run_make([target], log_path)
         return target, code, seconds, log_path
 
-    # Targets that wait for the shared binaries go last, so the others fill the wait
-    ordered = ([t for t in args.targets if not t.startswith(args.after)] +
-               [t for t in args.targets if t.startswith(args.after)])
+    # Targets that wait for the shared binaries go last, so the others fill the wait.
+    # Within each group the longest start first, so none of them ends the run alone.
+    durations = read_durations(args.durations)
+    longest = max(durations.values(), default=0.0) + 1.0
+
+    def expected(target):
+        return -durations.get(target, longest)
+
+    ordered = (sorted([t for t in args.targets if not t.startswith(args.after)], key=expected) +
+               sorted([t for t in args.targets if t.startswith(args.after)], key=expected))
+    early = {t for t in ordered if not t.startswith(args.after)}
+    summary_path = os.path.join(log_dir, args.summary + ".tsv")
+    done_path = os.path.join(log_dir, args.summary + ".early")
+    for path in (summary_path, done_path):
+        if os.path.exists(path):
+            os.remove(path)
+    summary = open(summary_path, "w")
+    summary.write("target\tcode\tseconds\n")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t) for t in ordered]
         for future in concurrent.futures.as_completed(futures):
             target, code, seconds, log_path = future.result()
             results.append((target, code))
+            summary.write(f"{target}\t{code}\t{seconds:.1f}\n")
+            summary.flush()
+            early.discard(target)
+            # The tests that need no shared binary are done, so later steps can use their results
+            if not early and not os.path.exists(done_path):
+                open(done_path, "w").close()
             if code == 0:
                 state = "PASS" if target not in known else "PASS (listed as known failure)"
             else:
                 state = "KNOWN FAIL" if target in known else "FAIL"
             print(f"{state:10s} {target:32s} {seconds:7.1f} s  {log_path}", flush=True)
     builder.join()
+    summary.close()
+    if not os.path.exists(done_path):
+        open(done_path, "w").close()
 
     passed = sum(1 for t, c in results if c == 0)
     failed = sorted(t for t, c in results if c != 0 and t not in known)
