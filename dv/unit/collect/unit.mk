@@ -9,8 +9,10 @@ COLLECT_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_
                  -F rtl/collect/oc_collect.f \
                  rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
                  -F rtl/chk/oc_collect_chk.f
+# The C++ compile takes most of the test's time, so the generated code is
+# compiled without optimization.
 COLLECT_VLT   := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                 --x-assign unique --x-initial unique
+                 --x-assign unique --x-initial unique -CFLAGS -O0
 
 UNIT_TESTS += test-collect
 

@@ -5,8 +5,10 @@
 EXEC_DV    := dv/unit/exec
 EXEC_BUILD := $(BUILD)/unit/exec
 EXEC_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/exec/oc_exec.f -F rtl/chk/oc_exec_chk.f
+# The C++ compile takes most of the test's time, so the generated code is
+# compiled without optimization.
 EXEC_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-              -x-assign unique -x-initial unique
+              -x-assign unique -x-initial unique -CFLAGS -O0
 
 UNIT_TESTS += test-alu
 

@@ -8,9 +8,11 @@ ICACHE_SEEDS   ?= 1 2 3
 ICACHE_CYCLES  ?= 20000
 FETCH_CYCLES   ?= 40000
 # The testbenches mix int and sized vectors freely, so width warnings are
-# off here; the RTL itself is linted with -Wall by the lint target.
+# off here; the RTL itself is linted with -Wall by the lint target. The C++
+# compile takes most of the test's time, so the generated code is compiled
+# without optimization.
 ICACHE_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
-                  --x-assign unique --x-initial unique
+                  --x-assign unique --x-initial unique -CFLAGS -O0
 ICACHE_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f \
                   -F rtl/macros/oc_macros.f -F rtl/fetch/oc_fetch.f \
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \

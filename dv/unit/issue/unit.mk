@@ -7,8 +7,10 @@ ISSUE_BUILD := $(BUILD)/unit/issue
 ISSUE_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/issue/oc_issue.f \
                -F rtl/oc_sim_models.f -F rtl/chk/oc_issue_chk.f \
                rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv
+# The C++ compile takes most of the test's time, so the generated code is
+# compiled without optimization.
 ISSUE_VLT   := --binary --timing --assert -j 2 -O1 -Wno-fatal -Wno-lint -Wno-style \
-               -x-assign unique -x-initial unique
+               -x-assign unique -x-initial unique -CFLAGS -O0
 ISSUE_RUN   := +verilator+seed+1 +verilator+rand+reset+2 +seed=1
 
 UNIT_TESTS += test-issue
