@@ -17,6 +17,7 @@ UNIT_TESTS   :=
 TOP_TESTS    :=
 FORMAL       :=
 TEST_PREREQS :=
+TEST_CHAINS  :=
 DURATIONS    := dv/tools/durations.txt
 
 # Proofs that finish in a few minutes run in CI
@@ -59,7 +60,8 @@ include $(wildcard dv/mutants/mutants.mk)
 # The top-level binaries build once, beside the unit tests
 test:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --summary test --durations $(DURATIONS) --prereq "$(TEST_PREREQS)" $(UNIT_TESTS) $(TOP_TESTS)
+	  --summary test --durations $(DURATIONS) --chains "$(TEST_CHAINS)" --prereq "$(TEST_PREREQS)" \
+	  $(UNIT_TESTS) $(TOP_TESTS)
 
 formal:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \

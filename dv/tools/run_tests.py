@@ -49,6 +49,8 @@ def main():
                         help="targets built once, before any target that starts with --after")
     parser.add_argument("--prereq-jobs", type=int, default=3)
     parser.add_argument("--after", default="top-")
+    parser.add_argument("--chains", default="",
+                        help="comma-joined targets that share a build and run in turn")
     parser.add_argument("--summary", default="summary",
                         help="name of the result table and end marker in the log folder")
     parser.add_argument("--durations", default="",
@@ -113,10 +115,24 @@ def main():
     summary = open(summary_path, "w")
     summary.write("target\tcode\tseconds\n")
     results = []
+
+    # Targets that build into one folder must never build at the same time
+    follows = {}
+    for chain in args.chains.split():
+        members = [t for t in chain.split(",") if t in ordered]
+        if len(members) > 1:
+            follows[members[0]] = members[1:]
+    chained = {t for rest in follows.values() for t in rest}
+    ordered = [t for t in ordered if t not in chained]
+
+    def run_chain(target):
+        return [run_one(t) for t in [target] + follows.get(target, [])]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t) for t in ordered]
-        for future in concurrent.futures.as_completed(futures):
-            target, code, seconds, log_path = future.result()
+        futures = [pool.submit(run_chain, t) for t in ordered]
+        finished = (result for future in concurrent.futures.as_completed(futures)
+                    for result in future.result())
+        for target, code, seconds, log_path in finished:
             results.append((target, code))
             summary.write(f"{target}\t{code}\t{seconds:.1f}\n")
             summary.flush()

@@ -47,3 +47,4 @@ test-launch-barrier-kill: $(LAUNCH_BUILD)/full/Voc_launch_tb
 	grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/full/barrier_kill.log
 
 UNIT_TESTS += test-launch-barrier-kill
+TEST_CHAINS += test-launch,test-launch-barrier-kill
