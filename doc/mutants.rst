@@ -96,13 +96,21 @@ The seed and revision are recorded in a comment line of the table.
 =========
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py``. The target is defined
-in ``dv/mutants/mutants.mk``. The runner first extracts the revision under
-test (``MUTANT_REV``, default ``HEAD``) with ``git archive`` into
-``build/mutants/base/`` and runs every named unit test there once. A test
-that fails unmutated makes its mutants not counted. For each row it then
-extracts the same revision into ``build/mutants/<id>/``, applies the row
-and runs the row's test with ``make BUILD=build <test>`` inside the copy.
-At most three mutants run at a time. It prints one line per mutant and the
+in ``dv/mutants/mutants.mk``. The runner first checks the table and the
+waivers (columns, unique identifiers, known operators and classes, new text
+different from old text, waivers that name rows, at most two waivers) and
+stops with a failure on any problem. It then needs every named unit test to
+pass unmutated on the revision under test (``MUTANT_REV``, default
+``HEAD``). In CI the results of ``make test`` on the same revision are
+passed with ``MUTANT_FLAGS="--baseline build/results/test.tsv"``. A test
+missing from that file is run once in ``build/mutants/base/``, extracted
+with ``git archive``. A test that fails unmutated makes its mutants not
+counted. For each row the runner extracts the same revision into
+``build/mutants/<id>/``, applies the row and runs the row's test with
+``make BUILD=build <test>`` inside the copy. Make stops at the first
+failing build or run of that test. The rows start in order of their test's
+unmutated time, longest first, one per two cores and at most three at a
+time (``MUTANT_JOBS`` overrides this). It prints one line per mutant and the
 tally ``N killed, M survived, K not counted``, and writes
 ``build/mutants/results.tsv``. ``MUTANT_IDS`` runs a subset of the rows.
 

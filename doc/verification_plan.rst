@@ -49,41 +49,149 @@ elab            Yosys reads both builds and fails on a latch, a combinational
                 loop, an undriven or a multiply driven net
 test            every unit test (``test-*``) and every top-level case
                 (``top-*``), with the tally of passed and failed tests
+formal-quick    the scoreboard, operand collector and MSHR proofs of ``make
+                formal``
+mutants         the rows of ``dv/mutants/mutants.tsv``, each applied to a copy
+                and run against its unit test (Mutant Testing, section 3)
 =============== ================================================================
 
-``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv``, each applied
-to a copy and run against its unit test (doc/mutants.rst). ``make formal``
-runs the SymbiYosys proofs, ``make long`` the mixed-tenant cases listed in
-``dv/tests/long_cases.txt``, ``make rand`` random kernels beyond the committed
-seeds, ``make model`` the Murphi models of the L1 protocol, and ``make
-synth`` and ``make pnr`` the ASAP7 flow. These run outside CI.
+``make formal`` runs every SymbiYosys proof, including the SIMT stack proof,
+which stays outside CI while it takes about half an hour. ``make long`` runs
+the mixed-tenant cases listed in ``dv/tests/long_cases.txt``, ``make rand``
+random kernels beyond the committed seeds, ``make model`` the Murphi models
+of the L1 protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. These
+run outside CI. Coverage is not collected.
 
-The top-level testbench is built once per configuration (full compute, full
-inference and pnr compute), beside the unit tests, and the top-level cases
-start when the three binaries exist. Verilator's C++ goes through ccache, so
-a mutant build compiles only the files that its one-line fault changes. The
-random kernels of the ``rand_`` cases come from ``dv/model/oc_rand_kernel.py``
-with the seed and options in their run files. CI runs three seeds per
-configuration, one more with global atomics and one with deep divergence.
+2.1 CI run
+----------
 
-CI runs lint and elab beside make test. The times measured on this
-project's 8-core machine are given in the following table. The machine was
-also running a mutant run with three mutants at a time, so the figures are
-upper bounds. The run on two cores has not been measured.
+``.ci/run`` starts lint, elab, the quick proofs and make test at the same
+time. make test builds the top-level testbench once per configuration (full
+compute, full inference and pnr compute) and the model beside the unit
+tests, and the top-level cases start when these binaries exist. Among the
+unit tests, and again among the top-level cases, the targets start in order
+of their expected time in ``dv/tools/durations.txt``, longest first. A
+target that the list does not hold starts ahead of the listed ones. The
+random kernels of the ``rand_`` cases come from
+``dv/model/oc_rand_kernel.py`` with the seed and options in their run files.
+CI runs three seeds per configuration, one more with global atomics and one
+with deep divergence.
 
-=============== ================================================================
-Step            Wall time, 8 cores
-=============== ================================================================
-lint            384 s, in ``bash .ci/run`` on a fresh clone, beside make test
-elab            919 s, in the same run
-test            1,334 s for ``make test`` in the working tree with a cold
-                testbench build (653 s of it for the three binaries), while
-                the two mixed-tenant cases now in ``make long`` (about 650 s
-                each) were still part of it. The fresh-clone run had not
-                finished when this table was written.
-mutants         1,351 s for ``make mutants`` with three mutants at a time and
-                no baseline run, outside CI
-=============== ================================================================
+The mutants start when the last unit test has ended, one mutant per two
+cores and at most three at a time. They take the unmutated result and time
+of each unit test from make test, so no unit test runs twice. A mutant is
+killed only when its test fails, through a check, an assertion or the
+testbench's cycle watchdog. A wall-clock time-out, a build error, a row that
+no longer applies and a test that fails unmutated are not counted. CI fails
+when a mutant is not counted, when a survivor has no waiver in
+``dv/mutants/waivers.tsv``, when the table or the waivers fail the runner's
+checks, and when any other target fails.
+
+Verilator's C++ goes through ccache, with paths hashed relative to the
+clone (``CCACHE_BASEDIR`` and ``CCACHE_NOHASHDIR``). A one-line change to
+a module changes nearly every generated file of a testbench that contains
+it, so a mutant copy finds in the cache only the Verilator runtime objects
+and the testbenches of its unit test that do not contain the mutated module
+(3 of 17 compiles for M20 on test-alu, and 3 of 24 with ungrouped files).
+
+2.2 Time per step
+-----------------
+
+The following figures were taken on the project's 8-core machine while
+seven other verification jobs, a synthesis run and a layout run shared it,
+at load averages of 17 to 34, so they are upper bounds. The unit tests were
+run cold, without ccache, two at a time with ``python3
+dv/tools/run_tests.py --jobs 2``, each build with two threads. Their time is
+nearly all C++ compilation, as the following table shows.
+
+=========================== ======== ==================== ==========
+Target                      Total    Builds               Runs
+=========================== ======== ==================== ==========
+test-icache                 1,290 s  1,203 s, 4 builds    87 s
+test-l1                     1,111 s  1,096 s, 2 builds    15 s
+test-l1-rate                917 s    905 s, 2 builds      12 s
+test-issue                  801 s    792 s, 5 builds      9 s
+test-launch                 563 s    557 s, 2 builds      6 s
+test-collect                430 s    423 s, 2 builds      7 s
+test-writeback              262 s    262 s, 2 builds      under 1 s
+test-lsu                    245 s    202 s, 1 build       43 s
+test-variant                191 s    178 s, 2 builds      13 s
+test-alu                    180 s    170 s, 1 build       10 s
+test-sfu                    136 s    125 s, 1 build       11 s
+=========================== ======== ==================== ==========
+
+Verilator itself takes 2 to 58 s of each unit build. test-launch and
+test-launch-barrier-kill built the same testbench into one folder at the
+same time. The test runner now runs them one after the other
+(``TEST_CHAINS``), so the second uses the first one's build. The full-compute
+testbench took 1,105 s with two threads (``make
+build/tb/full-compute/Voc_tb_top TB_JOBS=2``), 108 s of it in Verilator and
+997 s in the C++ compile of four grouped files at -O1. Six full-compute
+cases took 4 to 27 s each with ``make top-<case>`` (vadd, fma_loop,
+rand_compute_3, spill_loop, div_loop and bank_flood, the first including the
+model's build). The top-level cases are therefore short, and make test at
+eight jobs is bounded by the three testbench builds and the longest unit
+test, which run side by side.
+
+The optimization level of the generated code was compared on the
+load-store unit testbench (Verilator, then ``make -j 2`` on its makefile,
+then seed 1). The results are given in the following table.
+
+===================================== ========== ========== ==========
+C++ optimization                      Compile    Run, wall  Run, user
+===================================== ========== ========== ==========
+-Os (Verilator's default)             325 s      35 s       21 s
+-O0                                   134 s      143 s      91 s
+-O1                                   370 s      18 s       12 s
+-O1, with the slow code at -O0        328 s      19 s       12 s
+===================================== ========== ========== ==========
+
+On the operand collector testbench the compile took 87 s of CPU time at
+-Os and 43 s at -O0, and one 20,000-cycle run 0.4 s and 3.9 s. The unit
+tests whose runs are a small part of their time (test-collect,
+test-writeback, test-alu, test-variant, test-sfu, test-issue, test-icache,
+test-l1 and test-l1-rate) are therefore compiled at -O0. At -O0 they passed
+in 57 s (test-sfu) to 998 s (test-icache) at a load average near 32, with
+test-l1 at 183 s, and test-l1-rate reported the same acceptance figures as
+before. test-lsu, whose three runs take 35 s each at -Os and 143 s at -O0
+in the comparison above, and test-launch keep their levels. A full-compute build with eight groups
+and the slow code at -O0 took 1,190 s with two threads, under a heavier load
+than the 1,105 s above, so no gain was shown and the testbench flags are
+unchanged. The top-level cases stay at -O1, where they run in seconds.
+
+The quick proofs took 55 s (``make formal-issue-scoreboard``) and 112 s
+(``make formal-collect``). ``make formal-l1`` took 17 s on the revision
+before the L1's R and B ready were opened one cycle after reset. It now
+fails at step 1, on the assertion that ``rready`` follows the hold input.
+
+2.3 CI time
+-----------
+
+The times of CI runs are given in the following table. The 8-core figures
+come from the previous CI run, before the quick proofs and the mutants
+joined it. The two-core run measured ``bash .ci/run`` on a clean clone,
+pinned with ``taskset -c 0,1`` (nproc reports 2), at the revision that
+added the quick proofs and the mutants, before the -O0 and chain changes
+above. Its two cores were shared with the rest of the loaded machine, so
+its figures are upper bounds. The times are seconds from the start of the
+run, as ``.ci/run`` prints them.
+
+============== =========================== =====================================
+Step           8 cores                     2 cores, pinned
+============== =========================== =====================================
+lint           384 s                       1,208 s
+elab           919 s                       not finished at 2,500 s
+formal-quick   not in CI                   2,012 s, formal-l1 failing
+test           990 s for lint, elab and    not finished at 2,500 s, four unit
+               test together               tests done
+mutants        1,351 s with three at a     not started at 2,500 s
+               time, outside CI
+whole run      not measured                not finished
+============== =========================== =====================================
+
+The unit tests in the two-core run took 1.7 to 4.4 times their 8-core
+times above (test-sfu 236 s, test-collect 1,650 s), because the machine's
+other jobs also ran on its two cores.
 
 3 Fault causes at the top level
 ===============================
