@@ -159,6 +159,10 @@ and the slow code at -O0 took 1,190 s with two threads, under a heavier load
 than the 1,105 s above, so no gain was shown and the testbench flags are
 unchanged. The top-level cases stay at -O1, where they run in seconds.
 
+With the unit tests at -O0, ``make mutants MUTANT_IDS="M13 M15 M19 M21"``
+with the -O0 unit results as its baseline killed all four, in 46 s (M21) to
+294 s (M13) each and 297 s of wall time at three at a time.
+
 The quick proofs took 55 s (``make formal-issue-scoreboard``) and 112 s
 (``make formal-collect``). ``make formal-l1`` took 17 s on the revision
 before the L1's R and B ready were opened one cycle after reset. It now
@@ -180,18 +184,22 @@ run, as ``.ci/run`` prints them.
 Step           8 cores                     2 cores, pinned
 ============== =========================== =====================================
 lint           384 s                       1,208 s
-elab           919 s                       not finished at 2,500 s
+elab           919 s                       2,801 s
 formal-quick   not in CI                   2,012 s, formal-l1 failing
-test           990 s for lint, elab and    not finished at 2,500 s, four unit
-               test together               tests done
-mutants        1,351 s with three at a     not started at 2,500 s
+test           990 s for lint, elab and    not finished at 4,150 s, with 11 of
+               test together               13 unit targets done, the pnr-compute
+                                           testbench built at 2,810 s and the
+                                           two full testbenches still compiling
+mutants        1,351 s with three at a     not started at 4,150 s
                time, outside CI
 whole run      not measured                not finished
 ============== =========================== =====================================
 
-The unit tests in the two-core run took 1.7 to 4.4 times their 8-core
-times above (test-sfu 236 s, test-collect 1,650 s), because the machine's
-other jobs also ran on its two cores.
+The unit tests in the two-core run took 0.8 to 4.4 times their 8-core
+times above (test-l1 861 s, test-collect 1,650 s), because the machine's
+other jobs also ran on its two cores. This table was written at 4,150 s of
+the run, so it gives no two-core figure for the whole of CI and does not
+show that CI fits its 120-minute limit on two cores.
 
 3 Fault causes at the top level
 ===============================
