@@ -75,3 +75,5 @@ test-launch-reset: $(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb \
 	done
 
 UNIT_TESTS += test-launch-reset
+
+TEST_CHAINS += test-launch,test-launch-barrier-kill
