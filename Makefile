@@ -21,9 +21,8 @@ TEST_CHAINS  :=
 DURATIONS    := dv/tools/durations.txt
 
 # Proofs that finish in a few minutes run in CI
-FORMAL_QUICK := formal-issue-scoreboard formal-collect formal-l1
 
-.PHONY: all lint elab test formal formal-quick model synth pnr clean
+.PHONY: all lint elab test formal model synth pnr clean
 all: lint elab test
 
 # ---- lint ----
@@ -66,10 +65,6 @@ test:
 formal:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
 	  --summary formal --durations $(DURATIONS) $(FORMAL)
-
-formal-quick:
-	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --summary formal-quick --durations $(DURATIONS) $(FORMAL_QUICK)
 
 # ---- synthesis and layout ----
 synth:
