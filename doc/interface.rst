@@ -261,7 +261,12 @@ that the memory rejects invalidates its line in the L1.
 
 Every AXI response that a killed CTA waits for is accepted and used, and none
 is dropped. The CTA is released at most 64 cycles after the later of its kill
-and its last outstanding AXI response. The response of a read is its beat
+and its last outstanding AXI response. A killed CTA's load that waits in the
+L1 for a line read whose RLAST beat has arrived, or that hits, is answered
+ahead of the loads of live CTAs and without data, so the lines that wait to
+be served for other CTAs do not delay its release. A bus error on the read
+is still reported for it and can replace its record. A live CTA's load on
+the same line returns the line's data in the usual order. The response of a read is its beat
 with RLAST, and the response of a write is its B. The transactions that
 count for a CTA are listed in the following table.
 
@@ -428,6 +433,10 @@ write answered SLVERR or DECERR    faults the storing CTA and invalidates the
                                    line in the L1
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
+load of a killed CTA and loads of  the killed CTA's load is answered first,
+live CTAs waiting on L1 lines      without data, once its line's RLAST has
+                                   arrived; the live loads return the line's
+                                   data in the order the lines arrived
 descriptor with another split      waits until no CTA is resident and the L1 is
                                    idle, then the L1 is invalidated
 INVALIDATE with fills in flight    the fills serve their loads but install no

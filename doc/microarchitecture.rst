@@ -453,14 +453,49 @@ answered with SLVERR or DECERR installs nothing and returns the error to
 every target. A write answered with an error faults the storing CTA and
 invalidates the line.
 
+A killed CTA's loads are answered ahead of the serve order, so that a full
+serve queue cannot hold its drain. The MSHRs keep the CTA of every target in
+flops beside the target RAM, together with a bit per target that is set when
+the target is read. A target whose CTA is killed and whose line has had its
+last beat becomes a candidate, registered, in the next cycle. In the cycle
+after that the lowest candidate takes the target RAM's read port from the
+serve queue and is answered without data (zero words) and with the fill's
+error, if any, so that an older bus error can still replace the record.
+Killed targets leave one a cycle in this way, and the first is on the port
+at most three cycles after the later of its kill and its last beat when the
+port is free. The head of
+the serve queue skips targets already read, and a line whose targets were
+all answered in this way is read, installed and released as usual without a
+response. A live target of the same line keeps its data and its place in the
+serve order, and the install follows the rules above.
+
+Responses of the pipeline (hits, shared passes and errors) normally yield to
+served targets. When a killed CTA's access is in m3 or m4 or in the two-entry
+response queue, the queue takes the port ahead of served targets until that
+access has left, together with the responses queued before it. A served
+response that was offered and refused keeps the port for one more cycle
+first. A killed CTA's hit therefore leaves within a few cycles of m3 however
+many lines wait to be served. A killed CTA's load that waits in m2 (a fifth
+target, or a line with a reserved way or an outstanding write) still holds
+its place in the request order.
+
+The L1 unit test (test-l1) fills the serve queue with 64 lines of four
+targets while the response port is held, with the target of a killed CTA in
+the last slot of the last line. The port opens at the last R beat, and a hit
+of another killed CTA enters behind the queue. The killed target must be
+answered within four cycles of the last R beat and the hit within eight
+cycles of its acceptance. These bounds are the L1's share of the drain bound
+of the interface specification (section 5.2).
+
 The MSHRs and the serve queue lose and duplicate no response. The L1 checker
 asserts this in every simulation, and ``make formal-l1`` proves it with
 SymbiYosys at the sizes in the following table, where targets come from two
-CTAs, one of which can be killed, and AXI timing, errors, invalidates and the
-response port are free. The proof is a bounded model check to depth 10, which
-holds one miss from allocation through a merge, a kill before its read
-address and both beats to its last response. A cover run reaches each case of
-the proof within the same depth.
+CTAs, either of which can be killed at any cycle, and AXI timing, errors,
+invalidates and the response port are free. The proof is a bounded model
+check to depth 10, which holds one miss from allocation through a merge, a
+kill before its read address and both beats to its last response. A cover
+run reaches each case of the proof within the same depth, a killed target
+answered without data and a line released with no target left among them.
 
 =========================  =====
 size                       proof
@@ -477,10 +512,13 @@ open one with room; each MSHR sends one read address for its own line; every
 R beat is taken once and written to its own way in order; a line is read whole
 after its last beat and installed only when every beat was good and no
 invalidate came between the miss and the install; each target is read once,
-after its line; an MSHR is released together with its last target; every
-response carries its target with the line's data or the fill's error; and a
-target that is owed waits in its MSHR or is offered on the port. A killed
-CTA's target is answered like any other, as section 7.3 states.
+after its line or, for a killed CTA, after its last beat; a killed CTA's
+target that was a candidate in the previous cycle is read, ahead of every
+live target, in each cycle in which the response register is free; an MSHR
+is released once its line and every target were read; every response
+carries its target with the line's data or the fill's error, and with zero
+data for a killed target; and a target that is owed waits in its MSHR or is
+offered on the port.
 
 7 Launch and containment
 ========================
@@ -513,8 +551,10 @@ runs to completion, with its checks and AXI accesses, and only the remaining
 passes of a shared atomic are abandoned. A global atomic stops before its
 next exclusive read or write. An exclusive access already sent is answered
 and its response taken, and the remaining lanes then return without data. No
-MSHR is cancelled and no response is dropped, so a live CTA that shares an MSHR with a killed one is
-served as usual. A fault of the recorded warp that is older in program order,
+MSHR is cancelled and no response is dropped, so a live CTA that shares an
+MSHR with a killed one is served as usual. The L1 answers the killed CTA's
+loads and hits ahead of other responses (section 6.2), so the lines that
+wait in the serve queue do not lengthen its drain. A fault of the recorded warp that is older in program order,
 by the per-warp sequence number, replaces the record until the drain ends.
 
 The drain ends when none of the CTA's warps has a pending write, an

@@ -143,7 +143,13 @@ slow cases are the following:
 * kill_held, a kill while the completion stream is held and the record queue
   holds 16 records;
 * kill_barrier, kills that land on warps waiting at a barrier, one beside a
-  spinning warp and one with every warp waiting and the watchdog off.
+  spinning warp and one with every warp waiting and the watchdog off;
+* l1_kill_queue, a CTA that faults while its loads are merged as fourth
+  targets into a live CTA's 64 line misses, at 400 to 500 cycles of latency.
+
+The L1 unit test times the L1's share alone: a killed CTA's target in the
+last slot of the last of 64 four-target lines in the serve queue, and a
+killed CTA's hit behind them (microarchitecture specification, section 6.2).
 
 5 Reset in traffic
 ==================
@@ -204,6 +210,7 @@ store rejected on a line valid in the L1             st_slverr_l1
 ALU results flooding one register bank               bank_flood
 mixed tenants under random AXI timing                tenant_mix_1 to 3
 all L1 splits in both configurations                 test-l1
+killed target behind a full serve queue, killed hit  test-l1, l1_kill_queue
 FP32/INT32 results for one bank in every cycle       test-writeback
 while SFU, variant, load and zeroing writes wait
 ==================================================== ==============================

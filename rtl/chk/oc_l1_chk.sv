@@ -56,8 +56,10 @@ module oc_l1_chk
     input logic                           m2_reserved,
     // ---- MSHRs and serve queue ----
     input logic                           lc_l1_inval_req_l,
+    input logic       [ OC_CTA_SLOTS-1:0] lc_l1_kill_l,
     input logic       [    OC_MSHR_W-1:0] mshr_idx,
     input logic       [        TGT_W-1:0] mshr_target,
+    input oc_cta_t                        mshr_cta,
     input logic                           mshr_busy,
     input logic                           fill_valid,
     input logic       [       BEAT_W-1:0] fill_beat,
@@ -67,6 +69,7 @@ module oc_l1_chk
     input logic       [    OC_MSHR_W-1:0] sv_upd_idx,
     input logic                           sv_install,
     input logic                           sv_tgt_rd,
+    input logic                           sv_tgt_dead,
     input logic       [    OC_MSHR_W-1:0] sv_tgt_idx,
     input logic       [       SLOT_W-1:0] sv_tgt_slot,
     input logic                           sv_release,
@@ -75,6 +78,8 @@ module oc_l1_chk
     input logic                           sv_rsp_accept,
     input logic       [        TGT_W-1:0] sv_rsp_tgt,
     input logic                           sv_rsp_err,
+    input logic                           sv_rsp_dead,
+    input logic       [    OC_LINE_W-1:0] sv_rsp_data,
     input logic                           sv_busy,
     input logic                           fill_starve,
     input logic                           fill_yield_q
@@ -181,35 +186,56 @@ module oc_l1_chk
   // ==========================================================================
 
   // ---- mirror of every MSHR from allocation to release ----
-  // A target is read at most once and only after its line was read, the MSHR
-  // is released with its last target, a served response carries the target
-  // that was read, and nothing is owed once both units are idle.
-  logic [ OC_MSHRS-1:0]                         busy_m;
-  logic [ OC_MSHRS-1:0][COUNT_W-1:0]            count_m;
-  logic [ OC_MSHRS-1:0][TARGETS-1:0][TGT_W-1:0] target_m;
-  logic [ OC_MSHRS-1:0][TARGETS-1:0]            issued_m;
-  logic [ OC_MSHRS-1:0][ BEAT_W-1:0]            beats_m;
-  logic [ OC_MSHRS-1:0]                         last_m;
-  logic [ OC_MSHRS-1:0]                         err_m;
-  logic [ OC_MSHRS-1:0]                         inval_m;
-  logic [ OC_MSHRS-1:0]                         upd_m;
-  logic                                         expect_valid_q;
-  logic [    TGT_W-1:0]                         expect_tgt_q;
-  logic                                         expect_err_q;
-  logic [          1:0]                         starve_run_q;
-  logic                                         mshr_alloc;
-  logic                                         mshr_merge;
-  logic [OC_MSHR_W-1:0]                         r_idx;
-  logic                                         r_bad;
-  logic [  TARGETS-1:0]                         issued_after;
-  logic [  TARGETS-1:0]                         count_mask;
+  // A target is read at most once, after its line was read or, for a killed
+  // CTA, after its last beat. The MSHR is released once every target was
+  // read and its line was read, a served response carries the target that
+  // was read, and nothing is owed once both units are idle.
+  logic    [ OC_MSHRS-1:0]                         busy_m;
+  logic    [ OC_MSHRS-1:0][COUNT_W-1:0]            count_m;
+  logic    [ OC_MSHRS-1:0][TARGETS-1:0][TGT_W-1:0] target_m;
+  oc_cta_t [ OC_MSHRS-1:0][TARGETS-1:0]            cta_m;
+  logic    [ OC_MSHRS-1:0][TARGETS-1:0]            dead_m;
+  logic    [ OC_MSHRS-1:0][TARGETS-1:0]            dead_prev_q;
+  logic                                            dead_waiting;
+  logic                                            expect_dead_q;
+  logic    [  TARGETS-1:0]                         release_after;
+  logic    [  TARGETS-1:0]                         release_mask;
+  logic    [ OC_MSHRS-1:0][TARGETS-1:0]            issued_m;
+  logic    [ OC_MSHRS-1:0][ BEAT_W-1:0]            beats_m;
+  logic    [ OC_MSHRS-1:0]                         last_m;
+  logic    [ OC_MSHRS-1:0]                         err_m;
+  logic    [ OC_MSHRS-1:0]                         inval_m;
+  logic    [ OC_MSHRS-1:0]                         upd_m;
+  logic                                            expect_valid_q;
+  logic    [    TGT_W-1:0]                         expect_tgt_q;
+  logic                                            expect_err_q;
+  logic    [          1:0]                         starve_run_q;
+  logic                                            mshr_alloc;
+  logic                                            mshr_merge;
+  logic    [OC_MSHR_W-1:0]                         r_idx;
+  logic                                            r_bad;
+  logic    [  TARGETS-1:0]                         issued_after;
 
   assign mshr_alloc = m2_go && m2_alloc;
   assign mshr_merge = m2_go && m2_merge;
   assign r_idx = OC_MSHR_W'(m_axi_rid);
   assign r_bad = (m_axi_rresp == OC_AXI_SLVERR) || (m_axi_rresp == OC_AXI_DECERR);
   assign issued_after = issued_m[sv_tgt_idx] | (TARGETS'(1) << sv_tgt_slot);
-  assign count_mask = TARGETS'((1 << count_m[sv_tgt_idx]) - 1);
+  assign release_after = issued_m[sv_release_idx]
+      | ((sv_tgt_rd && sv_tgt_idx == sv_release_idx) ? (TARGETS'(1) << sv_tgt_slot) : '0);
+  assign release_mask = TARGETS'((1 << count_m[sv_release_idx]) - 1);
+
+  // Targets of killed CTAs that are owed and whose line has had its last beat
+  always_comb begin
+    for (int m = 0; m < OC_MSHRS; m++) begin
+      for (int slot = 0; slot < TARGETS; slot++) begin
+        dead_m[m][slot] = busy_m[m] && last_m[m] && (COUNT_W'(slot) < count_m[m])
+                       && !issued_m[m][slot] && lc_l1_kill_l[cta_m[m][slot]];
+      end
+    end
+  end
+
+  assign dead_waiting = (dead_m & dead_prev_q) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,13 +250,17 @@ module oc_l1_chk
       expect_valid_q <= 1'b0;
       expect_tgt_q   <= '0;
       expect_err_q   <= 1'b0;
+      expect_dead_q  <= 1'b0;
+      dead_prev_q    <= '0;
       starve_run_q   <= '0;
     end else begin
+      dead_prev_q <= dead_m;
       if (lc_l1_inval_req_l) inval_m <= inval_m | (busy_m & ~upd_m);
       if (mshr_alloc) begin
         busy_m[mshr_idx]      <= 1'b1;
         count_m[mshr_idx]     <= COUNT_W'(1);
         target_m[mshr_idx][0] <= mshr_target;
+        cta_m[mshr_idx][0]    <= mshr_cta;
         issued_m[mshr_idx]    <= '0;
         beats_m[mshr_idx]     <= '0;
         last_m[mshr_idx]      <= 1'b0;
@@ -240,6 +270,7 @@ module oc_l1_chk
       end
       if (mshr_merge) begin
         target_m[mshr_idx][SLOT_W'(count_m[mshr_idx])] <= mshr_target;
+        cta_m[mshr_idx][SLOT_W'(count_m[mshr_idx])] <= mshr_cta;
         count_m[mshr_idx] <= count_m[mshr_idx] + COUNT_W'(1);
       end
       if (fill_valid) begin
@@ -254,6 +285,7 @@ module oc_l1_chk
         expect_valid_q <= 1'b1;
         expect_tgt_q   <= target_m[sv_tgt_idx][sv_tgt_slot];
         expect_err_q   <= err_m[sv_tgt_idx];
+        expect_dead_q  <= sv_tgt_dead;
       end else if (sv_rsp_accept) begin
         expect_valid_q <= 1'b0;
       end
@@ -285,16 +317,28 @@ module oc_l1_chk
 
   a_target_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_tgt_rd |-> busy_m[sv_tgt_idx] && upd_m[sv_tgt_idx]
+      sv_tgt_rd |-> busy_m[sv_tgt_idx] && last_m[sv_tgt_idx] && (upd_m[sv_tgt_idx] || sv_tgt_dead)
       && (COUNT_W'(sv_tgt_slot) < count_m[sv_tgt_idx]) && !issued_m[sv_tgt_idx][sv_tgt_slot]);
+
+  a_dead_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv_tgt_rd && sv_tgt_dead |-> lc_l1_kill_l[cta_m[sv_tgt_idx][sv_tgt_slot]]);
+
+  // A killed CTA's target goes ahead of every served one, one cycle after
+  // both its kill and its last beat are seen.
+  a_dead_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dead_waiting && (!sv_rsp_valid || sv_rsp_accept) |-> sv_tgt_rd && sv_tgt_dead);
 
   a_release_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_release |-> sv_tgt_rd && (sv_release_idx == sv_tgt_idx) && (issued_after == count_mask));
+      sv_release |-> busy_m[sv_release_idx] && upd_m[sv_release_idx]
+      && (release_after == release_mask));
 
   a_response_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_rsp_valid |-> expect_valid_q && (sv_rsp_tgt == expect_tgt_q) && (sv_rsp_err == expect_err_q));
+      sv_rsp_valid |-> expect_valid_q && (sv_rsp_tgt == expect_tgt_q) && (sv_rsp_err == expect_err_q)
+      && (sv_rsp_dead == expect_dead_q) && (!sv_rsp_dead || (sv_rsp_data == '0)));
 
   a_starve_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (starve_run_q == 2'd2) |-> !fill_starve);
@@ -306,6 +350,9 @@ module oc_l1_chk
   // ---- coverage of the waits ----
   c_merge :
   cover property (@(posedge clk) disable iff (!rst_n) m2_go && m2_merge);
+
+  c_dead_read :
+  cover property (@(posedge clk) disable iff (!rst_n) sv_tgt_rd && sv_tgt_dead);
 
   c_store_waits :
   cover property (@(posedge clk) disable iff (!rst_n) m2_valid_q && !m2_go && (mshr_hit_m2 || m2_reserved));

@@ -34,6 +34,7 @@ module oc_l1
     output logic l1_lc_zero_ready_m,
     input logic [1:0] lc_l1_split_l,
     input logic lc_l1_inval_req_l,
+    input logic [OC_CTA_SLOTS-1:0] lc_l1_kill_l,
     output logic l1_lc_inval_done_m,
     output logic l1_lc_idle_m,
     // The load-store unit counts atomic retries against its own copy.
@@ -150,9 +151,15 @@ module oc_l1
     return {split + set[SET_W-1-:2], set[SET_LO_W-1:0], way};
   endfunction
 
+  // Pipeline responses keep their CTA, so a killed CTA's hits can go first.
+  typedef struct packed {
+    oc_cta_t    cta;
+    oc_l1_rsp_t rsp;
+  } rsp_entry_t;
+
   // ---- signals ----
   logic                                                                  m2_valid_q;
-  // The CTA field travels with the request but the L1 never needs it.
+  // Row bits above the array's own are never set.
   /* verilator lint_off UNUSEDSIGNAL */
   oc_l1_req_t                                                            m2_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -202,9 +209,14 @@ module oc_l1
   logic          [                    1:0]                               sv_load_way;
   logic                                                                  sv_load_err;
   logic                                                                  sv_load_drop;
+  logic          [          OC_MSHR_W-1:0]                               sv_head_idx;
   logic          [  $clog2(TARGETS+1)-1:0]                               sv_count;
+  logic          [            TARGETS-1:0]                               sv_done;
   logic                                                                  sv_err;
   logic                                                                  sv_decerr;
+  logic                                                                  sv_dead_valid;
+  logic          [          OC_MSHR_W-1:0]                               sv_dead_idx;
+  logic          [    $clog2(TARGETS)-1:0]                               sv_dead_slot;
   logic                                                                  sv_rd_req;
   logic          [             GROUPS-1:0]                               sv_rd_groups;
   logic                                                                  sv_rd_urgent;
@@ -215,6 +227,7 @@ module oc_l1
   logic                                                                  sv_install;
   logic          [          OC_MSHR_W-1:0]                               sv_upd_idx;
   logic                                                                  sv_tgt_rd;
+  logic                                                                  sv_tgt_dead;
   logic          [          OC_MSHR_W-1:0]                               sv_tgt_idx;
   logic          [    $clog2(TARGETS)-1:0]                               sv_tgt_slot;
   logic          [              TGT_W-1:0]                               sv_tgt;
@@ -225,7 +238,9 @@ module oc_l1
   logic          [          OC_LINE_W-1:0]                               sv_rsp_data;
   logic                                                                  sv_rsp_err;
   logic                                                                  sv_rsp_decerr;
+  logic                                                                  sv_rsp_dead;
   oc_l1_rsp_t                                                            sv_rsp;
+  logic                                                                  sv_hold_q;
   logic                                                                  sv_busy;
 
   logic                                                                  m3_valid_q;
@@ -234,6 +249,7 @@ module oc_l1
   logic          [      OC_SMEM_BANKS-1:0]                               m3_banks_q;
   logic          [          OC_LINE_W-1:0]                               m3_data_q;
   logic          [           OC_LDT_W-1:0]                               m3_ldt_q;
+  oc_cta_t                                                               m3_cta_q;
   oc_lane_mask_t                                                         m3_lanes_q;
   logic                                                                  m3_array;
   logic                                                                  m3_rsp;
@@ -245,6 +261,11 @@ module oc_l1
   logic                                                                  m4_array_q;
   oc_l1_rsp_t                                                            m4_rsp;
   logic          [           OC_LDT_W-1:0]                               m4_ldt_q;
+  oc_cta_t                                                               m4_cta_q;
+  oc_cta_t                                                               rsp_tail_cta_q;
+  logic                                                                  rsp_kill;
+  rsp_entry_t                                                            rsp_in;
+  rsp_entry_t                                                            rsp_out;
   oc_lane_mask_t                                                         m4_lanes_q;
   logic                                                                  m4_smem_q;
   logic                                                                  m4_err_q;
@@ -450,7 +471,9 @@ module oc_l1
       .l1_mshr_set_m2       (m2_set_q),
       .l1_mshr_way_m2       (victim_m2),
       .l1_mshr_target_m2    ({m2_req_q.ldt_idx, m2_req_q.lanes}),
+      .l1_mshr_cta_m2       (m2_req_q.cta),
       .l1_mshr_inval_m      (lc_l1_inval_req_l),
+      .l1_mshr_kill_l       (lc_l1_kill_l),
       .mshr_l1_busy_m       (mshr_busy),
       .ic_l1_refill_valid_f1(ic_l1_refill_valid_f1),
       .ic_l1_refill_f1      (ic_l1_refill_f1),
@@ -470,9 +493,14 @@ module oc_l1
       .mshr_sv_load_way_m   (sv_load_way),
       .mshr_sv_load_err_m   (sv_load_err),
       .mshr_sv_load_drop_m  (sv_load_drop),
+      .sv_mshr_head_idx_m   (sv_head_idx),
       .mshr_sv_count_m      (sv_count),
+      .mshr_sv_done_m       (sv_done),
       .mshr_sv_err_m        (sv_err),
       .mshr_sv_decerr_m     (sv_decerr),
+      .mshr_sv_dead_valid_m (sv_dead_valid),
+      .mshr_sv_dead_idx_m   (sv_dead_idx),
+      .mshr_sv_dead_slot_m  (sv_dead_slot),
       .sv_mshr_tgt_rd_m     (sv_tgt_rd),
       .sv_mshr_tgt_idx_m    (sv_tgt_idx),
       .sv_mshr_tgt_slot_m   (sv_tgt_slot),
@@ -556,9 +584,14 @@ module oc_l1
       .mshr_sv_load_way_m   (sv_load_way),
       .mshr_sv_load_err_m   (sv_load_err),
       .mshr_sv_load_drop_m  (sv_load_drop),
+      .sv_mshr_head_idx_m   (sv_head_idx),
       .mshr_sv_count_m      (sv_count),
+      .mshr_sv_done_m       (sv_done),
       .mshr_sv_err_m        (sv_err),
       .mshr_sv_decerr_m     (sv_decerr),
+      .mshr_sv_dead_valid_m (sv_dead_valid),
+      .mshr_sv_dead_idx_m   (sv_dead_idx),
+      .mshr_sv_dead_slot_m  (sv_dead_slot),
       .l1_sv_inval_m        (lc_l1_inval_req_l),
       .sv_l1_rd_req_m       (sv_rd_req),
       .sv_l1_rd_groups_m    (sv_rd_groups),
@@ -571,6 +604,7 @@ module oc_l1
       .sv_l1_install_m      (sv_install),
       .sv_l1_upd_idx_m      (sv_upd_idx),
       .sv_mshr_tgt_rd_m     (sv_tgt_rd),
+      .sv_mshr_tgt_dead_m   (sv_tgt_dead),
       .sv_mshr_tgt_idx_m    (sv_tgt_idx),
       .sv_mshr_tgt_slot_m   (sv_tgt_slot),
       .mshr_sv_tgt_m        (sv_tgt),
@@ -581,6 +615,7 @@ module oc_l1
       .sv_rsp_data_m        (sv_rsp_data),
       .sv_rsp_err_m         (sv_rsp_err),
       .sv_rsp_decerr_m      (sv_rsp_decerr),
+      .sv_rsp_dead_m        (sv_rsp_dead),
       .sv_rsp_ready_m       (lsu_l1_rsp_ready_m4 && !rsp_pick_fifo),
       .sv_busy_m            (sv_busy)
   );
@@ -597,7 +632,7 @@ module oc_l1
   // Exclusive reads of global atomics
   // ==========================================================================
 
-  assign atom_inv = m2_go && m2_atom_read && m2_hit;
+  assign atom_inv       = m2_go && m2_atom_read && m2_hit;
 
   oc_l1_excl u_excl (
       .clk                    (clk),
@@ -663,6 +698,7 @@ module oc_l1
     if ((!m3_valid_q || m3_go) && m2_go) begin
       m3_data_q  <= m2_req_q.data;
       m3_ldt_q   <= m2_req_q.ldt_idx;
+      m3_cta_q   <= m2_req_q.cta;
       m3_lanes_q <= m2_req_q.lanes;
       if (m2_access == ACC_SMEM_READ || m2_access == ACC_SMEM_WRITE) begin
         m3_banks_q <= m2_req_q.bank_en;
@@ -807,6 +843,7 @@ module oc_l1
       m4_smem_q  <= 1'b0;
       m4_err_q   <= 1'b0;
       m4_ldt_q   <= '0;
+      m4_cta_q   <= '0;
       m4_lanes_q <= '0;
     end else begin
       m4_valid_q <= m3_go && m3_rsp;
@@ -815,6 +852,7 @@ module oc_l1
         m4_smem_q  <= (m3_access_q == ACC_SMEM_READ);
         m4_err_q   <= (m3_access_q == ACC_ERROR);
         m4_ldt_q   <= m3_ldt_q;
+        m4_cta_q   <= m3_cta_q;
         m4_lanes_q <= m3_lanes_q;
       end
     end
@@ -828,31 +866,54 @@ module oc_l1
   assign m4_rsp.exokay  = 1'b0;
   assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(m4_rdata) : '0;
 
+  assign rsp_in.cta     = m4_cta_q;
+  assign rsp_in.rsp     = m4_rsp;
+  assign rsp_head       = rsp_out.rsp;
+
   oc_fifo #(
-      .T    (oc_l1_rsp_t),
+      .T    (rsp_entry_t),
       .DEPTH(RSP_DEPTH)
   ) u_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m4_valid_q),
       .in_ready (rsp_in_ready),
-      .in_data  (m4_rsp),
+      .in_data  (rsp_in),
       .out_valid(rsp_valid),
       .out_ready(rsp_pop),
-      .out_data (rsp_head),
+      .out_data (rsp_out),
       .count    (rsp_count)
   );
 
+  // With two entries the one behind the head is the last pushed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_tail_cta_q <= '0;
+    else if (m4_valid_q) rsp_tail_cta_q <= m4_cta_q;
+  end
+
   // Served fills go first, so the serve queue drains and rready stays high.
-  // A pipeline response that was offered keeps the port until it is taken.
-  assign rsp_pick_fifo = rsp_valid && (rsp_hold_fifo_q || !sv_rsp_valid);
+  // Hits of a killed CTA anywhere from m3 to the response queue take the
+  // port ahead of the serve, with the hits queued before them, so that the
+  // serve stream cannot hold a drain. A response that was offered keeps the
+  // port until it is taken.
+  assign rsp_kill = lc_l1_kill_l[rsp_out.cta]
+                 || ((32'(rsp_count) > 1) && lc_l1_kill_l[rsp_tail_cta_q])
+                 || (m4_valid_q && lc_l1_kill_l[m4_cta_q])
+                 || (m3_valid_q && m3_rsp && lc_l1_kill_l[m3_cta_q]);
+  assign rsp_pick_fifo = rsp_valid && (rsp_hold_fifo_q || !sv_rsp_valid
+                                       || (rsp_kill && !sv_hold_q));
   assign l1_lsu_rsp_valid_m4 = sv_rsp_valid || rsp_valid;
   assign l1_lsu_rsp_m4 = rsp_pick_fifo ? rsp_head : sv_rsp;
   assign rsp_pop = rsp_pick_fifo && lsu_l1_rsp_ready_m4;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rsp_hold_fifo_q <= 1'b0;
-    else rsp_hold_fifo_q <= rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
+    if (!rst_n) begin
+      rsp_hold_fifo_q <= 1'b0;
+      sv_hold_q       <= 1'b0;
+    end else begin
+      rsp_hold_fifo_q <= rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
+      sv_hold_q       <= sv_rsp_valid && !rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
+    end
   end
 
   // ==========================================================================

@@ -10,6 +10,8 @@ module oc_l1_mshr
     parameter  int unsigned ENTRIES = OC_MSHRS,
     parameter  int unsigned BEATS   = OC_AXI_BEATS,
     parameter  int unsigned TGT_W   = OC_LDT_W + OC_LANES,
+    parameter  int unsigned CTAS    = OC_CTA_SLOTS,
+    localparam int unsigned CTA_W   = $clog2(CTAS),
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned BEAT_W  = $clog2(BEATS),
     localparam int unsigned SLOT_W  = $clog2(TARGETS),
@@ -28,7 +30,9 @@ module oc_l1_mshr
     input  logic               [        SET_W-1:0] l1_mshr_set_m2,
     input  logic               [              1:0] l1_mshr_way_m2,
     input  logic               [        TGT_W-1:0] l1_mshr_target_m2,
+    input  logic               [        CTA_W-1:0] l1_mshr_cta_m2,
     input  logic                                   l1_mshr_inval_m,
+    input  logic               [         CTAS-1:0] l1_mshr_kill_l,
     output logic                                   mshr_l1_busy_m,
     // ---- instruction-cache refill requests ----
     input  logic                                   ic_l1_refill_valid_f1,
@@ -51,9 +55,14 @@ module oc_l1_mshr
     output logic               [              1:0] mshr_sv_load_way_m,
     output logic                                   mshr_sv_load_err_m,
     output logic                                   mshr_sv_load_drop_m,
+    input  logic               [        IDX_W-1:0] sv_mshr_head_idx_m,
     output logic               [      COUNT_W-1:0] mshr_sv_count_m,
+    output logic               [      TARGETS-1:0] mshr_sv_done_m,
     output logic                                   mshr_sv_err_m,
     output logic                                   mshr_sv_decerr_m,
+    output logic                                   mshr_sv_dead_valid_m,
+    output logic               [        IDX_W-1:0] mshr_sv_dead_idx_m,
+    output logic               [       SLOT_W-1:0] mshr_sv_dead_slot_m,
     input  logic                                   sv_mshr_tgt_rd_m,
     input  logic               [        IDX_W-1:0] sv_mshr_tgt_idx_m,
     input  logic               [       SLOT_W-1:0] sv_mshr_tgt_slot_m,
@@ -100,6 +109,8 @@ module oc_l1_mshr
   logic          [ENTRIES-1:0]              decerr_q;
   logic          [ENTRIES-1:0]              drop_q;
   logic          [ENTRIES-1:0]              ar_pend_q;
+  logic          [ENTRIES-1:0][TARGETS-1:0] done_q;
+  logic          [ENTRIES-1:0][TARGETS-1:0] dead_q;
 
   logic          [  IDX_W-1:0]              hit_idx;
   logic          [  IDX_W-1:0]              free_idx;
@@ -235,7 +246,8 @@ module oc_l1_mshr
   assign mshr_sv_load_way_m = way_q[sv_mshr_load_idx_m];
   assign mshr_sv_load_err_m = err_q[sv_mshr_load_idx_m];
   assign mshr_sv_load_drop_m = drop_q[sv_mshr_load_idx_m];
-  assign mshr_sv_count_m = count_q[sv_mshr_tgt_idx_m];
+  assign mshr_sv_count_m = count_q[sv_mshr_head_idx_m];
+  assign mshr_sv_done_m = done_q[sv_mshr_head_idx_m];
   assign mshr_sv_err_m = err_q[sv_mshr_tgt_idx_m];
   assign mshr_sv_decerr_m = decerr_q[sv_mshr_tgt_idx_m];
 
@@ -262,8 +274,13 @@ module oc_l1_mshr
         err_q[i]     <= 1'b0;
         decerr_q[i]  <= 1'b0;
         drop_q[i]    <= 1'b0;
+        done_q[i]    <= '0;
       end else begin
+        if (sv_mshr_tgt_rd_m && sv_mshr_tgt_idx_m == IDX_W'(i)) begin
+          done_q[i][sv_mshr_tgt_slot_m] <= 1'b1;
+        end
         if (alloc_here) begin
+          done_q[i]    <= '0;
           state_q[i]   <= MS_MISS;
           ar_pend_q[i] <= 1'b1;
           beat_q[i]    <= '0;
@@ -294,6 +311,48 @@ module oc_l1_mshr
         line_q[i] <= l1_mshr_line_m2;
         set_q[i]  <= l1_mshr_set_m2;
         way_q[i]  <= l1_mshr_way_m2;
+      end
+    end
+  end
+
+  // ---- targets of killed CTAs ----
+  // The CTA of every target is kept beside the target RAM, so a killed CTA's
+  // targets are found without reading it. The candidates are registered to
+  // keep the kill lookup out of the pick, and a candidate read since is
+  // masked by its done bit.
+  logic [ENTRIES-1:0][TARGETS-1:0][CTA_W-1:0] tgt_cta_q;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_dead
+    for (genvar slot = 0; slot < TARGETS; slot++) begin : g_slot
+      always_ff @(posedge clk) begin
+        if (l1_mshr_alloc_m2 && free_idx == IDX_W'(i) && slot == 0) begin
+          tgt_cta_q[i][slot] <= l1_mshr_cta_m2;
+        end else if (l1_mshr_merge_m2 && hit_idx == IDX_W'(i) && count_q[i] == COUNT_W'(slot)) begin
+          tgt_cta_q[i][slot] <= l1_mshr_cta_m2;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dead_q[i][slot] <= 1'b0;
+        else begin
+          dead_q[i][slot] <= (state_q[i] == MS_SERVE) && (COUNT_W'(slot) < count_q[i])
+                          && !done_q[i][slot] && l1_mshr_kill_l[tgt_cta_q[i][slot]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mshr_sv_dead_valid_m = 1'b0;
+    mshr_sv_dead_idx_m   = '0;
+    mshr_sv_dead_slot_m  = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      for (int slot = TARGETS - 1; slot >= 0; slot--) begin
+        if (dead_q[i][slot] && !done_q[i][slot]) begin
+          mshr_sv_dead_valid_m = 1'b1;
+          mshr_sv_dead_idx_m   = IDX_W'(i);
+          mshr_sv_dead_slot_m  = SLOT_W'(slot);
+        end
       end
     end
   end

@@ -26,9 +26,14 @@ module oc_l1_serve
     input  logic [        1:0] mshr_sv_load_way_m,
     input  logic               mshr_sv_load_err_m,
     input  logic               mshr_sv_load_drop_m,
+    output logic [  IDX_W-1:0] sv_mshr_head_idx_m,
     input  logic [COUNT_W-1:0] mshr_sv_count_m,
+    input  logic [TARGETS-1:0] mshr_sv_done_m,
     input  logic               mshr_sv_err_m,
     input  logic               mshr_sv_decerr_m,
+    input  logic               mshr_sv_dead_valid_m,
+    input  logic [  IDX_W-1:0] mshr_sv_dead_idx_m,
+    input  logic [ SLOT_W-1:0] mshr_sv_dead_slot_m,
     input  logic               l1_sv_inval_m,
     // ---- line read and tag update ----
     output logic               sv_l1_rd_req_m,
@@ -43,6 +48,7 @@ module oc_l1_serve
     output logic [  IDX_W-1:0] sv_l1_upd_idx_m,
     // ---- targets ----
     output logic               sv_mshr_tgt_rd_m,
+    output logic               sv_mshr_tgt_dead_m,
     output logic [  IDX_W-1:0] sv_mshr_tgt_idx_m,
     output logic [ SLOT_W-1:0] sv_mshr_tgt_slot_m,
     input  logic [  TGT_W-1:0] mshr_sv_tgt_m,
@@ -54,6 +60,7 @@ module oc_l1_serve
     output logic [ LINE_W-1:0] sv_rsp_data_m,
     output logic               sv_rsp_err_m,
     output logic               sv_rsp_decerr_m,
+    output logic               sv_rsp_dead_m,
     input  logic               sv_rsp_ready_m,
     output logic               sv_busy_m
 );
@@ -71,11 +78,11 @@ module oc_l1_serve
   logic [GROUPS-1:0] capture_q;
   logic capture_buf_q;
   logic [BUFFERS-1:0][GROUPS-1:0][GROUP_W-1:0] buffer_q;
-  logic [SLOT_W-1:0] slot_q;
   logic out_valid_q;
   logic out_buf_q;
   logic out_err_q;
   logic out_decerr_q;
+  logic out_dead_q;
 
   logic load_buf;
   logic buf_held;
@@ -84,7 +91,10 @@ module oc_l1_serve
   logic load_done;
   logic out_accept;
   logic out_free;
+  logic dead_issue;
   logic tgt_issue;
+  logic [TARGETS-1:0] remain;
+  logic [SLOT_W-1:0] first_slot;
   logic last_tgt;
   logic pop;
 
@@ -98,7 +108,7 @@ module oc_l1_serve
   // head and the one behind it hold a buffer. A buffer whose last response is
   // still offered is not overwritten, because the response reads it directly.
   assign load_buf = load_q[0];
-  assign buf_held = out_valid_q && !out_accept && (out_buf_q == load_buf);
+  assign buf_held = out_valid_q && !out_accept && !out_dead_q && (out_buf_q == load_buf);
   assign load_active = (fill_q != (PTR_W + 1)'(ahead_q)) && (ahead_q != 2'd2) && !buf_held;
 
   // Word groups are read as the fill leaves their banks free. A failed fill
@@ -144,41 +154,57 @@ module oc_l1_serve
   // Targets, one a cycle from the head
   // ==========================================================================
 
-  // The MSHR is released as its last target is read, and the response
-  // follows in the next cycle.
+  // A killed CTA's target is read ahead of the head, once its line has had
+  // its last beat, and answered without data. The head skips the targets
+  // already answered, and a head with none left is popped without a read.
+  assign sv_mshr_head_idx_m = idx_q[head_q];
+  assign remain = TARGETS'((1 << mshr_sv_count_m) - 1) & ~mshr_sv_done_m;
+
+  always_comb begin
+    first_slot = '0;
+    for (int slot = TARGETS - 1; slot >= 0; slot--) begin
+      if (remain[slot]) first_slot = SLOT_W'(slot);
+    end
+  end
+
   assign out_accept = out_valid_q && sv_rsp_ready_m;
   assign out_free = !out_valid_q || out_accept;
-  assign tgt_issue = (ahead_q != 2'd0) && out_free;
-  assign last_tgt = (COUNT_W'(slot_q) + COUNT_W'(1)) == mshr_sv_count_m;
-  assign pop = tgt_issue && last_tgt;
+  assign dead_issue = mshr_sv_dead_valid_m && out_free;
+  assign tgt_issue = (ahead_q != 2'd0) && out_free && !dead_issue && (remain != '0);
+  assign last_tgt = (remain & (remain - TARGETS'(1))) == '0;
+  assign pop = (ahead_q != 2'd0) && ((tgt_issue && last_tgt) || (remain == '0));
 
-  assign sv_mshr_tgt_rd_m = tgt_issue;
-  assign sv_mshr_tgt_idx_m = idx_q[head_q];
-  assign sv_mshr_tgt_slot_m = slot_q;
+  // The MSHR is released with its last target, or alone when none is left,
+  // and a response follows its read in the next cycle.
+  assign sv_mshr_tgt_rd_m = dead_issue || tgt_issue;
+  assign sv_mshr_tgt_dead_m = dead_issue;
+  assign sv_mshr_tgt_idx_m = dead_issue ? mshr_sv_dead_idx_m : idx_q[head_q];
+  assign sv_mshr_tgt_slot_m = dead_issue ? mshr_sv_dead_slot_m : first_slot;
   assign sv_mshr_release_m = pop;
   assign sv_mshr_release_idx_m = idx_q[head_q];
 
   assign sv_rsp_valid_m = out_valid_q;
   assign sv_rsp_tgt_m = mshr_sv_tgt_m;
-  assign sv_rsp_data_m = buffer_q[out_buf_q];
+  assign sv_rsp_data_m = out_dead_q ? '0 : buffer_q[out_buf_q];
   assign sv_rsp_err_m = out_err_q;
   assign sv_rsp_decerr_m = out_decerr_q;
+  assign sv_rsp_dead_m = out_dead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q       <= '0;
       out_valid_q  <= 1'b0;
       out_buf_q    <= 1'b0;
       out_err_q    <= 1'b0;
       out_decerr_q <= 1'b0;
+      out_dead_q   <= 1'b0;
     end else begin
-      if (tgt_issue) slot_q <= last_tgt ? '0 : slot_q + SLOT_W'(1);
-      if (tgt_issue) out_valid_q <= 1'b1;
+      if (sv_mshr_tgt_rd_m) out_valid_q <= 1'b1;
       else if (out_accept) out_valid_q <= 1'b0;
-      if (tgt_issue) begin
+      if (sv_mshr_tgt_rd_m) begin
         out_buf_q    <= head_q[0];
         out_err_q    <= mshr_sv_err_m;
         out_decerr_q <= mshr_sv_decerr_m;
+        out_dead_q   <= dead_issue;
       end
     end
   end

@@ -400,6 +400,7 @@ module oc_sm
       .l1_lc_zero_ready_m        (l1_lc_zero_ready_m),
       .lc_l1_split_l             (lc_l1_split_l),
       .lc_l1_inval_req_l         (lc_l1_inval_req_l),
+      .lc_l1_kill_l              (lc_all_kill_l),
       .l1_lc_inval_done_m        (l1_lc_inval_done_m),
       .l1_lc_idle_m              (l1_lc_idle_m),
       .lc_l1_atom_retry_l        (lc_l1_atom_retry_l),

@@ -46,6 +46,14 @@ module oc_l1_mshr_fv
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
+  // R opens one cycle after reset.
+  logic r_open_q = 1'b0;
+
+  always_ff @(posedge clk) r_open_q <= rst_n;
+
+  // CTAs killed so far, as the launch unit holds them
+  logic               [         CTAS-1:0] killed_q;
+
   // ==========================================================================
   // Design: MSHRs and serve queue
   // ==========================================================================
@@ -73,9 +81,16 @@ module oc_l1_mshr_fv
   logic               [              1:0] load_way;
   logic                                   load_err;
   logic                                   load_drop;
+  logic               [        IDX_W-1:0] head_idx;
   logic               [      COUNT_W-1:0] head_count;
+  logic               [      TARGETS-1:0] head_done;
   logic                                   head_err;
   logic                                   head_decerr;
+  logic                                   dead_valid;
+  logic               [        IDX_W-1:0] dead_idx;
+  logic               [       SLOT_W-1:0] dead_slot;
+  logic                                   tgt_dead;
+  logic                                   rsp_dead;
   logic                                   rd_req;
   logic               [        BEATS-1:0] rd_groups;
   logic                                   rd_urgent;
@@ -125,7 +140,8 @@ module oc_l1_mshr_fv
       .TARGETS(TARGETS),
       .ENTRIES(ENTRIES),
       .BEATS  (BEATS),
-      .TGT_W  (TGT_W)
+      .TGT_W  (TGT_W),
+      .CTAS   (CTAS)
   ) u_mshr (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -139,7 +155,9 @@ module oc_l1_mshr_fv
       .l1_mshr_set_m2       (req_set),
       .l1_mshr_way_m2       (req_way_i),
       .l1_mshr_target_m2    (req_target),
+      .l1_mshr_cta_m2       (req_cta_i),
       .l1_mshr_inval_m      (inval_i),
+      .l1_mshr_kill_l       (killed_q),
       .mshr_l1_busy_m       (mshr_busy),
       .ic_l1_refill_valid_f1(1'b0),
       .ic_l1_refill_f1      ('0),
@@ -159,9 +177,14 @@ module oc_l1_mshr_fv
       .mshr_sv_load_way_m   (load_way),
       .mshr_sv_load_err_m   (load_err),
       .mshr_sv_load_drop_m  (load_drop),
+      .sv_mshr_head_idx_m   (head_idx),
       .mshr_sv_count_m      (head_count),
+      .mshr_sv_done_m       (head_done),
       .mshr_sv_err_m        (head_err),
       .mshr_sv_decerr_m     (head_decerr),
+      .mshr_sv_dead_valid_m (dead_valid),
+      .mshr_sv_dead_idx_m   (dead_idx),
+      .mshr_sv_dead_slot_m  (dead_slot),
       .sv_mshr_tgt_rd_m     (tgt_rd),
       .sv_mshr_tgt_idx_m    (tgt_idx),
       .sv_mshr_tgt_slot_m   (tgt_slot),
@@ -203,9 +226,14 @@ module oc_l1_mshr_fv
       .mshr_sv_load_way_m   (load_way),
       .mshr_sv_load_err_m   (load_err),
       .mshr_sv_load_drop_m  (load_drop),
+      .sv_mshr_head_idx_m   (head_idx),
       .mshr_sv_count_m      (head_count),
+      .mshr_sv_done_m       (head_done),
       .mshr_sv_err_m        (head_err),
       .mshr_sv_decerr_m     (head_decerr),
+      .mshr_sv_dead_valid_m (dead_valid),
+      .mshr_sv_dead_idx_m   (dead_idx),
+      .mshr_sv_dead_slot_m  (dead_slot),
       .l1_sv_inval_m        (inval_i),
       .sv_l1_rd_req_m       (rd_req),
       .sv_l1_rd_groups_m    (rd_groups),
@@ -218,6 +246,7 @@ module oc_l1_mshr_fv
       .sv_l1_install_m      (install),
       .sv_l1_upd_idx_m      (upd_idx),
       .sv_mshr_tgt_rd_m     (tgt_rd),
+      .sv_mshr_tgt_dead_m   (tgt_dead),
       .sv_mshr_tgt_idx_m    (tgt_idx),
       .sv_mshr_tgt_slot_m   (tgt_slot),
       .mshr_sv_tgt_m        (tgt),
@@ -228,6 +257,7 @@ module oc_l1_mshr_fv
       .sv_rsp_data_m        (rsp_data),
       .sv_rsp_err_m         (rsp_err),
       .sv_rsp_decerr_m      (rsp_decerr),
+      .sv_rsp_dead_m        (rsp_dead),
       .sv_rsp_ready_m       (rsp_ready_i),
       .sv_busy_m            (sv_busy)
   );
@@ -259,7 +289,6 @@ module oc_l1_mshr_fv
   logic [      TAGS-1:0]                                         owed_q;
   logic [      TAGS-1:0][     IDX_W-1:0]                         owed_mshr_q;
   logic [      TAGS-1:0][    SLOT_W-1:0]                         owed_slot_q;
-  logic [      CTAS-1:0]                                         killed_q;
   logic                                                          expect_valid_q;
   logic [     TGT_W-1:0]                                         expect_tgt_q;
   logic [LINE_SEL_W-1:0]                                         expect_line_q;
@@ -267,6 +296,12 @@ module oc_l1_mshr_fv
   logic                                                          expect_decerr_q;
   logic                                                          expect_dead_q;
   logic                                                          expect_shared_q;
+  logic                                                          expect_nodata_q;
+  logic [   ENTRIES-1:0][   TARGETS-1:0]                         dead;
+  logic [   ENTRIES-1:0][   TARGETS-1:0]                         dead_prev_q;
+  logic                                                          dead_waiting;
+  logic [   TARGETS-1:0]                                         release_after;
+  logic [   TARGETS-1:0]                                         release_mask;
   logic                                                          rvalid_q;
   logic                                                          rready_q;
   logic [     IDX_W-1:0]                                         rid_q;
@@ -278,7 +313,6 @@ module oc_l1_mshr_fv
   logic                                                          ar_accept;
   logic [     IDX_W-1:0]                                         ar_idx;
   logic [   TARGETS-1:0]                                         issued_after;
-  logic [   TARGETS-1:0]                                         count_mask;
   logic                                                          rsp_accept;
   logic [     TAG_W-1:0]                                         rsp_tag;
 
@@ -324,8 +358,22 @@ module oc_l1_mshr_fv
   end
 
   assign issued_after = issued_q[tgt_idx] | (TARGETS'(1) << tgt_slot);
-  assign count_mask = TARGETS'((1 << count_q[tgt_idx]) - 1);
   assign rsp_accept = rsp_valid && rsp_ready_i;
+  assign release_after = issued_q[release_idx]
+      | ((tgt_rd && tgt_idx == release_idx) ? (TARGETS'(1) << tgt_slot) : '0);
+  assign release_mask = TARGETS'((1 << count_q[release_idx]) - 1);
+
+  // Killed CTAs' targets that are owed and whose line has had its last beat
+  always_comb begin
+    for (int m = 0; m < ENTRIES; m++) begin
+      for (int slot = 0; slot < TARGETS; slot++) begin
+        dead[m][slot] = busy_q[m] && last_q[m] && (COUNT_W'(slot) < count_q[m])
+                     && !issued_q[m][slot] && killed_q[target_q[m][slot][TAG_W]];
+      end
+    end
+  end
+
+  assign dead_waiting = (dead & dead_prev_q) != '0;
   assign rsp_tag = rsp_tgt[TAG_W-1:0];
 
   always_ff @(posedge clk) begin
@@ -346,11 +394,13 @@ module oc_l1_mshr_fv
       reserved_q     <= '0;
       owed_q         <= '0;
       killed_q       <= '0;
+      dead_prev_q    <= '0;
       expect_valid_q <= 1'b0;
       rvalid_q       <= 1'b0;
       rready_q       <= 1'b0;
     end else begin
       rvalid_q <= rvalid;
+      dead_prev_q <= dead;
       rready_q <= rready;
       rid_q    <= rid_i;
       rresp_q  <= rresp_i;
@@ -417,6 +467,7 @@ module oc_l1_mshr_fv
         expect_decerr_q <= decerr_q[tgt_idx];
         expect_dead_q   <= ar_dead_q[tgt_idx];
         expect_shared_q <= first_cta_q[tgt_idx] != target_q[tgt_idx][tgt_slot][TAG_W];
+        expect_nodata_q <= tgt_dead;
       end else if (rsp_accept) begin
         expect_valid_q <= 1'b0;
       end
@@ -445,7 +496,7 @@ module oc_l1_mshr_fv
 
       // every R beat is taken once, written to its own way in order, and the
       // last one queues the line
-      assert (rready == !r_hold_i);
+      assert (rready == (r_open_q && !r_hold_i));
       assert (fill_valid == r_accept);
       if (r_accept) begin
         assert ((fill_set == SET_W'(line_q[r_idx])) && (fill_way == way_q[r_idx]));
@@ -465,15 +516,21 @@ module oc_l1_mshr_fv
         assert (install == !(err_q[upd_idx] || inval_q[upd_idx] || inval_i));
       end
 
-      // each target is read once, after its line, and the MSHR is released
-      // with its last target
+      // each target is read once, after its line or, for a killed CTA, after
+      // its last beat, and the MSHR is released once its line and every
+      // target were read
       if (tgt_rd) begin
-        assert (busy_q[tgt_idx] && upd_q[tgt_idx]);
+        assert (busy_q[tgt_idx] && last_q[tgt_idx] && (upd_q[tgt_idx] || tgt_dead));
         assert ((COUNT_W'(tgt_slot) < count_q[tgt_idx]) && !issued_q[tgt_idx][tgt_slot]);
+        if (tgt_dead) assert (killed_q[target_q[tgt_idx][tgt_slot][TAG_W]]);
       end
       if (release_valid) begin
-        assert (tgt_rd && (release_idx == tgt_idx) && (issued_after == count_mask));
+        assert (busy_q[release_idx] && upd_q[release_idx] && (release_after == release_mask));
       end
+
+      // a killed CTA's target goes ahead of every served one, one cycle
+      // after both its kill and its last beat are seen
+      if (dead_waiting && (!expect_valid_q || rsp_accept)) assert (tgt_rd && tgt_dead);
 
       // every response carries the target read for it, with its line's data
       // or its fill's error, and answers a target that is owed
@@ -483,8 +540,10 @@ module oc_l1_mshr_fv
         assert (owed_q[rsp_tag]);
         assert (rsp_err == expect_err_q);
         assert (!rsp_decerr || expect_decerr_q);
+        assert (rsp_dead == expect_nodata_q);
+        if (expect_nodata_q) assert (rsp_data == '0);
         for (int group = 0; group < BEATS; group++) begin
-          if (!expect_err_q) begin
+          if (!expect_err_q && !expect_nodata_q) begin
             assert (rsp_data[group*GROUP_W+:GROUP_W] == {expect_line_q, BEAT_W'(group)});
           end
         end
@@ -510,6 +569,10 @@ module oc_l1_mshr_fv
              && !killed_q[expect_tgt_q[TAG_W]]);
       // a killed target is answered
       cover (rsp_accept && killed_q[expect_tgt_q[TAG_W]]);
+      // a killed target is answered without data ahead of the serve order
+      cover (rsp_accept && expect_nodata_q);
+      // a line whose targets were all answered that way is released
+      cover (release_valid && !tgt_rd);
       // an invalidated fill serves its targets and installs nothing
       cover (upd && !install && !err_q[upd_idx]);
       // a failed fill answers its targets with the error

@@ -16,9 +16,14 @@ module oc_l1_tb;
   localparam int unsigned TIMEOUT = 200000;
   // Read bandwidth at 256 cycles of latency, from the architecture's memory section
   localparam int unsigned R_ACCEPT_PERCENT = 98;
+  // The L1's share of the drain bound, from the microarchitecture's L1 section
+  localparam int unsigned KILL_ANSWER_CYCLES = 4;
+  localparam int unsigned KILL_HIT_CYCLES = 8;
 
-  // The R acceptance target is checked only by the rate run (+rate_check)
-  bit rate_check = $test$plusargs("rate_check");
+  // The R acceptance target is checked only by the rate run (+rate_check),
+  // which leaves the kills out so that its random stream does not depend on
+  // them.
+  bit   rate_check = $test$plusargs("rate_check");
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -47,6 +52,7 @@ module oc_l1_tb;
   logic                                   l1_lc_zero_ready_m;
   logic               [              1:0] lc_l1_split_l;
   logic                                   lc_l1_inval_req_l;
+  logic               [ OC_CTA_SLOTS-1:0] lc_l1_kill_l;
   logic                                   l1_lc_inval_done_m;
   logic                                   l1_lc_idle_m;
   logic                                   l1_lc_hit_m;
@@ -110,6 +116,7 @@ module oc_l1_tb;
       .l1_lc_zero_ready_m   (l1_lc_zero_ready_m),
       .lc_l1_split_l        (lc_l1_split_l),
       .lc_l1_inval_req_l    (lc_l1_inval_req_l),
+      .lc_l1_kill_l         (lc_l1_kill_l),
       .l1_lc_inval_done_m   (l1_lc_inval_done_m),
       .l1_lc_idle_m         (l1_lc_idle_m),
       .lc_l1_atom_retry_l   (8'd16),
@@ -256,6 +263,7 @@ module oc_l1_tb;
     bit [OC_SMEM_BANKS-1:0] banks;
     bit                     may_err;
     bit                     relaxed;
+    oc_cta_t                cta;
   } expect_t;
 
   expect_t           expects           [int unsigned];
@@ -269,6 +277,16 @@ module oc_l1_tb;
   int                n_hits = 0;
   int                n_misses = 0;
   int                n_yields = 0;
+  int                n_killed_rsp = 0;
+  // Loads whose answers are timed, and the cycles of the last R beat,
+  // their acceptance and their answers
+  int unsigned       timed_id = 0;
+  int unsigned       hit_id = 0;
+  longint            timed_at = 0;
+  longint            hit_in_at = 0;
+  longint            hit_at = 0;
+  longint            last_rsp_at = 0;
+  longint            r_last_at = 0;
 
   // ---- instruction-cache refills ----
   bit                ic_busy           [IC_ENTRIES];
@@ -282,10 +300,11 @@ module oc_l1_tb;
   // Stimulus helpers
   // ==========================================================================
 
-  function automatic oc_l1_req_t load_req(longint unsigned line);
+  function automatic oc_l1_req_t load_req(longint unsigned line, oc_cta_t cta = '0);
     oc_l1_req_t req;
     req         = '0;
     req.kind    = OC_L1_LOAD;
+    req.cta     = cta;
     req.line    = OC_LINE_ADDR_W'(line);
     req.ldt_idx = OC_LDT_W'($urandom);
     req.lanes   = next_id;
@@ -337,7 +356,9 @@ module oc_l1_tb;
         e.smem = 1'b0;
         e.banks = '0;
         e.may_err = 1'b0;
-        e.relaxed = 1'b0;
+        e.relaxed = lc_l1_kill_l[req.cta];
+        e.cta = req.cta;
+        if (req.lanes == hit_id) hit_in_at = cycle;
         for (int word = 0; word < WORDS; word++) e.words[word] = ref_read((line << 5) + word);
         expects[req.lanes] = e;
         n_loads++;
@@ -365,6 +386,7 @@ module oc_l1_tb;
         e.banks = req.bank_en;
         e.may_err = 1'b0;
         e.relaxed = 1'b0;
+        e.cta = req.cta;
         for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
           e.words[bank] = smem_ref[req.bank_row[bank]][bank];
         end
@@ -384,6 +406,10 @@ module oc_l1_tb;
     end
     e = expects[id];
     expects.delete(id);
+    if (id == timed_id) timed_at = cycle;
+    if (id == hit_id) hit_at = cycle;
+    last_rsp_at = cycle;
+    if (!e.smem && lc_l1_kill_l[e.cta]) n_killed_rsp++;
     if (rsp.smem != e.smem) fail($sformatf("request %0d: smem flag %0d", id, rsp.smem));
     if (rsp.err) begin
       n_errors_seen++;
@@ -428,6 +454,14 @@ module oc_l1_tb;
         if (err) expects[id].may_err = 1'b1;
         if (relax) expects[id].relaxed = 1'b1;
       end
+    end
+  endfunction
+
+  // A killed CTA's loads may be answered without data.
+  function automatic void kill_cta(oc_cta_t cta);
+    lc_l1_kill_l[cta] = 1'b1;
+    foreach (expects[id]) begin
+      if (!expects[id].smem && expects[id].cta == cta) expects[id].relaxed = 1'b1;
     end
   endfunction
 
@@ -509,6 +543,7 @@ module oc_l1_tb;
       if (m_axi_rvalid && m_axi_rready) begin
         automatic read_t rd = reads[pick];
         r_beats++;
+        if (!rd.id[7] && m_axi_rlast) r_last_at = cycle;
         if (rd.id[7] && !l1_ic_beat_valid_a)
           fail("refill beat not passed to the instruction cache");
         rd.beat++;
@@ -771,6 +806,70 @@ module oc_l1_tb;
     p_rsp_ready = saved_ready;
   endtask
 
+  // ---- kill of a CTA whose target is at the back of a full serve queue ----
+  // 64 lines of four targets each reach the serve queue while the response
+  // port is held. The last line to arrive holds the target of CTA 2 in its
+  // last slot, and CTA 2 is killed while the lines are in flight. When the
+  // last beat arrives the port opens, and a hit of killed CTA 3 enters
+  // behind the queue. Both must be answered within the L1's share of the
+  // drain bound, ahead of the 255 targets queued before them.
+  task automatic kill_queue(int unsigned split);
+    int unsigned base = 5000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 64;
+    int saved_rvalid = p_rvalid;
+    int saved_ready = p_rsp_ready;
+    int served;
+    int hit_wait;
+    send_q.push_back(load_req(resident));
+    drain("line for the killed hit");
+    lat_min = 256;
+    lat_max = 256;
+    p_arready = 100;
+    p_rvalid = 100;
+    p_rsp_ready = 0;
+    @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      for (int line = 0; line < OC_MSHRS; line++) begin
+        bit dead = (k == 3) && (line == OC_MSHRS - 1);
+        send_q.push_back(load_req(longint'(base) * 64 + line, dead ? oc_cta_t'(2) : oc_cta_t'(1)));
+        if (dead) timed_id = send_q[$].lanes;
+      end
+    end
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(50);
+    kill_cta(2);
+    kill_cta(3);
+    while (reads.size() > 0) @(posedge clk);
+    p_rsp_ready = 100;
+    send_q.push_back(load_req(resident, 3));
+    hit_id = send_q[$].lanes;
+    drain("killed target behind a full serve queue");
+    served   = int'(timed_at - r_last_at);
+    hit_wait = int'(hit_at - hit_in_at);
+    $display(
+        "split %0d: killed target answered %0d cycles after the last R beat (last live target %0d)",
+        split, served, int'(last_rsp_at - r_last_at));
+    $display("split %0d: killed hit answered %0d cycles after it entered the L1", split, hit_wait);
+    if (timed_at == 0 || served > KILL_ANSWER_CYCLES)
+      fail($sformatf(
+           "killed target answered %0d cycles after the last beat, bound %0d",
+           served,
+           KILL_ANSWER_CYCLES
+           ));
+    if (hit_at == 0 || hit_wait > KILL_HIT_CYCLES)
+      fail($sformatf("killed hit answered after %0d cycles, bound %0d", hit_wait, KILL_HIT_CYCLES));
+    lc_l1_kill_l = '0;
+    timed_id = 0;
+    hit_id = 0;
+    timed_at = 0;
+    hit_at = 0;
+    lat_min = 2;
+    lat_max = 40;
+    p_arready = 80;
+    p_rvalid = saved_rvalid;
+    p_rsp_ready = saved_ready;
+  endtask
+
   // ---- full-row readers during a fill stream into their macro ----
   // Hits to a line of the slice being filled and full shared passes queue
   // behind 32 misses whose beats arrive back to back. The checker bounds the
@@ -814,15 +913,18 @@ module oc_l1_tb;
     for (int k = 0; k < 6; k++) pool.push_back(longint'($urandom_range(0, 1 << 20)));
     for (int n = 0; n < count; n++) begin
       int kind = $urandom_range(0, 99);
-      if (kind < 50) send_q.push_back(load_req(pool[$urandom_range(0, pool.size()-1)]));
+      if (kind < 50)
+        send_q.push_back(load_req(pool[$urandom_range(0, pool.size()-1)], oc_cta_t'(next_id % 4)));
       else if (kind < 75) send_q.push_back(store_req(pool[$urandom_range(0, pool.size()-1)]));
       else if (kind < 83) send_q.push_back(smem_req(1'b1, split));
       else if (kind < 91) send_q.push_back(smem_req(1'b0, split));
       else if (kind < 93) ic_refill(pool[$urandom_range(0, pool.size()-1)]);
       else if (kind == 93) invalidate();
+      else if (kind == 94 && n > count / 2 && !rate_check) kill_cta(3);
       if (send_q.size() > 8) wait_cycles($urandom_range(0, 4));
     end
     drain("random traffic");
+    lc_l1_kill_l = '0;
   endtask
 
   // ---- reset in mid-traffic, then a request in the first cycle after it ----
@@ -880,6 +982,7 @@ module oc_l1_tb;
     lc_l1_zero_row_l      = '0;
     lc_l1_split_l         = 2'd1;
     lc_l1_inval_req_l     = 1'b0;
+    lc_l1_kill_l          = '0;
     m_axi_arready         = 1'b0;
     m_axi_rvalid          = 1'b0;
     m_axi_rid             = '0;
@@ -900,14 +1003,16 @@ module oc_l1_tb;
       zero_rows(0, split * QUARTER_ROWS);
       directed(split);
       flight(split);
+      if (!rate_check) kill_queue(split);
       fill_stream(split);
       p_rerr = 2;
       p_berr = 2;
       random_traffic(split, 1500);
       p_rerr = 0;
       p_berr = 0;
-      $display("split %0d done: %0d loads, %0d stores, %0d hits, %0d misses, %0d error answers",
-               split, n_loads, n_stores, n_hits, n_misses, n_errors_seen);
+      $display(
+          "split %0d done: %0d loads, %0d stores, %0d hits, %0d misses, %0d error answers, %0d answers to killed CTAs",
+          split, n_loads, n_stores, n_hits, n_misses, n_errors_seen, n_killed_rsp);
     end
 
     reset_in_traffic(3);
