@@ -128,11 +128,12 @@ SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR s
                targets and waits in m2, holding every later
                request of every sub-core for up to about
                260 cycles.
-SR13  medium   A killed and a live CTA share an MSHR. The   Not built. The L1 serves a killed CTA's      oc_drain_chk on every top-level kill
-               line waits in the serve queue behind many    targets like any other, in serve-queue       case; no case with a full serve queue
-               four-target lines, so the dead target        order.                                       (known issue K14)
-               leaves, and the drain ends, long after the
-               last beat.
+SR13  medium   A killed and a live CTA share an MSHR. The   Each MSHR target keeps its CTA. Once its     test-l1 (killed target answered 3 cycles
+               line waits in the serve queue behind many    line has its last beat, a killed CTA's       after the last R beat behind 255 queued
+               four-target lines, so the dead target        target is answered ahead of the serve order, targets, killed hit after 4 cycles);
+               leaves, and the drain ends, long after the   without data and with the fill's error. A    formal-l1; top-l1_kill_queue
+               last beat.                                   killed CTA's hits take the response port
+                                                            ahead of served targets.
 SR14  medium   In the pnr array with split 1, macro 0 of    Partly built. The yield of SR10 bounds the   test-l1 (hits and full shared passes
                each bank holds the shared rows and one L1   wait of m3 to two cycles lost in a row. Per- during a one-slice fill stream); the L1
                slice. A stream of fills to that slice       quarter grants were not built.               checker's bound

@@ -231,8 +231,8 @@ DECERR        data read, write: cause_bus_data, bus_ld_lines; refill:
               cause_bus_refill; load in flight at EXIT: exit_decerr;
               exclusive read and exclusive write of a global atomic:
               gatom_buserr; all three: tenant_mix_1 to 3
-BAR_MISMATCH  cause_barrier, bar_rules, faults, tenant_mix_1 to 3
-BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, tenant_mix_1 to 3
+BAR_MISMATCH  cause_barrier, bar_rules, faults, bar_mismatch_mix, tenant_mix_1 to 3
+BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, bar_mismatch_mix, tenant_mix_1 to 3
 STACK_OVF     stack_ovf, faults, tenant_mix_3
 KILLED        cause_kill, kill_inflight, kill_held, kill_barrier, reset_kill,
               tenant_mix_1 to 3
@@ -354,7 +354,7 @@ registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
                                                      reset_refill, reset_kill,
                                                      reset_apb, test-launch-reset
-kill while a spill is in flight                      not yet: spill not built
+kill while a spill is in flight                      spill_kill
 APB kill                                             cause_kill, kill_inflight,
                                                      kill_held, kill_barrier
 cache invalidate between launches                    inval_relaunch
@@ -364,6 +364,8 @@ ALU results flooding one register bank               bank_flood
 mixed tenants under random AXI timing                tenant_mix_1 to 3
 all L1 splits in both configurations                 test-l1
 killed target behind a full serve queue, killed hit  test-l1, l1_kill_queue
+one sub-core holding its load-return ready low       test-lsu (20,000 cycles, the
+                                                     other three at full rate)
 FP32/INT32 results for one bank in every cycle       test-writeback
 while SFU, variant, load and zeroing writes wait
 ==================================================== ==============================
