@@ -245,12 +245,3 @@ in the table::
 They are M31 (``rtl/launch/oc_launch_done.sv:67``, control, and_to_or,
 test-launch) and M32 (``rtl/fetch/oc_fetch.sv:286``, datapath, land_to_lor,
 test-icache).
-
-The load returns merged per load rewrote the line of M26
-(``rtl/lsu/oc_lsu_return.sv``), so it left the table at revision dfef841.
-One control row was then drawn in its place with the following command::
-
-   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 3" --control 1 --datapath 0
-
-It is M33 (``rtl/launch/oc_launch_alloc.sv:319``, control, invert_cond,
-test-launch).

@@ -364,8 +364,6 @@ ALU results flooding one register bank               bank_flood
 mixed tenants under random AXI timing                tenant_mix_1 to 3
 all L1 splits in both configurations                 test-l1
 killed target behind a full serve queue, killed hit  test-l1, l1_kill_queue
-one sub-core holding its load-return ready low       test-lsu (20,000 cycles, the
-                                                     other three at full rate)
 FP32/INT32 results for one bank in every cycle       test-writeback
 while SFU, variant, load and zeroing writes wait
 ==================================================== ==============================

@@ -65,17 +65,19 @@ The instruction set, ports, registers and microarchitecture are specified in
 The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++,
 ccache and Python 3 with `softfloatpy`, `numpy` and `docutils`. CI runs
 `bash .ci/run`, which installs the missing packages, sends Verilator's C++
-through ccache and then runs lint and elab beside the tests:
+through ccache and runs lint, elab, the proofs and the tests side by side,
+then the mutants once the unit tests are done:
 
 ```
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
+make formal    # SymbiYosys proofs: scoreboard, SIMT stack, operand delivery, MSHRs
 make test      # unit tests and top-level cases, ends with "N passed, N failed"
+make mutants   # 30 one-line RTL faults, each against its unit test
 ```
 
-Other targets: `make mutants` (30 one-line RTL faults, each against its unit
-test), `make formal` (SymbiYosys proofs), `make long` (mixed-tenant cases that
-simulate for more than ten minutes), `make rand SEEDS="..."`
+Other targets: `make long` (mixed-tenant cases that simulate for more than
+ten minutes), `make rand SEEDS="..."`
 (random kernels beyond the committed seeds), `make model` (Murphi models of
 the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
 the OpenROAD flow). The file lists are `rtl/oc_sm_compute.f` and
