@@ -19,12 +19,16 @@ K3    Several units miss 400 MHz after         Worst slack at 2.5 ns, slow corne
                                                of changes (decoded lane selects, FP64 request register). The runs
                                                after that round were stopped during technology mapping without a
                                                report, so no figure exists for it. oc_issue in two stages has +214
-                                               ps, below the datasheet's 300 ps margin. oc_launch has no figure since
-                                               its ports were opened by a flop. doc/timing.rst has every unit.
+                                               ps, below the datasheet's 300 ps margin. doc/timing.rst has every
+                                               unit.
 K4    make pnr has not been run on the reduced The reduced configuration synthesizes to about 1,000,000 cells, 25
       configuration, and make synth has not    times the size that the flow routes. A unit-by-unit plan is in
       completed on the whole block.            doc/timing.rst. make synth on oc_sm reached the generic synthesis pass
-                                               after 100 minutes and was stopped. No gate-level simulation exists.
+                                               after 100 minutes and was stopped. make -C syn pnr-unit TOP=oc_fetch
+                                               stops in the hold repair after clock-tree synthesis at its buffer
+                                               limit (worst hold slack -75 ps), because the unit inputs' minimum
+                                               delay is below the clock insertion delay. No gate-level simulation
+                                               exists.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
       64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
                                                on the 64 KB array with seed 1, against the architecture's figure of
@@ -34,46 +38,47 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
-K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores. A fix
-      ready low stalls the load returns of     needs return storage or credits per sub-core sized for the misses in
-      every sub-core.                          flight.
-K9    CI runs no coverage, formal or mutant    make formal (scoreboard, SIMT stack, operand-collector and MSHR
-      target, and its two-core time is not     proofs) and make mutants run outside CI. The SIMT stack proof at depth
-      measured.                                14 took 28 minutes on a loaded machine, and a mutant run takes about
-                                               25 minutes with three mutants at a time, so together with make test
-                                               they would take CI well past half an hour on two cores. make long runs
-                                               the two long mixed-tenant cases outside CI. Coverage is not collected.
-                                               CI was timed on eight cores only (doc/verification_plan.rst).
+K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores, and a
+      ready low stalls the load returns of     full return queue of one sub-core holds it and the L1 response port. A
+      every sub-core.                          return buffer per load-table entry with return credits per sub-core
+                                               was built and passed its unit test with one port held for 20,000
+                                               cycles, but it was taken out again because two killed CTAs then
+                                               drained in 113 and 83 cycles (top-rand_pnr_1, top-gatom_kill), where
+                                               they drain in 9 and 5 cycles without it. The cause of the longer
+                                               drains was not found.
+K9    CI collects no coverage, and its two-    CI runs lint, elab, the four proofs, the tests and the 30 mutants, but
+      core time is above the aim.              collects no coverage. A clean-clone bash .ci/run pinned to two cores
+                                               (taskset -c 0,1) on the loaded machine finished lint, elab, formal and
+                                               test in 3,716 s, against the aim of ten minutes for lint, elab and
+                                               test. Most of the time is the C++ compile of the three top-level
+                                               testbenches and the unit testbenches (doc/verification_plan.rst). make
+                                               long runs the two long mixed-tenant cases outside CI.
 K13   FP32 lane occupancy of the dependent-FMA Measured by top-fma_loop from the FP32_BUSY counter (37,440 half-warp
-      kernel is 72.0%, below the 90% target.   cycles in 13,002 cycles on four sub-cores), with the two-stage issue
+      kernel is 71.7%, below the 90% target.   cycles in 13,062 cycles on four sub-cores), with the two-stage issue
                                                and the collector credits. The one-stage issue gave 81.8%. The credit
                                                loop from a unit's release through the report, select, issue and
                                                allocation holds each ALU collector unit about eight cycles per
                                                instruction, so four units give at most one instruction every two
                                                cycles. Reporting a unit free at its first dispatch or a fifth ALU
                                                collector unit are the next steps, and neither has been tried.
-K14   Three L1 review findings are not built.  SR11 (served targets and hits share one load return), SR12 (a fifth
-                                               target to a missing line waits in m2 and holds the pipeline) and SR13
-                                               (a killed CTA's target waits its turn in the serve queue, so its drain
-                                               can exceed the bound when the queue is full) of doc/design_review.rst.
-K15   test-launch-barrier-kill fails.          After an APB kill, a warp waiting at a barrier is not seen released
-                                               within four cycles, and the same barrier of the next CTA in the slot
-                                               does not release (full configuration, seed 1). Whether the fault is in
-                                               the test or in oc_launch_barrier is not known. test-launch runs
-                                               without this case.
-K16   The drain checker fails on kills around  oc_drain_chk matches write responses to stores in order on one AXI ID,
-      global atomics.                          but the exclusive write of a global atomic uses ID 64 and answers on
-                                               its own port, so a_release_after_responses fires in top-atomic_noexcl,
-                                               top-gatom_kill and top-tenant_mix_3. Whether a real outstanding
-                                               response is also involved is not known.
-K17   A killed CTA of a random kernel drains   a_drain_bound of oc_drain_chk fires in top-rand_compute_1, top-
-      in more than 64 cycles.                  rand_compute_2, top-rand_inference_3 and top-rand_gatom_1. The cause
-                                               is not known. Every directed kill case (top-faults, top-kill_inflight,
-                                               top-kill_held, top-kill_barrier, the cause cases) passes with its
-                                               drain figure.
-K18   The first descriptor after a reset that  In top-reset_loads the reset falls inside a descriptor with 64 reads
-      cut a descriptor short is lost.          outstanding. After the reset the block answers with a REJ_LENGTH
-                                               completion of tag 0 and no completion for the resent descriptor.
+K14   Two L1 review findings are not built.    SR11 (served targets and hits share one load return) and SR12 (a fifth
+                                               target to a missing line waits in m2 and holds the pipeline) of
+                                               doc/design_review.rst. SR11 needs a second L1 response port and a load
+                                               return that takes two responses a cycle.
+K17   A killed CTA of a random kernel drains   a_drain_bound of oc_drain_chk fires in top-rand_compute_1 (257
+      in more than 64 cycles.                  cycles), top-rand_compute_2 (82), top-rand_inference_3 (90) and top-
+                                               rand_gatom_1 (208). Memory instructions that the CTA issued before its
+                                               kill wait in the load-store collectors and in the load-store unit's
+                                               in-order stream behind other CTAs' work, and then enter the L1 as hits
+                                               or shared passes, which have no AXI response. The interface
+                                               specification lets issued instructions run to completion, so a fix
+                                               needs a rule that drops a killed CTA's accesses before they enter the
+                                               L1 without changing which fault is recorded. Answering a killed CTA's
+                                               L1 targets ahead of the serve order (SR13) did not change these
+                                               figures. A CTA killed by the retry fault of its global atomic (top-
+                                               gatom_retry_limit) drains in 85 cycles. Its atomic completes at the
+                                               sub-core 81 cycles after the kill with no L1 access in between, while
+                                               another CTA's exclusive sequence runs, and the cause is not known.
 K19   A second global atomic waits for the     The exclusive sequencer holds one instruction, so a second global
       first.                                   atomic waits in the coalescer and holds the later instructions of
                                                every warp behind it until the first finishes.
@@ -81,14 +86,23 @@ K20   Some records and images are compared     The specification gives no warp, 
       only in part.                            the model compares only its tag and cause. A spill or fill bus error
                                                is compared on warp and cause, and the spilled image is compared only
                                                where every layout agrees. The retry limit of global atomics is tested
-                                               only in the load-store unit test, because the testbench memory cannot
-                                               fail exclusive writes on purpose.
-K21   The SIMT stack proof does not reach a    make formal-issue-simt is bounded at depth 14, and a spill followed by
-      fill.                                    a fill and its pop needs about 36 steps. The round trip is checked in
-                                               simulation by a_fill_returns_spill of the SIMT stack checker.
-K22   A barrier-count mismatch of one mixed-   In top-tenant_mix_2 (make long, 956,765 cycles) CTA 0x20116 completes
-      tenant case is recorded as a barrier     with BAR_TIMEOUT and a record of warp 0 at PC 0x1a8, where the model
-      timeout.                                 expects BAR_MISMATCH from warp 0 at PC 0x1a8 or warp 1 at PC 0x1b0.
-                                               The cause is not known. top-tenant_mix_1 passes, and top-cause_barrier
-                                               and top-bar_rules, which have mismatches of their own, pass.
+                                               at the top level only at ATOM_RETRY's reset value of 16, because the
+                                               testbench does not write ATOM_RETRY.
+K23   Barrier arrivals of one cycle fault as a Arrivals at one barrier in the same cycle are summed together, so two
+      group.                                   full warps reaching BAR 1, 32 in one cycle fault with BAR_MISMATCH. In
+                                               any serial order the first warp would close a phase and the second
+                                               would open the next. A fix needs a phase record per warp in the
+                                               release stage. No test has this case.
+K24   A killed CTA's global atomic can still   oc_lsu_atom requests the L1 in its read and write states without
+      send an exclusive access that waits for  checking the kill, so an exclusive read or write that waits for the L1
+      the L1 port.                             port when the CTA is killed is still sent, where the interface
+                                               specification sends none. The drain stays correct, because the
+                                               sequencer waits for the response. This was found by reading the RTL,
+                                               and no test has the case.
+K25   The SIMT stack proof runs at a reduced   make formal-issue-simt proves at groups of two entries (four on chip),
+      size.                                    one region group per warp, three lanes (four with two warps) and 2-bit
+                                               PCs, to depth 21 with one warp and depth 14 with two. The two-warp
+                                               depth holds a spill but no fill. The shipped groups of four are
+                                               checked in simulation only, and the proof's reference-stack properties
+                                               (nesting, depth, pop data) are not written as concurrent SVA.
 ===== ======================================== ======================================================================

@@ -195,7 +195,7 @@ builds. It took 1,351 s of wall time. The tally was 29 killed, 1 survived
 (M06, waived as in section 5) and 0 not counted. The unit tests were not run
 unmutated by this run. They pass in ``make test`` on the same revision,
 except the separate targets test-l1-rate and test-launch-barrier-kill, which
-no mutant names. ``make mutants`` runs outside CI (known issue K9).
+no mutant names. CI now runs ``make mutants`` after the unit tests (Verification Plan, section 2).
 
 5 Survivors
 ===========

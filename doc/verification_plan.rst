@@ -50,14 +50,13 @@ elab            Yosys reads both builds and fails on a latch, a combinational
                 loop, an undriven or a multiply driven net
 test            every unit test (``test-*``) and every top-level case
                 (``top-*``), with the tally of passed and failed tests
-formal-quick    the scoreboard, operand collector and MSHR proofs of ``make
-                formal``
+formal          the SymbiYosys proofs: scoreboard, SIMT stack, operand
+                collector and MSHRs (section 8)
 mutants         the rows of ``dv/mutants/mutants.tsv``, each applied to a copy
                 and run against its unit test (Mutant Testing, section 3)
 =============== ================================================================
 
-``make formal`` runs every SymbiYosys proof, including the SIMT stack proof,
-which stays outside CI while it takes about half an hour. ``make long`` runs
+``make long`` runs
 the mixed-tenant cases listed in ``dv/tests/long_cases.txt``, ``make rand``
 random kernels beyond the committed seeds, ``make model`` the Murphi models
 of the L1 protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. These
@@ -66,7 +65,7 @@ run outside CI. Coverage is not collected.
 2.1 CI run
 ----------
 
-``.ci/run`` starts lint, elab, the quick proofs and make test at the same
+``.ci/run`` starts lint, elab, the proofs and make test at the same
 time. make test builds the top-level testbench once per configuration (full
 compute, full inference and pnr compute) and the model beside the unit
 tests, and the top-level cases start when these binaries exist. Among the
@@ -164,43 +163,38 @@ With the unit tests at -O0, ``make mutants MUTANT_IDS="M13 M15 M19 M21"``
 with the -O0 unit results as its baseline killed all four, in 46 s (M21) to
 294 s (M13) each and 297 s of wall time at three at a time.
 
-The quick proofs took 55 s (``make formal-issue-scoreboard``) and 112 s
-(``make formal-collect``). ``make formal-l1`` took 17 s on the revision
-before the L1's R and B ready were opened one cycle after reset. It now
-fails at step 1, on the assertion that ``rready`` follows the hold input.
+The proofs took 55 s (``make formal-issue-scoreboard``), 82 s (``make
+formal-issue-simt``), 112 s (``make formal-collect``) and 17 s (``make
+formal-l1``) when each was run alone.
 
 2.3 CI time
 -----------
 
-The times of CI runs are given in the following table. The 8-core figures
-come from the previous CI run, before the quick proofs and the mutants
-joined it. The two-core run measured ``bash .ci/run`` on a clean clone,
-pinned with ``taskset -c 0,1`` (nproc reports 2), at the revision that
-added the quick proofs and the mutants, before the -O0 and chain changes
-above. Its two cores were shared with the rest of the loaded machine, so
-its figures are upper bounds. The times are seconds from the start of the
-run, as ``.ci/run`` prints them.
+The times of two clean-clone runs of ``bash .ci/run`` with an empty home
+folder are given in the following table, in seconds from the start of the
+run as ``.ci/run`` prints them. The six-core run was pinned with ``taskset
+-c 2-7`` at the landed revision. The two-core run was pinned with ``taskset
+-c 0,1`` (nproc reports 2) at revision 3e618ee, which differs from the landed
+one in the load-store unit's return path only. Both ran at the same time
+beside other builds, so the figures are upper bounds. The previous CI run,
+without the proofs and the mutants, took 990 s on eight cores.
 
-============== =========================== =====================================
-Step           8 cores                     2 cores, pinned
-============== =========================== =====================================
-lint           384 s                       1,208 s
-elab           919 s                       2,801 s
-formal-quick   not in CI                   2,012 s, formal-l1 failing
-test           990 s for lint, elab and    not finished at 4,150 s, with 11 of
-               test together               13 unit targets done, the pnr-compute
-                                           testbench built at 2,810 s and the
-                                           two full testbenches still compiling
-mutants        1,351 s with three at a     not started at 4,150 s
-               time, outside CI
-whole run      not measured                not finished
-============== =========================== =====================================
+============== ============================ =====================================
+Step           6 cores, landed revision     2 cores, revision 3e618ee
+============== ============================ =====================================
+lint           316 s                        444 s
+elab           771 s                        1,475 s
+formal         755 s                        1,469 s
+test           2,382 s, 83 passed and 7     3,716 s (two failures of that
+               known failures               revision's return path)
+mutants        28 killed, 1 survived and    6 of 30 done at 3,960 s, one at
+               waived at 2,500 s, one still a time after the unit tests
+               running
+============== ============================ =====================================
 
-The unit tests in the two-core run took 0.8 to 4.4 times their 8-core
-times above (test-l1 861 s, test-collect 1,650 s), because the machine's
-other jobs also ran on its two cores. This table was written at 4,150 s of
-the run, so it gives no two-core figure for the whole of CI and does not
-show that CI fits its 120-minute limit on two cores.
+Neither aim is met. Lint, elab and test take well over ten minutes, and
+the whole run takes over half an hour. Nearly all of the time is the C++
+compile of the testbenches (section 2.2).
 
 3 Fault causes at the top level
 ===============================
