@@ -7,10 +7,8 @@ L1_BUILD := $(BUILD)/unit/l1
 L1_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
             -F rtl/l1/oc_l1.f rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv \
             rtl/chk/oc_common_bind.sv -F rtl/chk/oc_l1_chk.f
-# The C++ compile takes most of the test's time, so the generated code is
-# compiled without optimization.
 L1_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-            -x-assign unique -x-initial unique -CFLAGS -O0
+            -x-assign unique -x-initial unique
 L1_SEEDS := 1 2
 L1_SIZES := 128 64
 
