@@ -149,12 +149,14 @@ C++ optimization                      Compile    Run, wall  Run, user
 On the operand collector testbench the compile took 87 s of CPU time at
 -Os and 43 s at -O0, and one 20,000-cycle run 0.4 s and 3.9 s. The unit
 tests whose runs are a small part of their time (test-collect,
-test-writeback, test-alu, test-variant, test-sfu, test-issue, test-icache,
-test-l1 and test-l1-rate) are therefore compiled at -O0. At -O0 they passed
-in 57 s (test-sfu) to 998 s (test-icache) at a load average near 32, with
-test-l1 at 183 s, and test-l1-rate reported the same acceptance figures as
-before. test-lsu, whose three runs take 35 s each at -Os and 143 s at -O0
-in the comparison above, and test-launch keep their levels. A full-compute build with eight groups
+test-writeback, test-alu, test-variant, test-sfu, test-issue and
+test-icache) are therefore compiled at -O0. At -O0 they passed in 57 s
+(test-sfu) to 998 s (test-icache) at a load average near 32. test-l1 and
+test-l1-rate passed at -O0 too, but mutant M27 makes test-l1 wait out its
+drain time-out in every phase, which at -O0 ran past the mutant run's
+wall-clock limit, so the L1 tests keep Verilator's default level. test-lsu,
+whose three runs take 35 s each at -Os and 143 s at -O0 in the comparison
+above, and test-launch keep their levels. A full-compute build with eight groups
 and the slow code at -O0 took 1,190 s with two threads, under a heavier load
 than the 1,105 s above, so no gain was shown and the testbench flags are
 unchanged. The top-level cases stay at -O1, where they run in seconds.
