@@ -153,8 +153,9 @@ test-writeback, test-alu, test-variant, test-sfu, test-issue and
 test-icache) are therefore compiled at -O0. At -O0 they passed in 57 s
 (test-sfu) to 998 s (test-icache) at a load average near 32. test-l1 and
 test-l1-rate passed at -O0 too, but mutant M27 makes test-l1 wait out its
-drain time-out in every phase, which at -O0 ran past the mutant run's
-wall-clock limit, so the L1 tests keep Verilator's default level. test-lsu,
+drain time-out in every phase. At -O0 that mutant ran for over 20 minutes
+in a loaded run, close to the mutant run's wall-clock limit, so the L1 tests
+keep Verilator's default level. test-lsu,
 whose three runs take 35 s each at -Os and 143 s at -O0 in the comparison
 above, and test-launch keep their levels. A full-compute build with eight groups
 and the slow code at -O0 took 1,190 s with two threads, under a heavier load
