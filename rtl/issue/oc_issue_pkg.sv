@@ -13,8 +13,6 @@ package oc_issue_pkg;
     SS_OP_BAR  = 3'd4   // wait for the barrier release, then pc + 1
   } oc_ss_op_e;
 
-  localparam int unsigned SS_DEPTH = 8;  // on-chip entries per warp, top included
-  localparam int unsigned SS_SP_W = 4;  // on-chip entries below the top, 0 to 8
   localparam int unsigned SS_GROUP = 4;  // entries per spill or fill
   localparam int unsigned SS_GROUP_SHIFT = 5;  // 32 bytes per group
   localparam int unsigned SS_GRP_W = 11;  // spilled groups, stack bytes / 32
@@ -46,27 +44,6 @@ package oc_issue_pkg;
     plan.keep_not_taken = ((pc + oc_pkg::oc_pc_t'(1)) != rpc);
     plan.replace        = top_rpc_valid && (top_rpc == rpc);
     return plan;
-  endfunction
-
-  // On-chip entries after the split, top included
-  function automatic logic [SS_SP_W:0] oc_ss_split_after(input oc_ss_split_t plan,
-                                                         input logic [SS_SP_W-1:0] sp);
-    return {1'b0, sp} + (SS_SP_W + 1)'(!plan.replace) + (SS_SP_W + 1)'(plan.keep_taken) +
-        (SS_SP_W + 1)'(plan.keep_not_taken);
-  endfunction
-
-  // A split overflows when it leaves more than the on-chip entries and the
-  // stack region has no room for another group.
-  function automatic logic oc_ss_split_ovf(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp,
-                                           input logic room);
-    return !room && (oc_ss_split_after(plan, sp) > (SS_SP_W + 1)'(SS_DEPTH));
-  endfunction
-
-  // With room in the region, a split that leaves the on-chip entries full
-  // spills its oldest group, so the RAM always has a level for a second child.
-  function automatic logic oc_ss_split_spill(input oc_ss_split_t plan, input logic [SS_SP_W-1:0] sp,
-                                             input logic room);
-    return room && (oc_ss_split_after(plan, sp) >= (SS_SP_W + 1)'(SS_DEPTH));
   endfunction
 
 endpackage
