@@ -368,6 +368,11 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       } else if (t[1] == "bar_watchdog") {
         run.cfg.bar_watchdog = number(t[2], where) != 0;
         run.plusargs.push_back("+bar_watchdog=" + std::to_string(number(t[2], where)));
+      } else if (t[1] == "atom_retry") {
+        uint64_t limit = number(t[2], where);
+        if (limit > 255) fail(where, "atom_retry is an 8-bit field");
+        run.cfg.atom_retry = unsigned(limit);
+        run.plusargs.push_back("+atom_retry=" + std::to_string(limit));
       } else if (t[1] == "error_write_keeps") {
         run.cfg.error_write_keeps = number(t[2], where) != 0;
       } else {

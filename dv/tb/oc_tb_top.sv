@@ -199,8 +199,10 @@ module oc_tb_top;
   int unsigned     kill_repeat;
   logic [31:0]     bar_watchdog;
   logic [31:0]     starve_bound;
+  logic [31:0]     atom_retry;
   bit              set_bar_watchdog;
   bit              set_starve_bound;
+  bit              set_atom_retry;
   longint unsigned cycle;
   longint unsigned last_progress;
   bit              poll_enable;
@@ -542,6 +544,7 @@ module oc_tb_top;
     while (cycle < kill.cycle) @(posedge clk);
     while (readers_enable && !done_tags.exists(kill.tag)) begin
       apb_write(OC_REG_KILL_TAG, kill.tag);
+      if (kill_done_cycle == 0) kill_done_cycle = cycle;
       kills_written++;
       repeat (kill_repeat) @(posedge clk);
     end
@@ -563,8 +566,17 @@ module oc_tb_top;
   endtask
 
   task automatic write_settings();
+    logic [31:0] value;
     if (set_bar_watchdog) apb_write(OC_REG_BAR_WATCHDOG, bar_watchdog);
     if (set_starve_bound) apb_write(OC_REG_STARVE_BOUND, starve_bound);
+    if (set_atom_retry) begin
+      apb_write(OC_REG_ATOM_RETRY, atom_retry);
+      apb_read(OC_REG_ATOM_RETRY, value);
+      if (value != (atom_retry & 32'hFF)) begin
+        $display("TB ERROR: ATOM_RETRY reads %08x after writing %08x", value, atom_retry);
+        errors++;
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -605,6 +617,7 @@ module oc_tb_top;
   longint unsigned kill_hi;
   bit              kill_armed;
   bit              kill_write_seen;
+  longint unsigned kill_done_cycle;
 
   always @(posedge clk) begin
     if (rst_n && awvalid && awready && longint'(awaddr) >= kill_lo && longint'(awaddr) < kill_hi)
@@ -617,9 +630,57 @@ module oc_tb_top;
     if (kill_armed) begin
       apb_write(OC_REG_KILL_TAG, kill_tag);
       $display("TB: KILL_TAG %08x written at cycle %0d", kill_tag, cycle);
+      kill_done_cycle = cycle;
       kill_armed = 1'b0;
     end
   endtask
+
+  // ==========================================================================
+  // Exclusive accesses after the kill
+  // ==========================================================================
+
+  // At most one exclusive read or write to [excl_watch_lo, excl_watch_hi) may
+  // first show its valid after the KILL_TAG write, the one that the atomic
+  // had already handed to the L1. Its delay is printed but not bounded,
+  // because it can wait in the L1 behind another CTA's miss.
+  longint unsigned excl_watch_lo;
+  longint unsigned excl_watch_hi;
+  int unsigned     excl_before_kill;
+  int unsigned     excl_after_kill;
+  logic            arvalid_held;
+  logic            awvalid_held;
+
+  function automatic bit excl_watched(logic [OC_AXI_ADDR_W-1:0] addr);
+    return longint'(addr) >= excl_watch_lo && longint'(addr) < excl_watch_hi;
+  endfunction
+
+  task automatic excl_started(string channel, logic [OC_AXI_ADDR_W-1:0] addr);
+    if (kill_done_cycle == 0) begin
+      excl_before_kill++;
+      return;
+    end
+    excl_after_kill++;
+    $display("TB: exclusive %s %012x at cycle %0d, %0d cycles after the kill", channel, addr,
+             cycle, cycle - kill_done_cycle);
+    if (excl_after_kill > 1) begin
+      $display("TB ERROR: exclusive %s %012x is access %0d of the killed CTA after the kill",
+               channel, addr, excl_after_kill);
+      errors++;
+    end
+  endtask
+
+  // A valid that was refused at the last edge belongs to the same transfer
+  always @(posedge clk) begin
+    arvalid_held <= rst_n && arvalid && !arready;
+    awvalid_held <= rst_n && awvalid && !awready;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && excl_watch_hi != 0) begin
+      if (arvalid && arlock && !arvalid_held && excl_watched(araddr)) excl_started("read", araddr);
+      if (awvalid && awlock && !awvalid_held && excl_watched(awaddr)) excl_started("write", awaddr);
+    end
+  end
 
   // ==========================================================================
   // Test sequence
@@ -711,6 +772,9 @@ module oc_tb_top;
     if (!$value$plusargs("kill_repeat=%d", kill_repeat)) kill_repeat = 4000;
     set_bar_watchdog = $value$plusargs("bar_watchdog=%d", bar_watchdog);
     set_starve_bound = $value$plusargs("starve_bound=%d", starve_bound);
+    set_atom_retry = $value$plusargs("atom_retry=%d", atom_retry);
+    if (!$value$plusargs("excl_watch_lo=%h", excl_watch_lo)) excl_watch_lo = 0;
+    if (!$value$plusargs("excl_watch_hi=%h", excl_watch_hi)) excl_watch_hi = 0;
     if ($value$plusargs("lat_min=%d", u_mem.lat_min));
     if ($value$plusargs("lat_max=%d", u_mem.lat_max));
     if ($value$plusargs("ready_pct=%d", u_mem.ready_pct));
@@ -734,6 +798,11 @@ module oc_tb_top;
     errors = 0;
     descs_sent = 0;
     kills_written = 0;
+    kill_done_cycle = 0;
+    excl_before_kill = 0;
+    excl_after_kill = 0;
+    arvalid_held = 1'b0;
+    awvalid_held = 1'b0;
     apb_busy = 1'b0;
     reset_in_traffic = 1'b0;
     poll_busy = 1'b0;
@@ -824,6 +893,16 @@ module oc_tb_top;
       end
     end
     stop_background();
+
+    // The watch proves nothing unless a kill landed on a running atomic
+    if (excl_watch_hi != 0) begin
+      $display("TB: exclusive accesses to the watched range, %0d before and %0d after the kill",
+               excl_before_kill, excl_after_kill);
+      if (kill_done_cycle == 0 || excl_before_kill == 0) begin
+        $display("TB ERROR: the exclusive watch saw no kill or no exclusive access before it");
+        errors++;
+      end
+    end
 
     repeat (20) @(posedge clk);
     write_results();
