@@ -22,11 +22,11 @@ int popcount(uint32_t x) { return __builtin_popcount(x); }
 
 uint8_t combine(uint8_t a, uint8_t b) { return (a == kExact && b == kExact) ? kExact : kDerived; }
 
-// Spilled entry size bounds. An entry holds two 16-bit PCs and a 32-bit mask,
-// and the region is sized in 32-byte units. The layout is not specified, so
-// an outcome that differs between these bounds is refused.
-constexpr uint64_t kSpillEntryMinBytes = 8;
-constexpr uint64_t kSpillEntryMaxBytes = 32;
+// Stack region layout: 8 bytes an entry, moved in groups of four entries,
+// and a bus error on a group names its eight words as lanes
+constexpr uint64_t kStackEntryBytes = 8;
+constexpr unsigned kStackGroup = 4;
+constexpr uint32_t kStackGroupLanes = 0xFFu;
 
 // Barrier arrival orders followed per CTA beyond the round-robin one
 constexpr unsigned kMaxOrders = 64;
@@ -312,8 +312,10 @@ void Simulator::fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lane
   cta.result.status = kDoneFault;
 }
 
-// Pops entries at their reconvergence point or without live lanes
-void Simulator::normalize(Cta& cta, Warp& w) {
+// Pops entries at their reconvergence point or without live lanes. A pop
+// that leaves only the entries held in the region reads their newest group
+// back, and a bus error on that read names the instruction at pc.
+void Simulator::normalize(Cta& cta, Warp& w, uint32_t pc) {
   for (;;) {
     if (w.live == 0) {
       w.state = WarpState::kDone;
@@ -323,64 +325,43 @@ void Simulator::normalize(Cta& cta, Warp& w) {
       const StackEntry& top = w.stack.back();
       if (top.pc == top.rpc || (top.mask & w.live) == 0) {
         w.stack.pop_back();
+        if (w.region_entries != 0 && w.stack.size() == w.region_entries) {
+          w.region_entries -= kStackGroup;
+          if (Cause c = axi_error(stack_group_address(cta, w), false)) {
+            return fault(cta, w, pc, c, kStackGroupLanes);
+          }
+        }
         continue;
       }
     }
     break;
   }
-
-  // The bottom entry is the oldest and spills first, so reaching it again
-  // after a spill needs a fill.
-  if (w.spilled && w.stack.size() == 1) {
-    w.spilled = false;
-    if (Cause c = stack_region_error(cta, false)) {
-      fault(cta, w, w.stack.back().pc, c, 0);
-      unspecified_record(cta, w);
-    }
-  }
 }
 
-// The specification gives no PC or lanes for a spill or fill bus error
-void Simulator::unspecified_record(Cta& cta, const Warp& w) {
-  for (FaultRecord& f : cta.result.faults) {
-    if (f.warp == w.index) f.any_pc = true;
-  }
-}
-
-// Bus error on the CTA's stack regions. Only a range that covers every
-// warp's region is accepted, because the spill addresses are not specified.
-Cause Simulator::stack_region_error(const Cta& cta, bool write) const {
-  const uint64_t lo = cta.desc.stack_base;
-  const uint64_t hi = lo + uint64_t(cta.desc.stack_bytes) * cta.warps.size();
-  for (const AxiError& e : errors_) {
-    if (!(write ? e.on_write : e.on_read) || e.hi <= lo || e.lo >= hi) continue;
-    if (e.lo > lo || e.hi < hi) throw std::runtime_error("bus error range covers part of a stack region");
-    return e.cause;
-  }
-  return kCauseNone;
+// First byte of the group at the warp's region_entries
+uint64_t Simulator::stack_group_address(const Cta& cta, const Warp& w) const {
+  return cta.desc.stack_base + uint64_t(w.index) * cta.desc.stack_bytes + kStackEntryBytes * w.region_entries;
 }
 
 // Capacity of the on-chip entries and the warp's stack region
 bool Simulator::push_fits(Cta& cta, Warp& w, uint32_t pc, uint32_t active, size_t depth) {
-  if (depth <= cfg_.stack_entries) return true;
-  const uint64_t spilled = depth - cfg_.stack_entries;
-  const uint64_t region = cta.desc.stack_bytes;
-  if (spilled * kSpillEntryMinBytes > region) {
-    fault(cta, w, pc, kCauseStackOvf, active);
+  const uint64_t capacity = cfg_.stack_entries + cta.desc.stack_bytes / kStackEntryBytes;
+  if (depth <= capacity) return true;
+  fault(cta, w, pc, kCauseStackOvf, active);
+  return false;
+}
+
+// After a diverging branch, the oldest on-chip group goes to the region when
+// the on-chip entries are full and the region has room
+bool Simulator::spill(Cta& cta, Warp& w, uint32_t pc) {
+  const uint64_t region_capacity = cta.desc.stack_bytes / kStackEntryBytes;
+  if (w.stack.size() - w.region_entries < cfg_.stack_entries) return true;
+  if (w.region_entries + kStackGroup > region_capacity) return true;
+  if (Cause c = axi_error(stack_group_address(cta, w), true)) {
+    fault(cta, w, pc, c, kStackGroupLanes);
     return false;
   }
-  if (spilled * kSpillEntryMaxBytes > region) {
-    throw std::runtime_error("stack overflow at pc " + std::to_string(pc) +
-                             " depends on the spilled entry size");
-  }
-  if (!w.spilled) {
-    w.spilled = true;
-    if (Cause c = stack_region_error(cta, true)) {
-      fault(cta, w, pc, c, active);
-      unspecified_record(cta, w);
-      return false;
-    }
-  }
+  w.region_entries += kStackGroup;
   return true;
 }
 
@@ -430,7 +411,8 @@ void Simulator::step(Cta& cta, Warp& w) {
         }
         for (size_t i = 0; i < count; i++) w.stack.push_back(pushed[i]);
         if (depth > cta.result.max_stack) cta.result.max_stack = unsigned(depth);
-        normalize(cta, w);
+        if (!spill(cta, w, pc)) return;
+        normalize(cta, w, pc);
         return;
       }
       break;
@@ -441,7 +423,7 @@ void Simulator::step(Cta& cta, Warp& w) {
         const Warp before = w;
         w.stack.back().pc = next;
         exec_barrier(cta, w, before, in, pc, exec);
-        if (w.state != WarpState::kFaulted) normalize(cta, w);
+        if (w.state != WarpState::kFaulted) normalize(cta, w, pc);
         return;
       }
       break;
@@ -458,7 +440,7 @@ void Simulator::step(Cta& cta, Warp& w) {
       break;
   }
   w.stack.back().pc = next;
-  normalize(cta, w);
+  normalize(cta, w, pc);
 }
 
 // ==========================================================================
@@ -529,7 +511,7 @@ void Simulator::arrive_first(Cta& cta, const Warp& w, const Warp& before, const 
 
   Warp& mover = other.warps[w.index];
   exec_barrier(other, mover, before, in, pc, exec);
-  if (mover.state != WarpState::kFaulted) normalize(other, mover);
+  if (mover.state != WarpState::kFaulted) normalize(other, mover, pc);
   run_warps(other);
   settle(other);
   merge_orders(other);

@@ -176,7 +176,7 @@ struct Warp {
   WarpState state = WarpState::kRunning;
   uint32_t bar_pc = 0;
   uint32_t bar_lanes = 0;
-  bool spilled = false;  // an entry went to the stack region
+  unsigned region_entries = 0;  // entries held in the stack region
 };
 
 struct Barrier {
@@ -233,10 +233,10 @@ class Simulator {
   bool run_warps(Cta& cta);
   void settle(Cta& cta);
   void step(Cta& cta, Warp& w);
-  void normalize(Cta& cta, Warp& w);
+  void normalize(Cta& cta, Warp& w, uint32_t pc);
+  uint64_t stack_group_address(const Cta& cta, const Warp& w) const;
   bool push_fits(Cta& cta, Warp& w, uint32_t pc, uint32_t active, size_t depth);
-  Cause stack_region_error(const Cta& cta, bool write) const;
-  void unspecified_record(Cta& cta, const Warp& w);
+  bool spill(Cta& cta, Warp& w, uint32_t pc);
   void fault(Cta& cta, Warp& w, uint32_t pc, Cause cause, uint32_t lanes);
   void exec_alu(Cta& cta, Warp& w, const Instr& in, uint32_t exec);
   void exec_memory(Cta& cta, Warp& w, const Instr& in, uint32_t pc, uint32_t exec);
