@@ -24,8 +24,15 @@ OKAY). A descriptor driver inserts random gaps, the completion monitor drops
 a test that hangs. Error records are read through APB while the test runs, at
 a set pace, so a slow reader can keep the record queue full. A run file can
 also place host actions between descriptors (wait for the earlier CTAs, write
-memory, invalidate the caches), write KILL_TAG at a given cycle, and assert
-``rst_n`` at a given cycle. At the end the testbench reads the remaining
+memory, invalidate the caches), write BAR_WATCHDOG, STARVE_BOUND and
+ATOM_RETRY before the first descriptor, write KILL_TAG at a given cycle, and
+assert ``rst_n`` at a given cycle. When a case names the lines of a killed
+CTA's global atomics (``+excl_watch_lo`` and ``+excl_watch_hi``), the
+testbench counts the exclusive reads and writes to them that start after the
+KILL_TAG write and fails the case at the second, because only the access that
+the atomic had already sent may follow the kill. The delay of that access is
+printed and not bounded, because it can wait in the L1 behind another CTA's
+miss. At the end the testbench reads the remaining
 records and the counters and dumps the compared regions, and
 ``dv/model/oc_compare.py`` checks them.
 
@@ -204,41 +211,48 @@ compile of the testbenches (section 2.2).
 
 Every cause of the interface specification's cause table has a top-level
 case, listed in the following table. In each case the faulting CTA runs
-beside a clean CTA whose memory image is compared, and its record must match
-the model. The specification does not define the warp, PC and lanes of a
-KILLED record, so only its tag and cause are compared.
+beside a clean CTA whose memory image is compared, and its record (tag, warp,
+PC, cause and lanes) must match the model. The specification does not define
+the warp, PC and lanes of a KILLED record, so only its tag and cause are
+compared.
 
 ============= ============================================================
 Cause         Cases
 ============= ============================================================
-ILLEGAL       cause_decode, faults, tenant_mix_1 to 3
-REG_RANGE     cause_decode, faults, tenant_mix_1 to 3
-PC_RANGE      cause_decode, faults, tenant_mix_1 to 3
-ADDR_RANGE    cause_access, faults, tenant_mix_1 to 3; global atomic:
+ILLEGAL       cause_decode, faults, tenant_mix_1 to 5
+REG_RANGE     cause_decode, faults, tenant_mix_1 to 5
+PC_RANGE      cause_decode, faults, tenant_mix_1 to 5
+ADDR_RANGE    cause_access, faults, tenant_mix_1 to 5; global atomic:
               gatom_access
-MISALIGNED    cause_access, faults, tenant_mix_1 to 3; global atomic:
+MISALIGNED    cause_access, faults, tenant_mix_1 to 5; global atomic:
               gatom_access
-PERMISSION    cause_access, faults, tenant_mix_1 to 3; global atomic to a
+PERMISSION    cause_access, faults, tenant_mix_1 to 5; global atomic to a
               read-only, a write-only and a closed window: gatom_access
-SLVERR        data read, write: cause_bus_data, bus_ld_lines, bus_st_lines;
-              refill: cause_bus_refill; store to a line valid in the L1:
-              st_slverr_l1; exclusive read and exclusive write of a global
-              atomic: gatom_buserr; all three: tenant_mix_1 to 3
-DECERR        data read, write: cause_bus_data, bus_ld_lines; refill:
-              cause_bus_refill; load in flight at EXIT: exit_decerr;
-              exclusive read and exclusive write of a global atomic:
-              gatom_buserr; all three: tenant_mix_1 to 3
-BAR_MISMATCH  cause_barrier, bar_rules, faults, bar_mismatch_mix, tenant_mix_1 to 3
-BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, bar_mismatch_mix, tenant_mix_1 to 3
-STACK_OVF     stack_ovf, faults, tenant_mix_3
+SLVERR        data read: cause_bus_data; write: cause_bus_data,
+              bus_st_lines; refill: cause_bus_refill; store to a line valid
+              in the L1: st_slverr_l1; stack spill: spill_buserr; exclusive
+              read and exclusive write of a global atomic: gatom_buserr; data
+              read, write and refill: tenant_mix_1 to 5
+DECERR        data read: cause_bus_data, bus_ld_lines (beside SLVERR on
+              another line of the load); write: cause_bus_data; refill:
+              cause_bus_refill; load in flight at EXIT: exit_decerr; stack
+              fill: spill_buserr; exclusive read and exclusive write of a
+              global atomic: gatom_buserr; data read, write and refill:
+              tenant_mix_1 to 5
+BAR_MISMATCH  cause_barrier, bar_rules, faults, bar_mismatch_mix, tenant_mix_1
+              to 5
+BAR_TIMEOUT   cause_barrier, bar_timeout, bar_rules, bar_mismatch_mix,
+              tenant_mix_1 to 5
+STACK_OVF     stack_ovf, spill_ovf, faults, tenant_mix_3 to 5
 KILLED        cause_kill, kill_inflight, kill_held, kill_barrier, reset_kill,
-              tenant_mix_1 to 3
-ATOMIC        no exclusive monitor: atomic_noexcl, tenant_mix_3; exclusive
-              writes failed once more than ATOM_RETRY allows:
-              gatom_retry_limit
-REJ_LENGTH    cause_reject, desc_reject, tenant_mix_1 to 3
-REJ_FIELD     cause_reject, desc_reject, tenant_mix_1 to 3
-REJ_CAPACITY  cause_reject, desc_reject, tenant_mix_1 to 3
+              spill_kill, gatom_kill, gatom_kill_wait, tenant_mix_1 to 5
+ATOMIC        no exclusive monitor: atomic_noexcl, tenant_mix_3 to 5;
+              exclusive writes failed once more than ATOM_RETRY allows, at
+              16 after reset: gatom_retry_limit, at 2: gatom_retry_two, at 0:
+              gatom_retry_zero
+REJ_LENGTH    cause_reject, desc_reject, tenant_mix_1 to 5
+REJ_FIELD     cause_reject, desc_reject, tenant_mix_1 to 5
+REJ_CAPACITY  cause_reject, desc_reject, desc_reject_pnr, tenant_mix_1 to 5
 ============= ============================================================
 
 The mixed-tenant cases come from ``gen_random_mix.py --tenants`` on fixed
@@ -246,8 +260,19 @@ seeds and are committed with their kernels. Each sends clean random-mix CTAs
 and faulting CTAs of every cause back to back in random order, all with the
 same array split, under random AXI latency, reordering and backpressure, with
 the completion stream held over a window and one record read every 1,500
-cycles. tenant_mix_3 adds STACK_OVF and ATOMIC, which fault differently once
-stack spill and global atomics are built.
+cycles. The seeds and options are listed in the following table. The
+option ``--all-causes`` adds STACK_OVF and ATOMIC without an exclusive
+monitor.
+
+============ ==== ============================================= ===========
+Case         Seed Options                                       Target
+============ ==== ============================================= ===========
+tenant_mix_1 1    ``--tenants 20 --length 300``                 make long
+tenant_mix_2 2    ``--tenants 20 --length 300``                 make long
+tenant_mix_3 3    ``--tenants 12 --all-causes --length 300``    make test
+tenant_mix_4 4    ``--tenants 4 --all-causes --length 200``     make test
+tenant_mix_5 5    ``--tenants 4 --all-causes --length 200``     make test
+============ ==== ============================================= ===========
 
 4 Drain after a kill
 ====================
@@ -282,7 +307,10 @@ The slow cases are the following:
 * kill_barrier, kills that land on warps waiting at a barrier, one beside a
   spinning warp and one with every warp waiting and the watchdog off;
 * l1_kill_queue, a CTA that faults while its loads are merged as fourth
-  targets into a live CTA's 64 line misses, at 400 to 500 cycles of latency.
+  targets into a live CTA's 64 line misses, at 400 to 500 cycles of latency;
+* gatom_kill_wait, a kill of a CTA whose global atomics wait for the L1 port
+  and the exclusive sequencer while a live CTA's loads hold every MSHR at 400
+  cycles of latency.
 
 The L1 unit test times the L1's share alone: a killed CTA's target in the
 last slot of the last of 64 four-target lines in the serve queue, and a
@@ -334,6 +362,7 @@ divergence, nested, looped, EXIT inside divergence   branches, div_loop, div_pat
                                                      exit_div
 stack at eight entries and overflow                  div_paths, stack_ovf
 barrier by a partial warp                            bar_partial
+full warps closing and opening phases in one cycle   bar_same_cycle
 same-warp store then load, global and shared         st_ld_same
 store, barrier, load by another warp                 bar_neighbour
 write-after-read through the collectors              st_overwrite
@@ -346,6 +375,7 @@ conflict-free and stride-2 shared access             smem_stride
 32 lanes atomic on one global word                   atomics, gatom_retry
 global atomic retried below and at ATOM_RETRY        gatom_retry
 global atomic past ATOM_RETRY, one or two lines      gatom_retry_limit
+ATOM_RETRY written to 2 and to 0 before launch       gatom_retry_two, gatom_retry_zero
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
@@ -354,11 +384,12 @@ reset in traffic, access in the first cycle after    reset_loads, reset_stores,
 kill while a spill is in flight                      spill_kill
 APB kill                                             cause_kill, kill_inflight,
                                                      kill_held, kill_barrier
+kill of a global atomic waiting behind load misses   gatom_kill_wait
 cache invalidate between launches                    inval_relaunch
 load in flight at EXIT, late DECERR, slot reused     exit_decerr
 store rejected on a line valid in the L1             st_slverr_l1
 ALU results flooding one register bank               bank_flood
-mixed tenants under random AXI timing                tenant_mix_1 to 3
+mixed tenants under random AXI timing                tenant_mix_1 to 5
 all L1 splits in both configurations                 test-l1
 killed target behind a full serve queue, killed hit  test-l1, l1_kill_queue
 FP32/INT32 results for one bank in every cycle       test-writeback
