@@ -603,7 +603,20 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
       r.faults.push_back({r.tag, 0, 0, reject, 0});
       log << "cta " << std::hex << r.tag << std::dec << " rejected, cause " << reject << "\n";
     } else {
-      r = sim.run_cta(unpack_descriptor(beats), killed);
+      const Descriptor desc = unpack_descriptor(beats);
+
+      // The model keeps no spilled entries in its image, so a checked stack region would be wrong
+      const uint64_t stack_lo = desc.stack_base;
+      const uint64_t stack_hi = stack_lo + uint64_t(desc.stack_bytes) * ((desc.threads + kLanes - 1) / kLanes);
+      for (auto& c : run.checks) {
+        if (c.lo < stack_hi && stack_lo < c.hi) {
+          char text[128];
+          std::snprintf(text, sizeof text, "checked region at %012llx overlaps the stack region of CTA %08x",
+                        (unsigned long long)c.lo, r.tag);
+          throw std::runtime_error(text);
+        }
+      }
+      r = sim.run_cta(desc, killed);
       if (run.killed.count(r.tag) && r.status == kDoneOk) {
         // Warp, PC and lanes of a kill record are not specified
         r.status = kDoneFault;
