@@ -308,9 +308,10 @@ The slow cases are the following:
   spinning warp and one with every warp waiting and the watchdog off;
 * l1_kill_queue, a CTA that faults while its loads are merged as fourth
   targets into a live CTA's 64 line misses, at 400 to 500 cycles of latency;
-* gatom_kill_wait, a kill of a CTA whose global atomics wait for the L1 port
-  and the exclusive sequencer while a live CTA's loads hold every MSHR at 400
-  cycles of latency.
+* gatom_kill_wait and gatom_kill_queued, kills of a CTA whose global atomics
+  wait for the L1 port and the exclusive sequencer while a live CTA's loads
+  hold every MSHR at 400 cycles of latency, the second while an issued atomic
+  has not yet entered the load-store unit.
 
 The L1 unit test times the L1's share alone: a killed CTA's target in the
 last slot of the last of 64 four-target lines in the serve queue, and a
@@ -375,7 +376,8 @@ conflict-free and stride-2 shared access             smem_stride
 32 lanes atomic on one global word                   atomics, gatom_retry
 global atomic retried below and at ATOM_RETRY        gatom_retry
 global atomic past ATOM_RETRY, one or two lines      gatom_retry_limit
-ATOM_RETRY written to 2 and to 0 before launch       gatom_retry_two, gatom_retry_zero
+ATOM_RETRY written to 2 and to 0 before launch       gatom_retry_two,
+                                                     gatom_retry_zero
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
@@ -384,7 +386,8 @@ reset in traffic, access in the first cycle after    reset_loads, reset_stores,
 kill while a spill is in flight                      spill_kill
 APB kill                                             cause_kill, kill_inflight,
                                                      kill_held, kill_barrier
-kill of a global atomic waiting behind load misses   gatom_kill_wait
+kill of a global atomic waiting behind load misses   gatom_kill_wait,
+                                                     gatom_kill_queued
 cache invalidate between launches                    inval_relaunch
 load in flight at EXIT, late DECERR, slot reused     exit_decerr
 store rejected on a line valid in the L1             st_slverr_l1
