@@ -368,6 +368,11 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       } else if (t[1] == "bar_watchdog") {
         run.cfg.bar_watchdog = number(t[2], where) != 0;
         run.plusargs.push_back("+bar_watchdog=" + std::to_string(number(t[2], where)));
+      } else if (t[1] == "atom_retry") {
+        uint64_t limit = number(t[2], where);
+        if (limit > 255) fail(where, "atom_retry is an 8-bit field");
+        run.cfg.atom_retry = unsigned(limit);
+        run.plusargs.push_back("+atom_retry=" + std::to_string(limit));
       } else if (t[1] == "error_write_keeps") {
         run.cfg.error_write_keeps = number(t[2], where) != 0;
       } else {
@@ -598,7 +603,20 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
       r.faults.push_back({r.tag, 0, 0, reject, 0});
       log << "cta " << std::hex << r.tag << std::dec << " rejected, cause " << reject << "\n";
     } else {
-      r = sim.run_cta(unpack_descriptor(beats), killed);
+      const Descriptor desc = unpack_descriptor(beats);
+
+      // The model keeps no spilled entries in its image, so a checked stack region would be wrong
+      const uint64_t stack_lo = desc.stack_base;
+      const uint64_t stack_hi = stack_lo + uint64_t(desc.stack_bytes) * ((desc.threads + kLanes - 1) / kLanes);
+      for (auto& c : run.checks) {
+        if (c.lo < stack_hi && stack_lo < c.hi) {
+          char text[128];
+          std::snprintf(text, sizeof text, "checked region at %012llx overlaps the stack region of CTA %08x",
+                        (unsigned long long)c.lo, r.tag);
+          throw std::runtime_error(text);
+        }
+      }
+      r = sim.run_cta(desc, killed);
       if (run.killed.count(r.tag) && r.status == kDoneOk) {
         // Warp, PC and lanes of a kill record are not specified
         r.status = kDoneFault;
