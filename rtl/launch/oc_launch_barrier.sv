@@ -39,55 +39,71 @@ module oc_launch_barrier
   localparam int unsigned NUM_ENTRIES = OC_CTA_SLOTS * OC_NUM_BARRIERS;
   localparam int unsigned KEY_W = OC_CTA_W + OC_BAR_W;
   localparam int unsigned CNT_W = OC_BAR_COUNT_W + 1;
+  localparam int unsigned CARRIED = NUM_SUBCORES;
+  localparam int unsigned START_W = $clog2(NUM_SUBCORES + 1);
 
   // ---- barrier table ----
-  logic           [ NUM_ENTRIES-1:0]                     active_q;
-  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0] sum_q;
-  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0] count_q;
+  logic           [ NUM_ENTRIES-1:0]                                active_q;
+  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0]            sum_q;
+  logic           [ NUM_ENTRIES-1:0][OC_BAR_COUNT_W-1:0]            count_q;
 
   // ---- arrival stage ----
-  logic           [OC_CTA_SLOTS-1:0]                     cta_live;
-  logic           [NUM_SUBCORES-1:0]                     arr_valid_q;
-  oc_bar_arrive_t [NUM_SUBCORES-1:0]                     arr_q;
-  logic           [NUM_SUBCORES-1:0]                     arr_live;
-  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0] arr_key;
-  logic           [NUM_SUBCORES-1:0][OC_BAR_COUNT_W-1:0] arr_target;
-  logic           [NUM_SUBCORES-1:0]                     leader;
-  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0] group_sum;
-  logic           [NUM_SUBCORES-1:0]                     group_differs;
-  logic           [NUM_SUBCORES-1:0]                     mismatch;
-  logic           [NUM_SUBCORES-1:0]                     reached;
-  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0] new_sum;
-  logic           [OC_CTA_SLOTS-1:0]                     progress;
+  logic           [OC_CTA_SLOTS-1:0]                                cta_live;
+  logic           [NUM_SUBCORES-1:0]                                arr_valid_q;
+  oc_bar_arrive_t [NUM_SUBCORES-1:0]                                arr_q;
+  logic           [NUM_SUBCORES-1:0]                                arr_live;
+  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0]            arr_key;
+  logic           [NUM_SUBCORES-1:0][OC_BAR_COUNT_W-1:0]            arr_target;
+  logic           [NUM_SUBCORES-1:0]                                table_open;
+  logic           [NUM_SUBCORES-1:0][  NUM_SUBCORES-1:0]            earlier;
+  logic           [NUM_SUBCORES-1:0][  NUM_SUBCORES-1:0][CNT_W-1:0] span_sum;
+  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0]            carried_sum;
+  logic           [NUM_SUBCORES-1:0][    NUM_SUBCORES:0]            hit_at;
+  logic           [NUM_SUBCORES-1:0][    NUM_SUBCORES:0]            over_at;
+  logic           [NUM_SUBCORES-1:0][    NUM_SUBCORES:0]            count_bad_at;
+  logic           [NUM_SUBCORES-1:0][       START_W-1:0]            phase_start;
+  logic           [NUM_SUBCORES-1:0]                                dead;
+  logic           [NUM_SUBCORES-1:0]                                refused;
+  logic           [NUM_SUBCORES-1:0]                                mismatch;
+  logic           [NUM_SUBCORES-1:0]                                effective;
+  logic           [NUM_SUBCORES-1:0]                                closes;
+  logic           [NUM_SUBCORES-1:0]                                closed_with;
+  logic           [NUM_SUBCORES-1:0]                                writer;
+  logic           [NUM_SUBCORES-1:0]                                carried_close;
+  logic           [NUM_SUBCORES-1:0][         CNT_W-1:0]            phase_sum;
+  logic           [OC_CTA_SLOTS-1:0]                                progress;
 
   // ---- release stage ----
-  logic           [NUM_SUBCORES-1:0]                     rel_valid_q;
-  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0] rel_key_q;
-  logic           [   NUM_WARPS-1:0]                     wait_q;
-  logic           [   NUM_WARPS-1:0][      OC_BAR_W-1:0] wait_bar_q;
-  oc_pc_t         [   NUM_WARPS-1:0]                     wait_pc_q;
-  oc_lane_mask_t  [   NUM_WARPS-1:0]                     wait_lanes_q;
-  logic           [   NUM_WARPS-1:0]                     wait_set;
-  logic           [   NUM_WARPS-1:0]                     release_now;
+  logic           [NUM_SUBCORES-1:0]                                rel_valid_q;
+  logic           [NUM_SUBCORES-1:0][         KEY_W-1:0]            rel_key_q;
+  logic           [   NUM_WARPS-1:0]                                wait_q;
+  logic           [   NUM_WARPS-1:0]                                arrived_q;
+  logic           [   NUM_WARPS-1:0]                                closed_q;
+  logic           [   NUM_WARPS-1:0][      OC_BAR_W-1:0]            wait_bar_q;
+  oc_pc_t         [   NUM_WARPS-1:0]                                wait_pc_q;
+  oc_lane_mask_t  [   NUM_WARPS-1:0]                                wait_lanes_q;
+  logic           [   NUM_WARPS-1:0]                                wait_set;
+  logic           [   NUM_WARPS-1:0]                                closed_set;
+  logic           [   NUM_WARPS-1:0]                                release_now;
 
   // ---- watchdog ----
-  logic           [OC_CTA_SLOTS-1:0][              31:0] idle_q;
-  logic           [OC_CTA_SLOTS-1:0]                     waiting;
-  logic           [OC_CTA_SLOTS-1:0]                     expired;
-  logic           [OC_CTA_SLOTS-1:0]                     expired_onehot;
-  oc_cta_t                                               expired_pick;
-  logic                                                  to_pick_valid_q;
-  oc_cta_t                                               to_cta_q;
-  logic                                                  to_valid_q;
-  oc_lc_fault_t                                          to_fault_q;
-  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0] to_wait;
-  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0] to_onehot;
-  oc_wslot_t      [NUM_SUBCORES-1:0]                     to_slot;
-  oc_cta_warp_t   [NUM_SUBCORES-1:0]                     to_warp;
-  logic                                                  to_found;
-  oc_cta_warp_t                                          to_best;
-  oc_sc_t                                                to_best_sc;
-  oc_wslot_t                                             to_best_slot;
+  logic           [OC_CTA_SLOTS-1:0][              31:0]            idle_q;
+  logic           [OC_CTA_SLOTS-1:0]                                waiting;
+  logic           [OC_CTA_SLOTS-1:0]                                expired;
+  logic           [OC_CTA_SLOTS-1:0]                                expired_onehot;
+  oc_cta_t                                                          expired_pick;
+  logic                                                             to_pick_valid_q;
+  oc_cta_t                                                          to_cta_q;
+  logic                                                             to_valid_q;
+  oc_lc_fault_t                                                     to_fault_q;
+  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0]            to_wait;
+  logic           [NUM_SUBCORES-1:0][    WARP_SLOTS-1:0]            to_onehot;
+  oc_wslot_t      [NUM_SUBCORES-1:0]                                to_slot;
+  oc_cta_warp_t   [NUM_SUBCORES-1:0]                                to_warp;
+  logic                                                             to_found;
+  oc_cta_warp_t                                                     to_best;
+  oc_sc_t                                                           to_best_sc;
+  oc_wslot_t                                                        to_best_slot;
 
   function automatic int unsigned warp_index(oc_sc_t sc, oc_wslot_t wslot);
     return int'(sc) * WARP_SLOTS + int'(wslot);
@@ -113,54 +129,109 @@ module oc_launch_barrier
     end
   end
 
-  // ---- group arrivals of one cycle by barrier ----
+  // ---- arrivals of one cycle in sub-core order ----
   always_comb begin
     for (int j = 0; j < NUM_SUBCORES; j++) begin
-      arr_live[j] = arr_valid_q[j] && cta_live[arr_q[j].cta];
-      arr_key[j] = {arr_q[j].cta, arr_q[j].bar_id};
+      arr_live[j]   = arr_valid_q[j] && cta_live[arr_q[j].cta];
+      arr_key[j]    = {arr_q[j].cta, arr_q[j].bar_id};
       arr_target[j] = (arr_q[j].count == '0) ? al_all_threads_l[arr_q[j].cta] : arr_q[j].count;
+      table_open[j] = active_q[arr_key[j]];
     end
     for (int j = 0; j < NUM_SUBCORES; j++) begin
-      leader[j]        = arr_live[j];
-      group_sum[j]     = '0;
-      group_differs[j] = 1'b0;
       for (int k = 0; k < NUM_SUBCORES; k++) begin
-        if (arr_live[k] && (arr_key[k] == arr_key[j])) begin
-          if (k < j) leader[j] = 1'b0;
-          group_sum[j] = group_sum[j] + CNT_W'(arr_q[k].threads);
-          if (arr_q[k].count != arr_q[j].count) group_differs[j] = 1'b1;
+        earlier[j][k] = (k < j) && arr_live[k] && arr_live[j] && (arr_key[k] == arr_key[j]);
+      end
+    end
+  end
+
+  // Each arrival is taken as if the arrivals of its cycle came one at a time,
+  // lowest sub-core first. The lane sums of every possible phase start are
+  // formed in parallel, so only the choice of start is serial.
+  always_comb begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      carried_sum[j] = CNT_W'(sum_q[arr_key[j]]) + CNT_W'(arr_q[j].threads);
+      for (int k = 0; k < NUM_SUBCORES; k++) begin
+        if (earlier[j][k]) carried_sum[j] = carried_sum[j] + CNT_W'(arr_q[k].threads);
+      end
+      for (int s = 0; s < NUM_SUBCORES; s++) begin
+        span_sum[j][s] = '0;
+        if (s <= j) begin
+          span_sum[j][s] = CNT_W'(arr_q[j].threads);
+          for (int k = s; k < j; k++) begin
+            if (earlier[j][k]) span_sum[j][s] = span_sum[j][s] + CNT_W'(arr_q[k].threads);
+          end
+        end
+        hit_at[j][s]       = (span_sum[j][s] == CNT_W'(arr_target[j]));
+        over_at[j][s]      = (span_sum[j][s] > CNT_W'(arr_target[j]));
+        count_bad_at[j][s] = (arr_q[j].count != arr_q[s].count);
+      end
+      hit_at[j][CARRIED]       = (carried_sum[j] == CNT_W'(arr_target[j]));
+      over_at[j][CARRIED]      = (carried_sum[j] > CNT_W'(arr_target[j]));
+      count_bad_at[j][CARRIED] = (arr_q[j].count != count_q[arr_key[j]]);
+    end
+  end
+
+  // ---- phase of each arrival ----
+  always_comb begin
+    phase_start = '0;
+    dead        = '0;
+    refused     = '0;
+    mismatch    = '0;
+    effective   = '0;
+    closes      = '0;
+    phase_sum   = '0;
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      logic [START_W-1:0] start;
+      logic               after_fault;
+      start       = table_open[j] ? START_W'(CARRIED) : START_W'(j);
+      after_fault = 1'b0;
+      for (int k = 0; k < j; k++) begin
+        if (earlier[j][k]) begin
+          start       = closes[k] ? START_W'(j) : phase_start[k];
+          after_fault = dead[k] || refused[k];
+        end
+      end
+      phase_start[j] = start;
+      dead[j]        = after_fault;
+      refused[j]     = arr_live[j] && (count_bad_at[j][start] || over_at[j][start]);
+      mismatch[j]    = refused[j] && !after_fault;
+      effective[j]   = arr_live[j] && !after_fault && !refused[j];
+      closes[j]      = effective[j] && hit_at[j][start];
+      phase_sum[j]   = (start == START_W'(CARRIED)) ? carried_sum[j] : span_sum[j][start];
+    end
+  end
+
+  // Arrivals later in the order that share a barrier decide whether this one
+  // is released with them and whether it writes the table.
+  always_comb begin
+    for (int j = 0; j < NUM_SUBCORES; j++) begin
+      closed_with[j]   = closes[j];
+      writer[j]        = effective[j];
+      carried_close[j] = closes[j] && (phase_start[j] == START_W'(CARRIED));
+      for (int q = 0; q < NUM_SUBCORES; q++) begin
+        if (earlier[q][j]) begin
+          if (closes[q] && (phase_start[q] == phase_start[j])) closed_with[j] = effective[j];
+          if (effective[q]) writer[j] = 1'b0;
         end
       end
     end
   end
 
   // ---- barrier table update ----
-  always_comb begin
-    for (int j = 0; j < NUM_SUBCORES; j++) begin
-      logic [CNT_W-1:0] base;
-      base = active_q[arr_key[j]] ? CNT_W'(sum_q[arr_key[j]]) : '0;
-      new_sum[j] = base + group_sum[j];
-      mismatch[j] = leader[j] && (group_differs[j]
-          || (active_q[arr_key[j]] && (count_q[arr_key[j]] != arr_q[j].count))
-          || (new_sum[j] > CNT_W'(arr_target[j])));
-      reached[j] = leader[j] && !mismatch[j] && (new_sum[j] == CNT_W'(arr_target[j]));
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
       sum_q    <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       for (int c = 0; c < OC_CTA_SLOTS; c++) begin
         if (al_all_admit_l[c]) active_q[c*OC_NUM_BARRIERS+:OC_NUM_BARRIERS] <= '0;
       end
       for (int j = 0; j < NUM_SUBCORES; j++) begin
-        if (leader[j] && !mismatch[j]) begin
-          active_q[arr_key[j]] <= !reached[j];
-          sum_q[arr_key[j]]    <= OC_BAR_COUNT_W'(new_sum[j]);
-          count_q[arr_key[j]] <= arr_q[j].count;
+        if (writer[j]) begin
+          active_q[arr_key[j]] <= !closes[j];
+          sum_q[arr_key[j]]    <= OC_BAR_COUNT_W'(phase_sum[j]);
+          count_q[arr_key[j]]  <= arr_q[j].count;
         end
       end
     end
@@ -182,18 +253,24 @@ module oc_launch_barrier
 
   // ---- waiting warps and release ----
   always_comb begin
-    wait_set = '0;
-    progress = '0;
+    wait_set   = '0;
+    closed_set = '0;
+    progress   = '0;
     for (int j = 0; j < NUM_SUBCORES; j++) begin
       if (arr_live[j]) begin
-        wait_set[warp_index(arr_q[j].sc, arr_q[j].wslot)] = 1'b1;
-        progress[arr_q[j].cta] = 1'b1;
+        wait_set[warp_index(arr_q[j].sc, arr_q[j].wslot)]   = 1'b1;
+        closed_set[warp_index(arr_q[j].sc, arr_q[j].wslot)] = closed_with[j];
+        progress[arr_q[j].cta]                              = 1'b1;
       end
     end
+
+    // A warp that arrived in the last cycle is released only with its own
+    // phase, because a phase that closed beside it may be the one before.
     for (int w = 0; w < NUM_WARPS; w++) begin
-      release_now[w] = wait_q[w] && lc_all_kill_l[wp_all_cta_l[w]];
+      release_now[w] = wait_q[w] && (lc_all_kill_l[wp_all_cta_l[w]] || closed_q[w]);
       for (int j = 0; j < NUM_SUBCORES; j++) begin
-        if (rel_valid_q[j] && (rel_key_q[j] == {wp_all_cta_l[w], wait_bar_q[w]})) begin
+        if (rel_valid_q[j] && !arrived_q[w]
+            && (rel_key_q[j] == {wp_all_cta_l[w], wait_bar_q[w]})) begin
           release_now[w] = release_now[w] || wait_q[w];
         end
       end
@@ -205,11 +282,15 @@ module oc_launch_barrier
       rel_valid_q <= '0;
       rel_key_q   <= '0;
       wait_q      <= '0;
+      arrived_q   <= '0;
+      closed_q    <= '0;
       wait_bar_q  <= '0;
     end else begin
-      rel_valid_q <= reached;
+      rel_valid_q <= carried_close;
       rel_key_q   <= arr_key;
       wait_q      <= ((wait_q & ~release_now) | wait_set) & wp_all_owned_l;
+      arrived_q   <= wait_set;
+      closed_q    <= closed_set;
       for (int j = 0; j < NUM_SUBCORES; j++) begin
         if (arr_live[j]) wait_bar_q[warp_index(arr_q[j].sc, arr_q[j].wslot)] <= arr_q[j].bar_id;
       end
