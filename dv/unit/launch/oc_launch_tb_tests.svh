@@ -493,6 +493,8 @@ task automatic test_barriers();
   apb_write(OC_REG_BAR_WATCHDOG, OC_BAR_WATCHDOG_RESET);
 endtask
 
+`include "oc_launch_tb_barrier.svh"
+
 // ==========================================================================
 // Split change and cache invalidation
 // ==========================================================================
@@ -795,6 +797,8 @@ initial begin
   test_wait_for_room();
   test_faults();
   test_barriers();
+  test_barrier_same_cycle();
+  test_barrier_in_setup();
   test_split();
   test_backpressure();
   test_drain_slow();

@@ -11,6 +11,7 @@ LAUNCH_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/launch/oc
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
                   -F rtl/chk/oc_launch_chk.f
 LAUNCH_DEPS    := $(LAUNCH_TB_DIR)/oc_launch_tb.sv $(LAUNCH_TB_DIR)/oc_launch_tb_tests.svh \
+                  $(LAUNCH_TB_DIR)/oc_launch_tb_barrier.svh \
                   rtl/launch/*.sv rtl/chk/oc_launch*.sv
 
 # full configuration and the reduced layout configuration
