@@ -430,6 +430,12 @@ kill during a global atomic        no further exclusive access is sent; those
 store then load, same warp         the load returns the stored value (program
                                    order per warp)
 two warps, no barrier or fence     order is free
+arrivals at one barrier in one     taken one at a time, lowest sub-core first.
+cycle                              An arrival after the one that closes a phase
+                                   opens the next phase and waits for it. The
+                                   first mismatch in this order is recorded,
+                                   and later arrivals at the barrier in that
+                                   cycle are ignored
 shared accesses on one bank        one row per bank per pass; lanes on one word
                                    share a pass; other rows take further passes
 load miss on a line with an MSHR   merges as another target of the MSHR

@@ -306,9 +306,11 @@ waits until every load and store that the warp issued earlier has completed.
 Each CTA has eight named barriers. BAR carries the barrier ID in mod[2:0]
 and a thread count in imm[10:0], where 0 means every thread of the CTA. Each
 warp that arrives adds the number of its executing lanes. When the sum reaches
-the count, every waiting warp continues. A sum that exceeds the count, or an
-arrival whose count differs from the first arrival of the same phase, is a
-barrier-count mismatch (cause BAR_MISMATCH). The count fields are compared
+the count, every waiting warp continues, and the next arrival opens a new
+phase. A sum that exceeds the count, or an arrival whose count differs from
+the first arrival of the same phase, is a barrier-count mismatch (cause
+BAR_MISMATCH). Warps that arrive together are taken one at a time, in the
+order that the interface specification gives. The count fields are compared
 as encoded, so 0 and the CTA's thread count are different counts. A count of 0
 includes threads that have exited, so such a barrier after an EXIT can only
 end with the watchdog. A BAR whose guard is false on every active lane does not

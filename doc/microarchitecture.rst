@@ -539,12 +539,34 @@ mask, granule map and epoch.
 Each CTA slot has eight named barriers in ``oc_launch_barrier``. A barrier
 holds an open bit, the encoded count of its phase and the sum of the lanes
 that have arrived. Arrivals from the sub-cores are registered, and the
-arrivals of one cycle at one barrier are added as a group. When the sum
+arrivals of one cycle are taken one at a time, lowest sub-core first, in the
+order that the interface specification gives (section 8). When the sum
 reaches the count (the CTA's thread count for a count of 0), the phase closes
-and its waiting warps are released in the next cycle. An arrival whose count
-differs from the open phase, a group whose counts differ, or a sum above the
-count is a barrier-count mismatch. Its record names the arriving warp, or the
-warp on the lowest sub-core of a group, and the barrier is left unchanged.
+and the next arrival at the barrier opens a new phase with its own count.
+An arrival whose count differs from the open phase, or that takes the sum
+above the count, is a barrier-count mismatch. Its record names that
+arrival's warp, the barrier keeps the state that the arrivals before it left,
+and the later arrivals at the barrier in the same cycle are ignored, because
+the CTA is being killed.
+
+The order is resolved within the arrival stage. For each arrival, the lane
+sums from every earlier arrival of the cycle at the same barrier, and from
+the phase open in the table, are formed in parallel and compared with the
+arrival's count. Only the choice of the phase start then runs through the
+arrivals, as a short chain of selects on those compare results. The serial
+order therefore lengthens the path of the stage by that chain and by no
+adder. The last arrival at a barrier that is taken writes the table.
+
+The release stage keeps two bits per warp beside its waiting bit, set from
+the arrivals of the previous cycle. The first marks a warp that arrived in
+that cycle, and the second marks one whose phase closed in that cycle. A
+phase that was open before the cycle in which it closes releases every
+waiting warp of its barrier that did not arrive in that cycle. A warp that
+did arrive then is released only by its own closed bit. Every release takes
+effect in the cycle after the close. A warp that arrives in the same cycle
+as a phase closes is therefore released with that phase when it comes
+before the closing arrival in the order, and otherwise waits in the next
+phase.
 
 Warps of a CTA start over several cycles, and the CTA enters RUN only after
 the last one has started. Arrivals and waiting warps therefore count from the

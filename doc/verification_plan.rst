@@ -334,6 +334,8 @@ divergence, nested, looped, EXIT inside divergence   branches, div_loop, div_pat
                                                      exit_div
 stack at eight entries and overflow                  div_paths, stack_ovf
 barrier by a partial warp                            bar_partial
+two and four warps at one barrier in one cycle,      test-launch
+closing one, two or four phases, or mismatching
 same-warp store then load, global and shared         st_ld_same
 store, barrier, load by another warp                 bar_neighbour
 write-after-read through the collectors              st_overwrite
