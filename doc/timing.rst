@@ -150,7 +150,14 @@ oc_launch row is from before that change. The buffered timing of
 oc_lsu had not finished when this page was written. oc_writeback has changed
 since (the first half of an FP32/INT32 result is held for the second, and
 the rotation over the queued sources stops on a waiting source) and was not
-synthesized again. The results are given in the following table.
+synthesized again. The oc_launch_barrier row is from commit c175ddd, in
+which the barrier arrivals of one cycle are taken one at a time
+(``make -C syn synth TOP=oc_launch_barrier``). Its worst path runs from an
+input port to an output port and so carries both port delays of 500 ps.
+Inside oc_launch that output is registered by the containment unit as it
+arrives. The worst path that ends at a flop of the unit (the ``count_q`` and
+``sum_q`` table) has +139 ps after buffering. The results are given in the
+following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
@@ -164,6 +171,10 @@ oc_launch           158,012   -32988  -32991   ``rst_n`` input, 11,938 loads and
                                                +574 and +410, barrier table sum
 oc_launch           192,907   +580    +422     kill flag of the containment
 (ports from a flop)                            unit into the barrier table sum
+oc_launch_barrier   87,333    +7      -65      ``al_all_state_l`` input through
+(one-cycle order)                              the arrival order to the
+                                               ``bw_ct_mismatch_valid_l``
+                                               output
 oc_icache           30,060    -2474   +350     raw: one NOR2 drives 140 tag
                                                RAM mask pins. Buffered: lookup
                                                line through the miss unit to
