@@ -364,9 +364,9 @@ A global atomic leaves the coalescer as one request without access, which
 marks its place in the request stream and sends its entered event, and the
 instruction passes to an exclusive sequencer beside the stream. The
 sequencer holds one instruction, so a second global atomic waits in the
-coalescer while ordinary loads and stores go on. The sequencer starts only
-after the marker has left the request port, so every earlier request is
-already in the L1 pipeline.
+coalescer, and the instructions behind it wait there too. The sequencer
+starts only after the marker has left the request port, so every earlier
+request is already in the L1 pipeline.
 
 The lanes are served one line at a time, lowest remaining lane first. For
 each line the sequencer sends an exclusive read (OC_L1_ATOM_READ) through
@@ -383,7 +383,9 @@ line is the line of a lane without a result waits at the request port, with
 the stream behind it. It would otherwise either pass the exclusive write or
 refill the L1 with the word from before it. Requests to other lines pass.
 The sequencer's own requests take the port ahead of the stream, except that
-a stream request already offered keeps the port until it is accepted.
+a stream request already offered keeps the port until it is accepted. An
+exclusive request is offered to the L1 only in a cycle in which the L1 takes
+it, so it never waits on the port and can still be withdrawn.
 
 The sequencer faults the instruction before its last lane result. An OKAY
 answer to an exclusive read, or an exclusive write answered OKAY after
@@ -570,8 +572,13 @@ The first fault of a CTA kills it. Fetch and issue stop for its warps at once,
 and their I-buffer entries are dropped. Every instruction that already issued
 runs to completion, with its checks and AXI accesses, and only the remaining
 passes of a shared atomic are abandoned. A global atomic stops before its
-next exclusive read or write. An exclusive access already sent is answered
-and its response taken, and the remaining lanes then return without data. No
+next exclusive read or write, and a request that the L1 has not taken is
+withdrawn. An exclusive access already sent is answered and its response
+taken, and the remaining lanes then return without data, also on a line whose
+write was answered EXOKAY. A killed CTA's global atomic that still waits in
+the coalescer for the sequencer does not wait for it. Its marker enters the
+stream alone, and its lanes are then aborted like those of a shared atomic,
+so its drain never waits for another CTA's exclusive sequence. No
 MSHR is cancelled and no response is dropped, so a live CTA that shares an
 MSHR with a killed one is served as usual. The L1 answers the killed CTA's
 loads and hits ahead of other responses (section 6.2), so the lines that

@@ -192,8 +192,11 @@ module oc_lsu_atom
           state_q      <= killed ? AT_STOP : AT_READ;
         end
 
+        // A request that the L1 has not taken yet is dropped at a kill.
         AT_READ: begin
-          if (read_done) begin
+          if (killed && !sent_q) begin
+            state_q <= AT_STOP;
+          end else if (read_done) begin
             sent_q <= 1'b0;
             if (l1_lsu_atom_rsp_a.err) begin
               fail_lanes_q <= fail_lanes_q | line_lanes_q;
@@ -221,7 +224,9 @@ module oc_lsu_atom
         end
 
         AT_WRITE: begin
-          if (write_done) begin
+          if (killed && !sent_q) begin
+            state_q <= AT_STOP;
+          end else if (write_done) begin
             sent_q <= 1'b0;
             if (l1_lsu_atom_wr_rsp_a.err) begin
               fail_lanes_q <= fail_lanes_q | line_lanes_q;
@@ -282,7 +287,9 @@ module oc_lsu_atom
     end
   end
 
-  assign at_l1q_req_valid = ((state_q == AT_READ) || (state_q == AT_WRITE)) && !sent_q;
+  // Dropped at a kill until taken. The request port offers it to the L1 only
+  // in a cycle in which the L1 takes it.
+  assign at_l1q_req_valid = ((state_q == AT_READ) || (state_q == AT_WRITE)) && !sent_q && !killed;
 
   always_comb begin
     at_l1q_req         = '0;
@@ -328,7 +335,7 @@ module oc_lsu_atom
   always_comb begin
     at_ret_m4.ldt_idx = instr_q.ldt_idx;
     at_ret_m4.lanes   = (state_q == AT_STOP) ? remain_q : line_lanes_q;
-    at_ret_m4.write   = (state_q == AT_RESULT) && success_q;
+    at_ret_m4.write   = (state_q == AT_RESULT) && success_q && !killed;
     at_ret_m4.data    = old_q;
   end
 

@@ -67,6 +67,8 @@ module oc_lsu_coalesce
   logic                         load_m3;
   logic                         beat_m3;
   logic                         beat_valid_m3;
+  logic                         killed_m3;
+  logic                         gatom_drop_m3;
   logic                         atom_abort_m3;
   logic                         atom_data_m3;
   logic                         consume_m3;
@@ -81,17 +83,25 @@ module oc_lsu_coalesce
   // A kill aborts the remaining pass pairs once the first pair has entered,
   // so the entered event has already been sent. The load table then drops
   // the remaining lanes through the return path.
-  assign atom_abort_m3  = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_READ) &&
-                          !first_m3_q && lc_all_kill_l[instr_m3_q.id.cta];
+  assign killed_m3 = lc_all_kill_l[instr_m3_q.id.cta];
+  assign atom_abort_m3  = valid_m3_q && !first_m3_q && killed_m3 &&
+                          ((instr_m3_q.atomic && (atom_state_q == ATOM_READ)) || instr_m3_q.gatom);
   assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
                           ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);
-  assign beat_valid_m3  = valid_m3_q && !(instr_m3_q.atomic &&
-                                          ((atom_state_q == ATOM_WAIT) || atom_abort_m3)) &&
-                          !(instr_m3_q.gatom && !at_co_ready_m3);
+
+  // A killed CTA's global atomic does not wait for the sequencer. Its marker
+  // enters the stream alone and its lanes are then aborted like a shared
+  // atomic's, so its drain never waits for another CTA's exclusive sequence.
+  assign gatom_drop_m3 = instr_m3_q.gatom && killed_m3;
+  assign beat_valid_m3  = valid_m3_q && !atom_abort_m3 &&
+                          !(instr_m3_q.atomic && (atom_state_q == ATOM_WAIT)) &&
+                          !(instr_m3_q.gatom && !at_co_ready_m3 && !killed_m3);
   assign beat_m3 = beat_valid_m3 && l1q_co_ready_m3;
 
-  // A beat that removes lanes: every beat except an atomic read pass
-  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ));
+  // A beat that removes lanes: every beat except an atomic read pass and the
+  // marker of a dropped global atomic
+  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ)) &&
+                      !gatom_drop_m3;
   assign remain_next_m3 = remain_m3_q & ~served_m3;
   assign done_m3        = (consume_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0))) ||
                           (atom_abort_m3 && ret_co_abort_ready_m3);
@@ -242,7 +252,7 @@ module oc_lsu_coalesce
     co_l1q_m3.load        = instr_m3_q.load && !instr_m3_q.gatom;
     co_l1q_m3.store       = instr_m3_q.store || (instr_m3_q.atomic && (atom_state_q == ATOM_WRITE));
     co_l1q_m3.atomic      = instr_m3_q.atomic;
-    co_l1q_m3.gatom       = instr_m3_q.gatom;
+    co_l1q_m3.gatom       = instr_m3_q.gatom && !killed_m3;
     co_l1q_m3.to_stack    = instr_m3_q.to_stack;
     co_l1q_m3.tag         = instr_m3_q.tag;
     co_l1q_m3.first       = first_m3_q;
@@ -265,7 +275,7 @@ module oc_lsu_coalesce
   // Global atomic hand-off
   // ==========================================================================
 
-  assign co_at_valid_m3  = beat_m3 && instr_m3_q.gatom;
+  assign co_at_valid_m3  = beat_m3 && instr_m3_q.gatom && !killed_m3;
 
   always_comb begin
     co_at_m3.id            = instr_m3_q.id;

@@ -130,7 +130,6 @@ module oc_lsu_l1req
   logic        line_kind_m5;
   logic        stream_go_m5;
   logic        pick_at;
-  logic        hold_at_q;
   logic        hold_stream_q;
 
   assign access_m5 = out_m5_q.path != LSU_PATH_NONE;
@@ -142,18 +141,13 @@ module oc_lsu_l1req
   // an atomic line without a result waits.
   assign line_kind_m5 = out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_STORE};
   assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && at_l1q_hazard_m5);
-  assign pick_at = hold_at_q || (at_l1q_req_valid && !hold_stream_q);
+  assign pick_at = at_l1q_req_valid && !hold_stream_q;
   assign l1q_at_req_ready = pick_at && l1_lsu_req_ready_m1;
   assign l1q_at_line_m5 = out_m5_q.req.line;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_at_q     <= 1'b0;
-      hold_stream_q <= 1'b0;
-    end else begin
-      hold_at_q     <= pick_at && !l1_lsu_req_ready_m1;
-      hold_stream_q <= !pick_at && stream_go_m5 && !l1_lsu_req_ready_m1;
-    end
+    if (!rst_n) hold_stream_q <= 1'b0;
+    else hold_stream_q <= !pick_at && stream_go_m5 && !l1_lsu_req_ready_m1;
   end
 
   assign retire_m5 = valid_m5_q && (access_m5 ? (stream_go_m5 && !pick_at && l1_lsu_req_ready_m1) :
@@ -184,7 +178,9 @@ module oc_lsu_l1req
     end
   end
 
-  assign lsu_l1_req_valid_m1 = pick_at || stream_go_m5;
+  // An exclusive request is offered only in a cycle in which the L1 takes it,
+  // so the sequencer can still drop it at a kill without breaking the handshake.
+  assign lsu_l1_req_valid_m1 = pick_at ? l1_lsu_req_ready_m1 : stream_go_m5;
   assign lsu_l1_req_m1 = pick_at ? at_l1q_req : out_m5_q.req;
   assign lsu_lc_smem_pass_m = retire_m5 && access_m5 && (out_m5_q.path == LSU_PATH_SHARED);
 

@@ -575,7 +575,16 @@ module oc_lsu_tb;
     if (g.lines.num() != 0) return;
     if (g.err_lanes != 0)
       gatom_fault(g, g.decerr_seen ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR, g.err_lanes);
-    void'(gatom_q.pop_front());
+    gatom_drop(g);
+  endfunction
+
+  function automatic void gatom_drop(instr_c g);
+    foreach (gatom_q[i]) begin
+      if (gatom_q[i] == g) begin
+        gatom_q.delete(i);
+        return;
+      end
+    end
   endfunction
 
   // Exclusive read or write of the head global atomic
@@ -589,7 +598,19 @@ module oc_lsu_tb;
            ));
       return;
     end
-    g = gatom_q[0];
+    // A killed CTA's atomic starts no exclusive access, and one that is
+    // still in the queue can sit ahead of the live sequence.
+    if (lc_all_kill_l[req.cta])
+      fail($sformatf("exclusive access kind %0d of killed CTA %0d", req.kind, req.cta));
+    g = null;
+    foreach (gatom_q[i]) begin
+      if (g == null && !lc_all_kill_l[gatom_q[i].req.cta]) g = gatom_q[i];
+    end
+    if (g == null) begin
+      fail($sformatf(
+           "exclusive access kind %0d line %h of no live global atomic", req.kind, req.line));
+      return;
+    end
     if ($test$plusargs("atom_debug"))
       $display(
           "@%0d excl kind %0d line %h lanes %h id %0d lines left %0d",
@@ -633,7 +654,7 @@ module oc_lsu_tb;
       end else if (!a.rsp.exokay) begin
         g.stopped = 1'b1;
         gatom_fault(g, OC_CAUSE_ATOMIC, g.req.mask);
-        void'(gatom_q.pop_front());
+        gatom_drop(g);
       end else begin
         g.excl_read = 1'b1;
         g.excl_line = line;
@@ -667,7 +688,7 @@ module oc_lsu_tb;
         if (g.retries > int'(lc_lsu_atom_retry_l)) begin
           g.stopped = 1'b1;
           gatom_fault(g, OC_CAUSE_ATOMIC, g.req.mask);
-          void'(gatom_q.pop_front());
+          gatom_drop(g);
         end
       end else begin
         a.wr_rsp.exokay = 1'b1;
@@ -1303,6 +1324,137 @@ module oc_lsu_tb;
     end
   endtask
 
+  // ==========================================================================
+  // Global atomics under a kill
+  // ==========================================================================
+
+  function automatic oc_lsu_req_t gatom_req(int cta, int wslot, oc_atom_e op, int start,
+                                            int stride_words, output int id);
+    oc_lsu_req_t req;
+    req       = '0;
+    req.op    = OC_MEM_ATOM;
+    req.atom  = op;
+    req.space = OC_SPACE_G0;
+    req.cta   = oc_cta_t'(cta);
+    req.wslot = oc_wslot_t'(wslot);
+    req.mask  = '1;
+    req.seq   = seq_q[0][wslot]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(start + 4 * stride_words * lane);
+      req.data[lane] = 32'(lane + 7);
+      req.cmp[lane]  = 32'(lane);
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = oc_wslot_t'(wslot);
+    return req;
+  endfunction
+
+  // The model applied every lane of a killed atomic; its words keep what the
+  // stand-in holds.
+  function automatic void gatom_forget(instr_c r);
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      longint unsigned word_addr;
+      if (!r.req.mask[lane]) continue;
+      word_addr = (win_base[r.req.cta][0] + longint'(r.eff[lane])) >> 2;
+      gmem_ref[word_addr] = l1_read(word_addr);
+    end
+  endfunction
+
+  // The L1 port is held low while the sequencer waits with its exclusive
+  // read, or with its write after the read was answered, and the CTA is
+  // killed. The access must not be sent and no lane may return data.
+  task automatic gatom_kill_port_held(string name, bit at_write);
+    int id;
+    int reads_before;
+    int writes_before;
+    int exp_reads;
+    bit waited;
+    reads_before  = n_excl_reads;
+    writes_before = n_excl_writes;
+    exp_reads     = at_write ? 1 : 0;
+    p_l1_ready    = at_write ? 100 : 0;
+    directed_q.push_back(gatom_req(2, 6, OC_ATOM_ADD, 5120, 1, id));
+    while (!recs.exists(id)) @(posedge clk);
+    recs[id].killed = 1'b1;
+    if (at_write) begin
+      while (n_excl_reads == reads_before) @(posedge clk);
+      p_l1_ready = 0;
+    end
+    while (!u_dut.at_l1q_req_valid) @(posedge clk);
+    repeat (6) @(posedge clk);
+    waited = u_dut.at_l1q_req_valid && !l1_lsu_req_ready_m1;
+    lc_all_kill_l[2] <= 1'b1;
+    repeat (6) @(posedge clk);
+    p_l1_ready = 100;
+    wait_drain(name);
+    lc_all_kill_l <= '0;
+    repeat (5) @(posedge clk);
+    if (!waited) fail($sformatf("%s: the exclusive access did not wait at the kill", name));
+    if (n_excl_reads - reads_before != exp_reads || n_excl_writes - writes_before != 0)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected %0d and 0",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before,
+           exp_reads
+           ));
+    else if (recs[id].returned != 0)
+      fail($sformatf("%s: lanes %h returned data", name, recs[id].returned));
+    else $display("directed %s: no exclusive access after the kill", name);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+    gatom_forget(recs[id]);
+  endtask
+
+  // A live CTA's atomic keeps the sequencer busy with retries while a second
+  // CTA's atomic waits for it and is killed. The killed one must finish
+  // without an exclusive access and before the live sequence ends.
+  task automatic gatom_kill_waiting(string name);
+    int live_id;
+    int dead_id;
+    int reads_before;
+    int writes_before;
+    longint kill_at;
+    longint dead_done;
+    reads_before    = n_excl_reads;
+    writes_before   = n_excl_writes;
+    p_l1_ready      = 100;
+    force_excl_fail = 6;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    directed_q.push_back(gatom_req(2, 8, OC_ATOM_XOR, 7168, 1, dead_id));
+    while (!recs.exists(dead_id)) @(posedge clk);
+    recs[dead_id].killed = 1'b1;
+    while (!(u_dut.u_coalesce.valid_m3_q && u_dut.u_coalesce.instr_m3_q.gatom &&
+             u_dut.u_coalesce.instr_m3_q.id.cta == 2 && u_dut.u_atom.at_busy))
+      @(posedge clk);
+    repeat (3) @(posedge clk);
+    lc_all_kill_l[2] <= 1'b1;
+    kill_at = cycle;
+    while (!recs[dead_id].last_seen && !recs[live_id].last_seen) @(posedge clk);
+    dead_done = cycle;
+    if (!recs[dead_id].last_seen || recs[live_id].last_seen)
+      fail($sformatf("%s: the killed atomic waited for the live sequence", name));
+    wait_drain(name);
+    lc_all_kill_l <= '0;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 7 || n_excl_writes - writes_before != 7)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 7 and 7",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else if (recs[dead_id].returned != 0)
+      fail($sformatf("%s: lanes %h of the killed atomic returned data", name, recs[dead_id].returned
+           ));
+    else
+      $display(
+          "directed %s: killed atomic done %0d cycles after its kill", name, dead_done - kill_at
+      );
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+    gatom_forget(recs[dead_id]);
+  endtask
+
   // Store-done events of one warp pile up while another warp's entered
   // events hold the port: 24 single-line stores answered in a burst while
   // a stream of shared loads of another warp retires one per cycle.
@@ -1541,6 +1693,9 @@ module oc_lsu_tb;
     atom_decerr = 1'b1;
     directed_gatom("global atomic write decerr", OC_ATOM_MIN, 1, 1088, 0, 2, 2, 1);
     directed_gatom("global atomic killed", OC_ATOM_ADD, 0, 4096, 1, 1, 0, 1);
+    gatom_kill_port_held("global atomic killed at a held read", 1'b0);
+    gatom_kill_port_held("global atomic killed at a held write", 1'b1);
+    gatom_kill_waiting("global atomic killed behind another");
 
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();
