@@ -363,10 +363,14 @@ earlier memory instructions have entered this pipeline.
 A global atomic leaves the coalescer as one request without access, which
 marks its place in the request stream and sends its entered event, and the
 instruction passes to an exclusive sequencer beside the stream. The
-sequencer holds one instruction, so a second global atomic waits in the
-coalescer, and the instructions behind it wait there too. The sequencer
-starts only after the marker has left the request port, so every earlier
-request is already in the L1 pipeline.
+sequencer works on one instruction, and up to two more wait in order in a
+queue in front of it, so the stream behind them goes on. A global atomic that
+finds the queue full waits in the coalescer and holds the instructions behind
+it. The sequencer starts an instruction only after its marker has left the
+request port, so every earlier request is already in the L1 pipeline. Markers
+leave the port in the order of the queue, so each marker that leaves belongs
+to the oldest instruction of the sequencer and the queue that has not yet
+entered.
 
 The lanes are served one line at a time, lowest remaining lane first. For
 each line the sequencer sends an exclusive read (OC_L1_ATOM_READ) through
@@ -378,9 +382,9 @@ answered OKAY is read again and recomputed, up to ATOM_RETRY retries. After
 a line's EXOKAY the lanes' old words go to the sub-core through the load
 return path, and the last line releases the load-table entry.
 
-While the sequencer holds an instruction, a later global load or store whose
-line is the line of a lane without a result waits at the request port, with
-the stream behind it. It would otherwise either pass the exclusive write or
+While the sequencer or the queue holds an instruction whose marker has
+entered, a later global load or store whose line is the line of one of its
+lanes without a result waits at the request port, with the stream behind it. It would otherwise either pass the exclusive write or
 refill the L1 with the word from before it. Requests to other lines pass.
 The sequencer's own requests take the port ahead of the stream, except that
 a stream request already offered keeps the port until it is accepted. An
@@ -575,10 +579,11 @@ passes of a shared atomic are abandoned. A global atomic stops before its
 next exclusive read or write, and a request that the L1 has not taken is
 withdrawn. An exclusive access already sent is answered and its response
 taken, and the remaining lanes then return without data, also on a line whose
-write was answered EXOKAY. A killed CTA's global atomic that still waits in
-the coalescer for the sequencer does not wait for it. Its marker enters the
-stream alone, and its lanes are then aborted like those of a shared atomic,
-so its drain never waits for another CTA's exclusive sequence. No
+write was answered EXOKAY. A killed CTA's global atomic that waits for the
+sequencer does not wait for another CTA's exclusive sequence. In the queue it
+returns its lanes without data as soon as its marker has entered. In the
+coalescer its marker enters the stream alone, and its lanes are then aborted
+like those of a shared atomic. No
 MSHR is cancelled and no response is dropped, so a live CTA that shares an
 MSHR with a killed one is served as usual. The L1 answers the killed CTA's
 loads and hits ahead of other responses (section 6.2), so the lines that

@@ -44,7 +44,7 @@ module oc_lsu_atom
 );
 
   typedef enum logic [2:0] {
-    AT_IDLE   = 3'd0,  // free for the next instruction
+    AT_IDLE   = 3'd0,  // free for the next waiting instruction
     AT_ENTER  = 3'd1,  // earlier requests still ahead in the stream
     AT_LINE   = 3'd2,  // pick the next line
     AT_READ   = 3'd3,  // exclusive read request, then its line
@@ -55,6 +55,8 @@ module oc_lsu_atom
   } at_state_e;
 
   localparam int unsigned RETRY_W = 8;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned SLOT_W = $clog2(QUEUE_DEPTH);
 
   // ==========================================================================
   // Instruction and sequence state
@@ -82,8 +84,11 @@ module oc_lsu_atom
   logic                                             write_done;
   logic                                             final_ret;
   logic                                             need_fault;
+  logic                                             seq_ret_valid;
   logic                                             ret_fire;
   oc_lane_mask_t                                    remain_next;
+  logic                                             take;
+  logic                                             take_entered;
 
   assign killed      = lc_all_kill_l[instr_q.id.cta];
   assign read_done   = (state_q == AT_READ) && sent_q && l1_lsu_atom_rsp_valid_a;
@@ -91,8 +96,100 @@ module oc_lsu_atom
   assign remain_next = remain_q & ~((state_q == AT_STOP) ? remain_q : line_lanes_q);
   assign final_ret   = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && (remain_next == '0);
   assign need_fault  = ((fail_lanes_q != '0) || atomic_q) && !fault_sent_q;
-  assign ret_fire    = at_ret_valid_m4 && ret_at_ready_m4;
+  assign ret_fire    = seq_ret_valid && ret_at_ready_m4;
   assign at_busy     = state_q != AT_IDLE;
+
+  // ==========================================================================
+  // Waiting instructions
+  // ==========================================================================
+
+  // Global atomics wait here in order, so the stream behind them goes on. An
+  // entry is entered once its marker has left the request port, and markers
+  // leave in the order of the entries, after the sequencer's own.
+  oc_lsu_gatom_t [QUEUE_DEPTH-1:0] queue_q;
+  logic          [QUEUE_DEPTH-1:0] queue_valid_q;
+  logic          [QUEUE_DEPTH-1:0] queue_entered_q;
+
+  oc_lsu_gatom_t [QUEUE_DEPTH-1:0] queue_next;
+  logic          [QUEUE_DEPTH-1:0] queue_valid_next;
+  logic          [QUEUE_DEPTH-1:0] queue_entered_next;
+  logic          [QUEUE_DEPTH-1:0] enter_hit;
+  logic          [QUEUE_DEPTH-1:0] drop_pick;
+  logic          [QUEUE_DEPTH-1:0] remove;
+  logic          [     SLOT_W-1:0] slot;
+  logic                            enter_found;
+  logic                            drop_valid;
+  logic                            drop_fire;
+  logic                            push;
+
+  // ---- marker of the oldest entry not yet entered ----
+  always_comb begin
+    enter_hit   = '0;
+    enter_found = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (queue_valid_q[entry] && !queue_entered_q[entry] && !enter_found) begin
+        enter_hit[entry] = l1q_at_enter_m5 && (state_q != AT_ENTER);
+        enter_found      = 1'b1;
+      end
+    end
+  end
+
+  // ---- killed entries ----
+  // An entered entry of a killed CTA returns its lanes without data at once,
+  // so its drain never waits for the sequence ahead of it.
+  always_comb begin
+    drop_pick = '0;
+    for (int entry = QUEUE_DEPTH - 1; entry >= 0; entry--) begin
+      if (queue_valid_q[entry] && queue_entered_q[entry] && lc_all_kill_l[queue_q[entry].id.cta]) begin
+        drop_pick = '0;
+        drop_pick[entry] = 1'b1;
+      end
+    end
+  end
+
+  assign drop_valid   = drop_pick != '0;
+  assign drop_fire    = drop_valid && !seq_ret_valid && ret_at_ready_m4;
+  assign push         = co_at_valid_m3;
+  assign take         = (state_q == AT_IDLE) && queue_valid_q[0] && !(drop_fire && drop_pick[0]);
+  assign take_entered = queue_entered_q[0] || enter_hit[0];
+  assign remove       = (drop_fire ? drop_pick : '0) | QUEUE_DEPTH'(take);
+
+  // ---- survivors move up, then the new entry ----
+  always_comb begin
+    queue_next         = queue_q;
+    queue_valid_next   = '0;
+    queue_entered_next = '0;
+    slot               = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (queue_valid_q[entry] && !remove[entry]) begin
+        queue_next[slot]         = queue_q[entry];
+        queue_valid_next[slot]   = 1'b1;
+        queue_entered_next[slot] = queue_entered_q[entry] || enter_hit[entry];
+        slot                     = slot + SLOT_W'(1);
+      end
+    end
+    if (push) begin
+      queue_next[slot]       = co_at_m3;
+      queue_valid_next[slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q   <= '0;
+      queue_entered_q <= '0;
+    end else begin
+      queue_valid_q   <= queue_valid_next;
+      queue_entered_q <= queue_entered_next;
+    end
+  end
+
+  // Payload is read only while its valid bit is set.
+  always_ff @(posedge clk) begin
+    if (push || (remove != '0)) queue_q <= queue_next;
+  end
+
+  assign at_co_ready_m3 = !queue_valid_q[QUEUE_DEPTH-1];
 
   // ==========================================================================
   // Next line: every remaining lane on the lowest remaining lane's line
@@ -170,9 +267,9 @@ module oc_lsu_atom
 
       case (state_q)
         AT_IDLE: begin
-          if (co_at_valid_m3) begin
-            state_q      <= AT_ENTER;
-            remain_q     <= co_at_m3.mask;
+          if (take) begin
+            state_q      <= take_entered ? AT_LINE : AT_ENTER;
+            remain_q     <= queue_q[0].mask;
             fail_lanes_q <= '0;
             decerr_q     <= 1'b0;
             atomic_q     <= 1'b0;
@@ -260,7 +357,7 @@ module oc_lsu_atom
 
   // Payload registers are read only in the states that load them first.
   always_ff @(posedge clk) begin
-    if ((state_q == AT_IDLE) && co_at_valid_m3) instr_q <= co_at_m3;
+    if (take) instr_q <= queue_q[0];
     if (state_q == AT_LINE) line_q <= instr_q.base_line + OC_LINE_ADDR_W'(leader_key);
     if (read_done) words_q <= l1_lsu_atom_rsp_a.data;
     if (state_q == AT_CALC) begin
@@ -272,8 +369,6 @@ module oc_lsu_atom
       end
     end
   end
-
-  assign at_co_ready_m3 = state_q == AT_IDLE;
 
   // ==========================================================================
   // Exclusive requests
@@ -306,13 +401,15 @@ module oc_lsu_atom
   // Same-line check
   // ==========================================================================
 
-  // A later stream request waits while any lane of the atomic without a
+  // A later stream request waits while any lane of an atomic without a
   // result names its line, so it neither passes the exclusive write nor
-  // refills the line with the value from before it. Requests at m5 before the
-  // atomic's own place are older and never wait.
-  oc_line_addr_t offset_line;
-  logic          in_window;
-  oc_lane_mask_t key_hit;
+  // refills the line with the value from before it. Requests at m5 before an
+  // atomic's own place are older and never wait for it.
+  oc_line_addr_t                   offset_line;
+  logic                            in_window;
+  oc_lane_mask_t                   key_hit;
+  oc_line_addr_t [QUEUE_DEPTH-1:0] queue_offset;
+  logic          [QUEUE_DEPTH-1:0] queue_hazard;
 
   assign offset_line = l1q_at_line_m5 - instr_q.base_line;
   assign in_window   = offset_line[OC_LINE_ADDR_W-1:LSU_KEY_W] == '0;
@@ -323,20 +420,46 @@ module oc_lsu_atom
     end
   end
 
-  assign at_l1q_hazard_m5 = at_busy && (state_q != AT_ENTER) && in_window && (key_hit != '0);
+  // ---- waiting entries, all lanes ----
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      queue_offset[entry] = l1q_at_line_m5 - queue_q[entry].base_line;
+      queue_hazard[entry] = 1'b0;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        queue_hazard[entry] |= queue_q[entry].mask[lane] &&
+                               (queue_q[entry].key[lane] == queue_offset[entry][LSU_KEY_W-1:0]);
+      end
+      queue_hazard[entry] &= queue_valid_q[entry] && queue_entered_q[entry] &&
+                             (queue_offset[entry][OC_LINE_ADDR_W-1:LSU_KEY_W] == '0);
+    end
+  end
+
+  assign at_l1q_hazard_m5 = (at_busy && (state_q != AT_ENTER) && in_window && (key_hit != '0)) ||
+                            (queue_hazard != '0);
 
   // ==========================================================================
   // Lane results and fault
   // ==========================================================================
 
   assign at_fault_valid = final_ret && need_fault;
-  assign at_ret_valid_m4 = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && !(final_ret && need_fault);
+  assign seq_ret_valid = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && !(final_ret && need_fault);
+  assign at_ret_valid_m4 = seq_ret_valid || drop_valid;
 
+  // A dropped entry takes the port only when the sequencer leaves it free.
   always_comb begin
     at_ret_m4.ldt_idx = instr_q.ldt_idx;
     at_ret_m4.lanes   = (state_q == AT_STOP) ? remain_q : line_lanes_q;
     at_ret_m4.write   = (state_q == AT_RESULT) && success_q && !killed;
     at_ret_m4.data    = old_q;
+    if (!seq_ret_valid) begin
+      at_ret_m4.write = 1'b0;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (drop_pick[entry]) begin
+          at_ret_m4.ldt_idx = queue_q[entry].ldt_idx;
+          at_ret_m4.lanes   = queue_q[entry].mask;
+        end
+      end
+    end
   end
 
   always_comb begin

@@ -1406,12 +1406,14 @@ module oc_lsu_tb;
     gatom_forget(recs[id]);
   endtask
 
-  // A live CTA's atomic keeps the sequencer busy with retries while a second
-  // CTA's atomic waits for it and is killed. The killed one must finish
-  // without an exclusive access and before the live sequence ends.
-  task automatic gatom_kill_waiting(string name);
+  // A live CTA's atomic keeps the sequencer busy with retries, the given
+  // number of live atomics wait behind it, and then another CTA's atomic,
+  // which is killed. The killed one must finish without an exclusive access
+  // and before the first live sequence ends.
+  task automatic gatom_kill_waiting(string name, int ahead);
     int live_id;
     int dead_id;
+    int other_id;
     int reads_before;
     int writes_before;
     longint kill_at;
@@ -1421,13 +1423,13 @@ module oc_lsu_tb;
     p_l1_ready      = 100;
     force_excl_fail = 6;
     directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    for (int i = 0; i < ahead; i++)
+      directed_q.push_back(gatom_req(2 * i + 1, 9 + i, OC_ATOM_MAX, 8192 + 256 * i, 1, other_id));
     directed_q.push_back(gatom_req(2, 8, OC_ATOM_XOR, 7168, 1, dead_id));
     while (!recs.exists(dead_id)) @(posedge clk);
     recs[dead_id].killed = 1'b1;
-    while (!(u_dut.u_coalesce.valid_m3_q && u_dut.u_coalesce.instr_m3_q.gatom &&
-             u_dut.u_coalesce.instr_m3_q.id.cta == 2 && u_dut.u_atom.at_busy))
-      @(posedge clk);
-    repeat (3) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (recs[live_id].last_seen) fail($sformatf("%s: the live sequence ended too early", name));
     lc_all_kill_l[2] <= 1'b1;
     kill_at = cycle;
     while (!recs[dead_id].last_seen && !recs[live_id].last_seen) @(posedge clk);
@@ -1437,12 +1439,14 @@ module oc_lsu_tb;
     wait_drain(name);
     lc_all_kill_l <= '0;
     repeat (5) @(posedge clk);
-    if (n_excl_reads - reads_before != 7 || n_excl_writes - writes_before != 7)
+    if (n_excl_reads - reads_before != 7 + ahead || n_excl_writes - writes_before != 7 + ahead)
       fail($sformatf(
-           "%s: %0d exclusive reads and %0d writes, expected 7 and 7",
+           "%s: %0d exclusive reads and %0d writes, expected %0d and %0d",
            name,
            n_excl_reads - reads_before,
-           n_excl_writes - writes_before
+           n_excl_writes - writes_before,
+           7 + ahead,
+           7 + ahead
            ));
     else if (recs[dead_id].returned != 0)
       fail($sformatf("%s: lanes %h of the killed atomic returned data", name, recs[dead_id].returned
@@ -1453,6 +1457,50 @@ module oc_lsu_tb;
       );
     if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
     gatom_forget(recs[dead_id]);
+  endtask
+
+  function automatic oc_lsu_req_t load_req(int cta, int wslot, int start, output int id);
+    oc_lsu_req_t req;
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.cta   = oc_cta_t'(cta);
+    req.wslot = oc_wslot_t'(wslot);
+    req.mask  = '1;
+    req.seq   = seq_q[0][wslot]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(start + 4 * lane);
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = oc_wslot_t'(wslot);
+    return req;
+  endfunction
+
+  // A second global atomic waits for the sequencer without holding the
+  // stream: a load to another line enters the L1 while the first atomic
+  // still retries, and a load to the second atomic's line returns its result.
+  task automatic gatom_queue_pass(string name);
+    int first_id;
+    int second_id;
+    int other_id;
+    int same_id;
+    bit other_early;
+    p_l1_ready      = 100;
+    force_excl_fail = 4;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, first_id));
+    directed_q.push_back(gatom_req(1, 9, OC_ATOM_ADD, 8192, 1, second_id));
+    directed_q.push_back(load_req(3, 10, 2048, other_id));
+    directed_q.push_back(load_req(1, 11, 8192, same_id));
+    while (!recs.exists(first_id)) @(posedge clk);
+    other_early = 1'b0;
+    while (!recs[first_id].last_seen) begin
+      if (recs.exists(other_id) && recs[other_id].lines.num() == 0) other_early = 1'b1;
+      @(posedge clk);
+    end
+    wait_drain(name);
+    repeat (5) @(posedge clk);
+    if (!other_early)
+      fail($sformatf("%s: a load to another line waited for the first atomic", name));
+    else $display("directed %s: a load passed the waiting atomic", name);
   endtask
 
   // Store-done events of one warp pile up while another warp's entered
@@ -1695,7 +1743,10 @@ module oc_lsu_tb;
     directed_gatom("global atomic killed", OC_ATOM_ADD, 0, 4096, 1, 1, 0, 1);
     gatom_kill_port_held("global atomic killed at a held read", 1'b0);
     gatom_kill_port_held("global atomic killed at a held write", 1'b1);
-    gatom_kill_waiting("global atomic killed behind another");
+    gatom_kill_waiting("global atomic killed behind a sequence", 0);
+    gatom_kill_waiting("global atomic killed behind a waiting atomic", 1);
+    gatom_kill_waiting("global atomic killed with the waiting atomics full", 2);
+    gatom_queue_pass("global atomic waits beside the stream");
 
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();
