@@ -140,7 +140,8 @@ module oc_lsu_atom
   always_comb begin
     drop_pick = '0;
     for (int entry = QUEUE_DEPTH - 1; entry >= 0; entry--) begin
-      if (queue_valid_q[entry] && queue_entered_q[entry] && lc_all_kill_l[queue_q[entry].id.cta]) begin
+      if (queue_valid_q[entry] && queue_entered_q[entry] &&
+          lc_all_kill_l[queue_q[entry].id.cta]) begin
         drop_pick = '0;
         drop_pick[entry] = 1'b1;
       end
@@ -178,7 +179,7 @@ module oc_lsu_atom
     if (!rst_n) begin
       queue_valid_q   <= '0;
       queue_entered_q <= '0;
-    end else begin
+    end else if (push || (remove != '0) || (enter_hit != '0)) begin
       queue_valid_q   <= queue_valid_next;
       queue_entered_q <= queue_entered_next;
     end

@@ -89,9 +89,9 @@ module oc_lsu_coalesce
   assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
                           ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);
 
-  // A killed CTA's global atomic does not wait for the sequencer. Its marker
-  // enters the stream alone and its lanes are then aborted like a shared
-  // atomic's, so its drain never waits for another CTA's exclusive sequence.
+  // A killed CTA's global atomic does not wait for room at the sequencer. Its
+  // marker enters the stream alone and its lanes are then aborted like a
+  // shared atomic's, so its drain never waits for another CTA's sequence.
   assign gatom_drop_m3 = instr_m3_q.gatom && killed_m3;
   assign beat_valid_m3  = valid_m3_q && !atom_abort_m3 &&
                           !(instr_m3_q.atomic && (atom_state_q == ATOM_WAIT)) &&
