@@ -380,6 +380,11 @@ global atomic retried below and at ATOM_RETRY        gatom_retry
 global atomic past ATOM_RETRY, one or two lines      gatom_retry_limit
 ATOM_RETRY written to 2 and to 0 before launch       gatom_retry_two,
                                                      gatom_retry_zero
+kill while an exclusive read or write waits for the  test-lsu
+L1 port
+kill of a global atomic that waits for the sequencer test-lsu, gatom_retry_limit
+load passing a global atomic that waits for the      test-lsu
+sequencer
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
