@@ -72,3 +72,13 @@ bind oc_writeback oc_writeback_chk u_writeback_chk (
     .head_valid_w          (head_valid_w),
     .head_go_w             (head_go_w)
 );
+
+bind oc_opcoll oc_opcoll_credit_chk u_opcoll_credit_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .is_co_issue_valid_i(is_co_issue_valid_i),
+    .is_co_issue_i      (is_co_issue_i),
+    .co_is_freed_c      (co_is_freed_c),
+    .alu_early_free_c   (alu_early_free_c),
+    .cu_release_c       (cu_release_c)
+);

@@ -14,11 +14,13 @@ module oc_dispatch
     input logic [CU_UNIT_W-1:0] alloc_unit_i,
 
     // collector units
-    input  logic          [CU_UNITS-1:0]               cu_busy_q,
-    input  logic          [CU_UNITS-1:0]               cu_ready_c,
-    input  oc_issue_t     [CU_UNITS-1:0]               cu_issue_q,
-    input  oc_warp_data_t [CU_UNITS-1:0][CU_SLOTS-1:0] cu_operand_q,
-    output logic          [CU_UNITS-1:0]               cu_finish_c,
+    input  logic          [    CU_UNITS-1:0]               cu_busy_q,
+    input  logic          [    CU_UNITS-1:0]               cu_ready_c,
+    input  oc_issue_t     [    CU_UNITS-1:0]               cu_issue_q,
+    input  oc_warp_data_t [    CU_UNITS-1:0][CU_SLOTS-1:0] cu_operand_q,
+    input  logic          [CU_ALU_UNITS-1:0]               alu_landing_q,
+    output logic          [    CU_UNITS-1:0]               cu_finish_c,
+    output logic          [CU_ALU_UNITS-1:0]               alu_first_next_c,
 
     // execution units
     output logic        co_alu_req_valid_c,
@@ -59,16 +61,26 @@ module oc_dispatch
 
   assign alu_ready_c = cu_ready_c[CU_ALU_BASE+:CU_ALU_UNITS];
 
+  // ---- oldest unit of a set, lowest index on a tie ----
+  function automatic logic [CU_ALU_UNITS-1:0] alu_oldest(
+      input logic [CU_ALU_UNITS-1:0] set, input logic [CU_ALU_UNITS-1:0][CU_ALU_UNITS-1:0] older);
+    logic [CU_ALU_UNITS-1:0] top;
+    for (int unit = 0; unit < CU_ALU_UNITS; unit++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int other = 0; other < CU_ALU_UNITS; other++) begin
+        beaten |= set[other] && older[other][unit] && (other != unit);
+      end
+      top[unit] = set[unit] && !beaten;
+    end
+    return top & ~(top - CU_ALU_UNITS'(1));
+  endfunction
+
+  assign alu_oldest_c = alu_oldest(alu_ready_c, alu_older_q);
+
   always_comb begin
     alu_pick_c = '0;
     for (int unit = 0; unit < CU_ALU_UNITS; unit++) begin
-      logic [CU_ALU_UNITS-1:0] older_ready;
-      for (int other = 0; other < CU_ALU_UNITS; other++) begin
-        older_ready[other] = alu_ready_c[other] && alu_older_q[other][unit] && (other != unit);
-      end
-      alu_oldest_c[unit] = alu_ready_c[unit] && (older_ready == '0);
-    end
-    for (int unit = CU_ALU_UNITS - 1; unit >= 0; unit--) begin
       if (alu_oldest_c[unit]) alu_pick_c = CU_ALU_W'(unit);
     end
   end
@@ -105,6 +117,21 @@ module oc_dispatch
       alu_second_q <= !alu_second_q && (alu_ready_c != '0);
       if (!alu_second_q) alu_sel_q <= alu_pick_c;
     end
+  end
+
+  // ---- first half of the next cycle ----
+  // When no first half leaves now, the lanes take the oldest unit that is
+  // ready now or whose last operand lands now. A unit allocated now without
+  // reads is younger than every one of them, so the choice is already final.
+  logic [CU_ALU_UNITS-1:0] alu_next_c;
+  logic                    alu_first_c;
+
+  assign alu_first_c = !alu_second_q && (alu_ready_c != '0);
+
+  always_comb begin
+    alu_next_c = alu_ready_c | alu_landing_q;
+    if (alu_second_q) alu_next_c[alu_sel_q] = 1'b0;
+    alu_first_next_c = alu_first_c ? '0 : alu_oldest(alu_next_c, alu_older_q);
   end
 
   // ---- allocation age ----

@@ -45,6 +45,11 @@ module oc_opcoll
   logic        [     CU_UNITS-1:0]                    cu_finish_c;
   logic        [     CU_UNITS-1:0]                    cu_ready_c;
   logic        [     CU_UNITS-1:0]                    cu_release_c;
+  logic        [ CU_ALU_UNITS-1:0]                    alu_landing_q;
+  logic        [ CU_ALU_UNITS-1:0]                    alu_first_next_c;
+  logic        [ CU_ALU_UNITS-1:0]                    alu_early_free_c;
+  logic        [ CU_ALU_UNITS-1:0]                    alu_reported_q;
+  logic        [ CU_ALU_UNITS-1:0]                    alu_freed_c;
   logic        [     CU_UNITS-1:0]                    class_units_i;
   logic        [     CU_UNITS-1:0]                    free_units_i;
   logic        [     CU_UNITS-1:0]                    alloc_hit_i;
@@ -207,7 +212,9 @@ module oc_opcoll
       .cu_ready_c        (cu_ready_c),
       .cu_issue_q        (cu_issue_q),
       .cu_operand_q      (cu_operand_q),
+      .alu_landing_q     (alu_landing_q),
       .cu_finish_c       (cu_finish_c),
+      .alu_first_next_c  (alu_first_next_c),
       .co_alu_req_valid_c(co_alu_req_valid_c),
       .co_alu_req_c      (co_alu_req_c),
       .co_sfu_req_valid_c(co_sfu_req_valid_c),
@@ -271,9 +278,32 @@ module oc_opcoll
     end
   end
 
+  // ---- early report of ALU units ----
+  // An ALU unit whose first half leaves in the next cycle, and whose
+  // reads-done report is out, is reported freed now. It is released two
+  // cycles later, in time for the earliest issue that the report allows to
+  // reach the collector. Any other unit is reported after its release.
+  logic [CU_ALU_UNITS-1:0] alu_release_c;
+
+  assign alu_release_c = cu_release_c[CU_ALU_BASE+:CU_ALU_UNITS];
+  assign alu_early_free_c = alu_first_next_c &
+                            ~(done_pend_q[CU_ALU_BASE+:CU_ALU_UNITS] &
+                              ~done_report_c[CU_ALU_BASE+:CU_ALU_UNITS]);
+  assign alu_freed_c = (alu_release_c & ~alu_reported_q) | alu_early_free_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_landing_q  <= '0;
+      alu_reported_q <= '0;
+    end else begin
+      alu_landing_q  <= reads_done_c[CU_ALU_BASE+:CU_ALU_UNITS];
+      alu_reported_q <= (alu_reported_q | alu_early_free_c) & ~alu_release_c;
+    end
+  end
+
   always_comb begin
     freed_d               = '0;
-    freed_d[CU_CLASS_ALU] = OC_CU_COUNT_W'($countones(CU_ALU_MASK & cu_release_c));
+    freed_d[CU_CLASS_ALU] = OC_CU_COUNT_W'($countones(alu_freed_c));
     freed_d[CU_CLASS_SFU] = OC_CU_COUNT_W'($countones(CU_SFU_MASK & cu_release_c));
     freed_d[CU_CLASS_VAR] = OC_CU_COUNT_W'($countones(CU_VAR_MASK & cu_release_c));
     freed_d[CU_CLASS_LSU] = OC_CU_COUNT_W'($countones(CU_LSU_MASK & cu_release_c));

@@ -190,6 +190,7 @@ module oc_collect_tb;
   int flushed;
   int resets;
   int unit_credit[OC_CU_CLASSES];  // units reported freed and not yet taken
+  int credit_late[2][OC_CU_CLASSES];  // reports still passing select and issue
 
   // ALU results, fixed latency
   bit alu_pipe_valid[8];
@@ -856,7 +857,13 @@ module oc_collect_tb;
     end
 
     // issue, one warp at a time, obeying reads outstanding and unit credit
-    for (int c = 0; c < OC_CU_CLASSES; c++) unit_credit[c] += int'(co_is_freed_c[c]);
+    // A report reaches the collector two cycles later, as it does through
+    // select and issue.
+    for (int c = 0; c < OC_CU_CLASSES; c++) begin
+      unit_credit[c] += credit_late[1][c];
+      credit_late[1][c] = credit_late[0][c];
+      credit_late[0][c] = int'(co_is_freed_c[c]);
+    end
     issue_on = 1'b0;
     if (!zero_phase && cycle >= quiet_until && cycle < run_cycles && $urandom_range(99) < 85) begin
       start = $urandom_range(WARP_SLOTS - 1);
@@ -1015,6 +1022,7 @@ module oc_collect_tb;
     init_pending.delete();
     fills_expected = fills_seen;
     foreach (unit_credit[c]) unit_credit[c] = 0;
+    foreach (credit_late[i, c]) credit_late[i][c] = 0;
     for (int w = 0; w < WARP_SLOTS; w++) begin
       warp_reads[w] = 1'b0;
       warp_epoch[w] = warp_epoch[w] + 1'b1;
@@ -1050,6 +1058,7 @@ module oc_collect_tb;
     flushed = 0;
     resets = 0;
     foreach (unit_credit[c]) unit_credit[c] = 0;
+    foreach (credit_late[i, c]) credit_late[i][c] = 0;
     foreach (alu_pipe_valid[i]) alu_pipe_valid[i] = 1'b0;
     foreach (inst_valid[i]) inst_valid[i] = 1'b0;
     for (int w = 0; w < WARP_SLOTS; w++) begin
