@@ -136,12 +136,17 @@ port. The oc_sfu_lane row has no request register in front of it.
 ---------------
 
 The other units were synthesized from a copy of the committed tree at
-commit f20fbfc with their default parameters, except two rows. The second
+commit f20fbfc with their default parameters, except three rows. The second
 oc_issue row is the two-stage issue of commit 5b832ed (``make -C syn synth
 TOP=oc_issue``). Its +214 ps is below the 300 ps margin of section 4. The
 next step is to form each warp's next-PC candidates (pc + 1, target and
 reconvergence PC) in the select stage, so that the issue stage only
-selects among them. The second oc_launch row is from commit cd4a30b, in
+selects among them. The second oc_opcoll row is from commit c0c1deb, in
+which an FP32/INT32 collector unit is reported freed in the cycle before
+its first half (``make -C syn synth TOP=oc_opcoll``). Its worst slack is
+that of the first row, and the early report has no endpoint among the 20
+worst of either report. The issue unit was not changed by it and was not
+synthesized again. The second oc_launch row is from commit cd4a30b, in
 which the descriptor and APB ports open from a flop one cycle after reset
 (``make -C syn synth TOP=oc_launch``). It has no false path on the reset.
 In its netlist ``rst_n`` reaches only the asynchronous reset and set pins
@@ -180,6 +185,10 @@ oc_issue            124,005   +448    +214     picked I-buffer entry through
                                                redirect PC
 oc_opcoll           251,949   +878    +1108    bank arbiter to the ALU request
                                                through dispatch
+oc_opcoll           252,375   +878    +1108    raw: bank arbiter pending bits
+(early ALU report)                             to the register-file read
+                                               address. Buffered: ALU request
+                                               output
 oc_writeback        25,417    +425    +262     ALU response input to the
                                                register-file write data
 oc_l1               104,318   -4088   +448     raw: one OR3 drives 160 bank
