@@ -155,12 +155,13 @@ already keeps a warp that used a collector from issuing again before t + 3.
 Select keeps a credit count per collector class, which starts from the
 units that the collector reports freed after reset (four ALU, one SFU, one
 variant and two load-store units). A pick that needs a collector unit takes a
-credit of its class in the cycle of the pick. The collector registers the
-number of units of each class released in a cycle and reports it in the next
-cycle, and select can take those units in the cycle of the report. A pick
-therefore always finds a unit at the collector. A pick that the issue stage
-drops returns its credit a cycle later. The starvation count restarts when a
-warp issues, not when it is picked, so a dropped pick does not reset it.
+credit of its class in the cycle of the pick, and select can take the units
+reported in a cycle in that same cycle. The pick reaches the collector two
+cycles after the report, and the collector reports a unit only when it is
+free by then (section 4). A pick therefore always finds a unit at the
+collector. A pick that the issue stage drops returns its credit a cycle
+later. The starvation count restarts when a warp issues, not when it is
+picked, so a dropped pick does not reset it.
 
 The issue stage drops a pick whose warp was killed, freed or restarted since
 select. It forms the execution mask from the guard predicate and the top
@@ -275,6 +276,29 @@ instruction and its operands. Each bank has a round-robin arbiter over the
 units' pending reads, so every operand is read exactly once within a bound.
 The two load-store units dispatch in issue order, so a warp's memory
 instructions reach the load-store unit in program order.
+
+A unit is allocated in the cycle in which the issue stage presents its
+instruction. Its reads are granted from the next cycle, the data lands in
+the cycle after each grant, and the unit is ready in the cycle after its
+last operand lands. The FP32/INT32 lanes take the oldest ready unit, lanes 0
+to 15 in one cycle and 16 to 31 in the next, and the unit is released after
+its second half once its reads-done report has gone out. The collector
+reports the units freed per class to select, one cycle after the event that
+frees them.
+
+The SFU, variant and load-store units are reported in the cycle after their
+release. An FP32/INT32 unit is reported before its release, because the
+lanes take a first half whenever a unit is ready and no second half is due.
+When no first half leaves in cycle t, the unit that leaves in t + 1 is the
+oldest one that is ready in t or whose last operand lands in t (a unit
+allocated in t without reads is younger). That unit is counted as freed in
+t and reported in t + 1 if its reads-done report is out by the end of t,
+and it is released in t + 2. A pick made on the report reaches the
+collector in t + 3, the first cycle in which the unit is free. A unit whose
+reads-done report is still waiting in t is reported after its release.
+Without bank conflicts an FP32/INT32 unit is therefore held five cycles per
+instruction instead of seven, and the four units can feed the lanes more
+than one instruction every two cycles.
 
 5 Execution and write-back
 ==========================
