@@ -265,8 +265,9 @@ def main():
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
-    # each mutant build compiles with two threads
-    args.jobs = max(1, min(args.jobs or len(os.sched_getaffinity(0)) // 2, MAX_JOBS))
+    # Each mutant build compiles with two threads. Two mutants at a time keep
+    # two cores busy while one of them verilates or runs its test.
+    args.jobs = max(1, min(args.jobs or max(2, len(os.sched_getaffinity(0)) // 2), MAX_JOBS))
     args.rev = subprocess.run(["git", "rev-parse", args.rev], check=True, capture_output=True,
                               text=True).stdout.strip()
     args.work = os.path.abspath(args.work)

@@ -7,8 +7,14 @@ case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/
 TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
 # The three configurations build side by side, so each takes half the cores
 TB_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+# The code that runs once at start-up (Verilator's slow files) is compiled at
+# -O0, which takes a third of the time of -O1 there. The cases run the fast
+# files, which stay at -O1. A fixed number of output groups keeps a build
+# with one job from compiling the whole testbench as a single file.
+TB_GROUPS ?= 8
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -CFLAGS -O1
+             --x-assign unique --x-initial unique --output-groups $(TB_GROUPS) \
+             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
 $(BUILD)/tb/full-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null)

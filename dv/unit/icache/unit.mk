@@ -39,22 +39,30 @@ $(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*
 	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_fetch_tb -GSUBCORES=1 -GWARPS=8 \
 	  --Mdir $(ICACHE_BUILD)/fetch1 $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
-.PHONY: test-icache
-test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch_tb \
-             $(ICACHE_BUILD)/cache1/Voc_icache_tb $(ICACHE_BUILD)/fetch1/Voc_fetch_tb
+# One testbench after the other, so a failure skips the builds that follow
+.PHONY: test-icache test-icache-cache test-icache-fetch test-icache-cache1 test-icache-fetch1
+test-icache: test-icache-cache test-icache-fetch test-icache-cache1 test-icache-fetch1
+
+test-icache-cache test-icache-cache1: test-icache-%: $(ICACHE_BUILD)/%/Voc_icache_tb
 	for seed in $(ICACHE_SEEDS); do \
-	  $(ICACHE_BUILD)/cache/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(ICACHE_BUILD)/$*/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +cycles=$(ICACHE_CYCLES) || exit 1; \
+	done
+
+test-icache-fetch: $(ICACHE_BUILD)/fetch/Voc_fetch_tb
+	for seed in $(ICACHE_SEEDS); do \
 	  for lag in 0 1; do \
 	    $(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      +cycles=$(FETCH_CYCLES) +free_lag=$$lag || exit 1; \
 	  done; \
-	  $(ICACHE_BUILD)/cache1/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +cycles=$(ICACHE_CYCLES) || exit 1; \
-	  $(ICACHE_BUILD)/fetch1/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +cycles=$(FETCH_CYCLES) +free_lag=1 || exit 1; \
 	done
 	$(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+1 \
 	  +cycles=20000 +perf=1 +free_lag=1
+
+test-icache-fetch1: $(ICACHE_BUILD)/fetch1/Voc_fetch_tb
+	for seed in $(ICACHE_SEEDS); do \
+	  $(ICACHE_BUILD)/fetch1/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +cycles=$(FETCH_CYCLES) +free_lag=1 || exit 1; \
+	done
 
 UNIT_TESTS += test-icache

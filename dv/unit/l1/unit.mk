@@ -7,8 +7,11 @@ L1_BUILD := $(BUILD)/unit/l1
 L1_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
             -F rtl/l1/oc_l1.f rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv \
             rtl/chk/oc_common_bind.sv -F rtl/chk/oc_l1_chk.f
+# The runs need optimized code, at -O1, which compiles in about half the
+# time of Verilator's default -Os.
 L1_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-            -x-assign unique -x-initial unique
+            -x-assign unique -x-initial unique \
+            -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 L1_SEEDS := 1 2
 L1_SIZES := 128 64
 

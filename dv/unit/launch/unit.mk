@@ -5,8 +5,10 @@
 LAUNCH_TB_DIR  := dv/unit/launch
 LAUNCH_BUILD   ?= $(BUILD)/unit/launch
 LAUNCH_SEEDS   ?= 1 2 3
+# The C++ compile takes most of the test's time, so the generated code is
+# compiled without optimization.
 LAUNCH_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                  --x-assign unique --x-initial unique -CFLAGS -O1
+                  --x-assign unique --x-initial unique -CFLAGS -O0
 LAUNCH_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/launch/oc_launch.f \
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
                   -F rtl/chk/oc_launch_chk.f
@@ -25,15 +27,17 @@ $(LAUNCH_BUILD)/pnr/Voc_launch_tb: $(LAUNCH_DEPS)
 	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
 	  -I$(LAUNCH_TB_DIR) $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_tb.sv
 
-.PHONY: test-launch
-test-launch: $(LAUNCH_BUILD)/full/Voc_launch_tb $(LAUNCH_BUILD)/pnr/Voc_launch_tb
-	for config in full pnr; do \
-	  for seed in $(LAUNCH_SEEDS); do \
-	    $(LAUNCH_BUILD)/$$config/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed >$(LAUNCH_BUILD)/$$config/seed$$seed.log; \
-	    grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/$$config/seed$$seed.log | tail -5; \
-	    grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/$$config/seed$$seed.log || exit 1; \
-	  done; \
+# One configuration after the other, so a failure in the first skips the
+# second build
+.PHONY: test-launch test-launch-full test-launch-pnr
+test-launch: test-launch-full test-launch-pnr
+
+test-launch-full test-launch-pnr: test-launch-%: $(LAUNCH_BUILD)/%/Voc_launch_tb
+	for seed in $(LAUNCH_SEEDS); do \
+	  $(LAUNCH_BUILD)/$*/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed >$(LAUNCH_BUILD)/$*/seed$$seed.log; \
+	  grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/$*/seed$$seed.log | tail -5; \
+	  grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/$*/seed$$seed.log || exit 1; \
 	done
 
 UNIT_TESTS += test-launch
@@ -62,16 +66,16 @@ $(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
 	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
 	  $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv
 
-.PHONY: test-launch-reset
-test-launch-reset: $(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb \
-                   $(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb
-	for config in full pnr; do \
-	  for seed in $(LAUNCH_SEEDS); do \
-	    $(LAUNCH_BUILD)/reset-$$config/Voc_launch_reset_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed >$(LAUNCH_BUILD)/reset-$$config/seed$$seed.log; \
-	    grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log | tail -5; \
-	    grep -q "^PASS oc_launch_reset_tb" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log || exit 1; \
-	  done; \
+.PHONY: test-launch-reset test-launch-reset-full test-launch-reset-pnr
+test-launch-reset: test-launch-reset-full test-launch-reset-pnr
+
+test-launch-reset-full test-launch-reset-pnr: test-launch-reset-%: \
+    $(LAUNCH_BUILD)/reset-%/Voc_launch_reset_tb
+	for seed in $(LAUNCH_SEEDS); do \
+	  $(LAUNCH_BUILD)/reset-$*/Voc_launch_reset_tb +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +seed=$$seed >$(LAUNCH_BUILD)/reset-$*/seed$$seed.log; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/reset-$*/seed$$seed.log | tail -5; \
+	  grep -q "^PASS oc_launch_reset_tb" $(LAUNCH_BUILD)/reset-$*/seed$$seed.log || exit 1; \
 	done
 
 UNIT_TESTS += test-launch-reset
