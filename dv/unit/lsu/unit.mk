@@ -7,11 +7,8 @@ LSU_BUILD := $(BUILD)/unit/lsu
 LSU_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macros.f \
              -F rtl/lsu/oc_lsu.f -F rtl/chk/oc_lsu_chk.f \
              rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv
-# The runs need optimized code, at -O1, which compiles in about half the
-# time of Verilator's default -Os.
 LSU_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-             -x-assign unique -x-initial unique \
-             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+             -x-assign unique -x-initial unique
 LSU_SEEDS := 1 2 3
 
 UNIT_TESTS += test-lsu
