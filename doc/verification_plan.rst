@@ -173,31 +173,94 @@ formal-l1``) when each was run alone.
 2.3 CI time
 -----------
 
-The times of two clean-clone runs of ``bash .ci/run`` with an empty home
-folder are given in the following table, in seconds from the start of the
-run as ``.ci/run`` prints them. The six-core run was pinned with ``taskset
--c 2-7`` at the landed revision. The two-core run was pinned with ``taskset
--c 0,1`` (nproc reports 2) at revision 3e618ee, which differs from the landed
-one in the load-store unit's return path only. Both ran at the same time
-beside other builds, so the figures are upper bounds. The previous CI run,
-without the proofs and the mutants, took 990 s on eight cores.
+CI must stay well inside its 120-minute limit on a machine with two cores.
+Nearly all of its time is the C++ compile of Verilator's output, and the
+optimization level decides most of it. The compile of single generated
+files, one core each, is given in the following table in seconds of CPU
+time.
 
-============== ============================ =====================================
-Step           6 cores, landed revision     2 cores, revision 3e618ee
-============== ============================ =====================================
-lint           316 s                        444 s
-elab           771 s                        1,475 s
-formal         755 s                        1,469 s
-test           2,382 s, 83 passed and 7     3,716 s (two failures of that
-               known failures               revision's return path)
-mutants        28 killed, 1 survived and    6 of 30 done at 3,960 s, one at
-               waived at 2,500 s, one still a time after the unit tests
-               running
-============== ============================ =====================================
+=============================== ======== ======== ======== ========
+File                            Size     -O0      -O1      -Os
+=============================== ======== ======== ======== ========
+top-level testbench, fast code  3.3 MB   9        23       116
+top-level testbench, slow code  3.6 MB   7        21       37
+L1 testbench, fast code         1.8 MB   6        24       47
+load-store testbench, fast code 3.8 MB   not run  115      104
+=============================== ======== ======== ======== ========
 
-Neither aim is met. Lint, elab and test take well over ten minutes, and
-the whole run takes over half an hour. Nearly all of the time is the C++
-compile of the testbenches (section 2.2).
+Verilator writes 118 MB of C++ for the full-compute testbench, 77 MB of it
+fast code and 43 MB slow code (the code that runs once at start-up), in 108
+s. The launch unit testbench (full configuration) built in 184 s of CPU time
+at -O1 and ran seed 1 in 0.5 s. At -O0 it built in 82 s and ran in 4.1 s.
+``make lint-compute`` took 82 s, 80 s of it in Verilator. ``make
+elab-compute`` took 316 s and 4.2 GB, 184 s of it in Yosys's check pass.
+
+A one-line mutant renumbers Verilator's temporaries, so every file of a
+testbench that contains the mutated module is compiled again. ccache still
+serves the testbenches that do not contain it, and an unchanged copy under
+``build/mutants`` found all 17 objects of test-sfu in the cache.
+
+The following changes were made from these figures:
+
+- The top-level testbench compiles its slow code at -O0 and its fast code
+  at -O1, in 8 output groups. With one build job Verilator otherwise writes
+  the whole testbench as one fast and one slow file.
+- The launch unit tests compile at -O0, like most unit tests, and the L1
+  tests at -O1 instead of -Os. test-lsu keeps -Os.
+- test-launch, test-launch-reset and test-icache build and run one
+  testbench after the other, so a killed mutant skips the builds that
+  follow. ``make mutants MUTANT_IDS="M05 M03"`` killed each after one
+  build, in 153 s and 73 s, two at a time on two cores.
+- Lint, elab and the proofs run one after the other, beside make test.
+  Below four cores the two builds are elaborated in turn, to keep Yosys's
+  4.2 GB per build clear of the testbench compiles.
+- Two mutants run at a time on two cores, so one verilates or runs its test
+  while the other compiles.
+
+Module inlining off (``-fno-inline``) cut the top-level testbench's C++ to
+93 MB, but that build was neither compiled nor run, so it is not used.
+Elab is unchanged. Checking each module alone would miss loops across
+modules, and removing unused cells before the check can remove a loop that
+drives nothing.
+
+The CI runs are given in the following table, in seconds from the start of
+the run. They are clean clones with an empty home folder, and each shared
+the machine with other builds at load averages of 13 to 34 on eight cores,
+so every figure is an upper bound. The six-core run was ``bash .ci/run``
+under ``taskset -c 2-7`` at the landed revision of the previous round, and
+the first two-core run was ``bash .ci/run`` under ``taskset -c 0,1`` at
+revision 3e618ee (nproc reports 2), before the changes above. The last
+column ran the steps of ``bash .ci/run`` under ``taskset -c 0,1`` with the
+changes, without the top-level testbenches and cases.
+
+============== ==================== ==================== ====================
+Step           6 cores, previous    2 cores, 3e618ee     2 cores, changes,
+                                                         no top level
+============== ==================== ==================== ====================
+lint           316 s                444 s                358 s
+elab           771 s                1,475 s              1,938 s (after lint)
+formal         755 s                1,469 s              2,325 s (after elab)
+test           2,382 s, 83 passed   3,716 s, two         1,956 s, unit tests
+               and 7 known          failures of that     only, 13 passed and
+               failures             revision             test-l1-rate (K5)
+mutants        28 killed and M06    6 of 30 done at      29 killed and M06
+               waived at 2,500 s,   3,960 s              waived at 3,418 s,
+               one still running                         1,461 s of mutants
+============== ==================== ==================== ====================
+
+In the last column the 30 mutants took 1,461 s, two at a time. The
+slowest kills were M26 (test-lsu, 666 s) and M27 (test-l1, 635 s at -O1).
+The survivor M06 ran the whole of test-icache in 159 s.
+
+The top-level testbenches were not built or run in that run. From the file
+figures above, a
+full testbench at the new levels needs about 700 s of CPU time (85 s in
+Verilator, 540 s of fast code at -O1 and 85 s of slow code at -O0), against
+about 870 s before. The three builds and the top-level cases therefore add
+about 2,900 s of CPU time, which would bring the two-core run to about 81
+minutes. That total is an estimate and has not been measured. On two cores
+neither aim is met, ten minutes for lint, elab and test or half an hour for
+the whole run, and elab alone takes over five minutes per build.
 
 3 Fault causes at the top level
 ===============================
