@@ -252,15 +252,16 @@ In the last column the 30 mutants took 1,461 s, two at a time. The
 slowest kills were M26 (test-lsu, 666 s) and M27 (test-l1, 635 s at -O1).
 The survivor M06 ran the whole of test-icache in 159 s.
 
-The top-level testbenches were not built or run in that run. From the file
-figures above, a
-full testbench at the new levels needs about 700 s of CPU time (85 s in
-Verilator, 540 s of fast code at -O1 and 85 s of slow code at -O0), against
-about 870 s before. The three builds and the top-level cases therefore add
+The top-level testbenches were not built or run in that run. The
+full-compute testbench at the new levels, built alone with one job under
+``taskset -c 2,3`` (``make build/tb/full-compute/Voc_tb_top TB_JOBS=1``),
+took 685 s and 683 s of CPU time, 80 s of it in Verilator, with a peak of
+2.1 GB. From the file figures above the same build at the old levels needs
+about 870 s of CPU time. The three builds and the top-level cases add
 about 2,900 s of CPU time, which would bring the two-core run to about 81
 minutes. That total is an estimate and has not been measured. On two cores
-neither aim is met, ten minutes for lint, elab and test or half an hour for
-the whole run, and elab alone takes over five minutes per build.
+neither aim is met, ten minutes for lint, elab and test or half an hour
+for the whole run, and elab alone takes over five minutes per build.
 
 3 Fault causes at the top level
 ===============================
