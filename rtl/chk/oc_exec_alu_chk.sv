@@ -39,6 +39,15 @@ module oc_exec_alu_chk
       co_alu_req_valid_c
   ));
 
+  // ---- lane selects ----
+  for (genvar lane = 0; lane < OC_HALF_LANES; lane++) begin : g_sel
+    a_sel_decoded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      co_alu_req_valid_c |-> co_alu_req_c.sel[lane] == oc_alu_decode(
+        co_alu_req_c.opcode
+    ));
+  end
+
   // ---- payload known ----
   a_req_known :
   assert property (@(posedge clk) disable iff (!rst_n) co_alu_req_valid_c |-> !$isunknown(

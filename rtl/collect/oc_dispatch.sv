@@ -56,6 +56,7 @@ module oc_dispatch
   oc_warp_data_t                                      alu_a_c;
   oc_warp_data_t                                      alu_b_c;
   oc_warp_data_t                                      alu_c_c;
+  oc_alu_sel_t   [CU_ALU_UNITS-1:0]                   alu_decode_c;
 
   assign alu_ready_c = cu_ready_c[CU_ALU_BASE+:CU_ALU_UNITS];
 
@@ -82,6 +83,12 @@ module oc_dispatch
   assign alu_b_c            = cu_operand_q[CU_ALU_BASE+32'(alu_sel_c)][SLOT_B];
   assign alu_c_c            = cu_operand_q[CU_ALU_BASE+32'(alu_sel_c)][SLOT_C];
 
+  // The lane selects are decoded from each unit's own instruction register, beside the pick,
+  // so the ALU's first stage starts from select bits instead of an opcode decode.
+  for (genvar unit = 0; unit < CU_ALU_UNITS; unit++) begin : g_alu_decode
+    assign alu_decode_c[unit] = oc_alu_decode(cu_issue_q[CU_ALU_BASE+unit].instr.opcode);
+  end
+
   always_comb begin
     co_alu_req_c          = '0;
     co_alu_req_c.opcode   = alu_issue_c.instr.opcode;
@@ -91,6 +98,7 @@ module oc_dispatch
     co_alu_req_c.last     = alu_half_c;
     co_alu_req_c.mask     = alu_issue_c.exec_mask[alu_half_c*OC_HALF_LANES+:OC_HALF_LANES];
     co_alu_req_c.psel     = alu_issue_c.psel_mask[alu_half_c*OC_HALF_LANES+:OC_HALF_LANES];
+    co_alu_req_c.sel      = {OC_HALF_LANES{alu_decode_c[alu_sel_c]}};
     co_alu_req_c.a        = alu_a_c[alu_half_c*OC_HALF_LANES+:OC_HALF_LANES];
     co_alu_req_c.b        = alu_b_c[alu_half_c*OC_HALF_LANES+:OC_HALF_LANES];
     co_alu_req_c.c        = alu_c_c[alu_half_c*OC_HALF_LANES+:OC_HALF_LANES];

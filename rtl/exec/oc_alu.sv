@@ -59,71 +59,30 @@ module oc_alu
   // Lanes
   // --------------------------------------------------------------------------
 
-  // ---- opcode decode ----
-  // Decoded once for all sixteen lanes, so the opcode's fan-out stays off the
-  // multiplier and addend alignment inputs of every lane.
-  logic sel_fp32_c;
-  logic sel_fp16_c;
-  logic sel_int_c;
-  logic sel_misc_c;
-  logic b_one_c;
-  logic c_from_b_c;
-  logic c_neg_zero_c;
-
-  always_comb begin
-    sel_fp32_c   = 1'b0;
-    sel_fp16_c   = 1'b0;
-    sel_int_c    = 1'b0;
-    sel_misc_c   = 1'b0;
-    b_one_c      = 1'b0;
-    c_from_b_c   = 1'b0;
-    c_neg_zero_c = 1'b0;
-    case (co_alu_req_c.opcode)
-      OC_OP_FADD: begin
-        sel_fp32_c = 1'b1;
-        b_one_c    = 1'b1;
-        c_from_b_c = 1'b1;
-      end
-      OC_OP_HADD2: begin
-        sel_fp16_c = 1'b1;
-        b_one_c    = 1'b1;
-        c_from_b_c = 1'b1;
-      end
-      OC_OP_FMUL: begin
-        sel_fp32_c   = 1'b1;
-        c_neg_zero_c = 1'b1;
-      end
-      OC_OP_HMUL2: begin
-        sel_fp16_c   = 1'b1;
-        c_neg_zero_c = 1'b1;
-      end
-      OC_OP_FFMA: sel_fp32_c = 1'b1;
-      OC_OP_HFMA2: sel_fp16_c = 1'b1;
-      OC_OP_FMIN, OC_OP_FMAX, OC_OP_FSETP, OC_OP_F2I, OC_OP_I2F: sel_misc_c = 1'b1;
-      default: sel_int_c = 1'b1;
-    endcase
-  end
-
   oc_half_data_t lane_result_e4;
   oc_half_mask_t lane_pred_e4;
 
   for (genvar lane = 0; lane < OC_HALF_LANES; lane++) begin : g_lane
-    logic [LANE_IDX_W-1:0] lane_index;
-    logic                  lane_valid;
+    logic        [LANE_IDX_W-1:0] lane_index;
+    logic                         lane_valid;
+    oc_alu_sel_t                  lane_sel;
 
+    // Every lane takes its own copy of the selects to keep each request bit's fan-out near
+    // one lane's operand multiplexers.
     assign lane_index = {co_alu_req_c.half, 4'(lane)};
     assign lane_valid = co_alu_req_valid_c && co_alu_req_c.mask[lane];
+    assign lane_sel   = co_alu_req_c.sel[lane];
 
     oc_alu_lane u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_fp32_valid(lane_valid && sel_fp32_c),
-        .in_fp16_valid(lane_valid && sel_fp16_c),
-        .in_int_valid (lane_valid && sel_int_c),
-        .in_misc_valid(lane_valid && sel_misc_c),
-        .in_b_one     (b_one_c),
-        .in_c_from_b  (c_from_b_c),
-        .in_c_neg_zero(c_neg_zero_c),
+        .in_fp32_valid(lane_valid && lane_sel.fp32),
+        .in_fp16_valid(lane_valid && lane_sel.fp16),
+        .in_int_valid (lane_valid && lane_sel.int32),
+        .in_misc_valid(lane_valid && lane_sel.misc),
+        .in_b_one     (lane_sel.b_one),
+        .in_c_from_b  (lane_sel.c_from_b),
+        .in_c_neg_zero(lane_sel.c_neg_zero),
         .in_opcode    (co_alu_req_c.opcode),
         .in_modifier  (co_alu_req_c.modifier),
         .in_imm       (co_alu_req_c.imm),

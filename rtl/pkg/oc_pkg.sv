@@ -476,19 +476,61 @@ package oc_pkg;
     logic                   pd_wr;
   } oc_wb_tag_t;
 
+  // Lane operation select, decoded from the opcode before dispatch
+  typedef struct packed {
+    logic fp32;
+    logic fp16;
+    logic int32;
+    logic misc;
+    logic b_one;       // FADD, HADD2: a * 1 + b
+    logic c_from_b;
+    logic c_neg_zero;  // FMUL, HMUL2: a * b + (-0)
+  } oc_alu_sel_t;
+
+  function automatic oc_alu_sel_t oc_alu_decode(oc_opcode_e op);
+    oc_alu_sel_t sel;
+    sel = '0;
+    case (op)
+      OC_OP_FADD: begin
+        sel.fp32     = 1'b1;
+        sel.b_one    = 1'b1;
+        sel.c_from_b = 1'b1;
+      end
+      OC_OP_HADD2: begin
+        sel.fp16     = 1'b1;
+        sel.b_one    = 1'b1;
+        sel.c_from_b = 1'b1;
+      end
+      OC_OP_FMUL: begin
+        sel.fp32       = 1'b1;
+        sel.c_neg_zero = 1'b1;
+      end
+      OC_OP_HMUL2: begin
+        sel.fp16       = 1'b1;
+        sel.c_neg_zero = 1'b1;
+      end
+      OC_OP_FFMA: sel.fp32 = 1'b1;
+      OC_OP_HFMA2: sel.fp16 = 1'b1;
+      OC_OP_FMIN, OC_OP_FMAX, OC_OP_FSETP, OC_OP_F2I, OC_OP_I2F: sel.misc = 1'b1;
+      default: sel.int32 = 1'b1;
+    endcase
+    return sel;
+  endfunction
+
   // Half warp into the FP32/INT32 lanes
   typedef struct packed {
-    oc_opcode_e    opcode;
-    logic [3:0]    modifier;
-    logic [31:0]   imm;
-    logic          half;      // 0: lanes 0-15, 1: lanes 16-31
-    logic          last;
-    oc_half_mask_t mask;
-    oc_half_mask_t psel;
-    oc_half_data_t a;
-    oc_half_data_t b;
-    oc_half_data_t c;
-    oc_wb_tag_t    tag;
+    oc_opcode_e                      opcode;
+    logic [3:0]                      modifier;
+    logic [31:0]                     imm;
+    logic                            half;      // 0: lanes 0-15, 1: lanes 16-31
+    logic                            last;
+    oc_half_mask_t                   mask;
+    oc_half_mask_t                   psel;
+    oc_alu_sel_t [OC_HALF_LANES-1:0] sel;       // one copy per lane
+    oc_half_data_t                   a;
+    oc_half_data_t                   b;
+    oc_half_data_t                   c;
+    oc_wb_tag_t                      tag;
   } oc_alu_req_t;
 
   typedef struct packed {

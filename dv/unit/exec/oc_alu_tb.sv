@@ -166,6 +166,7 @@ module oc_alu_tb
     req.last     <= v.half;
     req.mask     <= v.mask;
     req.psel     <= v.psel;
+    req.sel      <= {OC_HALF_LANES{oc_alu_decode(oc_opcode_e'(v.opcode))}};
     req.a        <= v.a;
     req.b        <= v.b;
     req.c        <= v.c;
