@@ -102,17 +102,21 @@ layout's hold repair.
 -------------------
 
 The execution units were synthesized from the working tree after the first
-round of fixes of section 5. The results are given in the following table.
+round of fixes of section 5. The oc_alu row is from commit e65df10, after the
+second round. The results are given in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
                               (ps)    buffered
                                       (ps)
 =================== ========= ======= ======== =================================
-oc_alu              334,235   +62     -37      request opcode (fanout 175 into
-                                               16 lanes) through the FADD and
-                                               FMUL operand select into the
-                                               stage 1 alignment
+oc_alu              329,604   -22     -289     request opcode (fanout 160)
+                                               through the central opcode
+                                               decode and a buffer tree into
+                                               the FP32 operand select and
+                                               the stage 1 addend alignment
+                                               (raw: the stage 1 multiplier
+                                               rows)
 oc_alu_lane         21,052    +428    +388     opcode to the stage 1 slice
                                                products
 oc_variant          133,590   +112    -72      request opcode through the DADD
@@ -127,6 +131,10 @@ oc_sfu_lane         37,387    +324    +182     24x33 product of the sine and
                                                cosine range reduction from the
                                                lane input, stage c
 =================== ========= ======= ======== =================================
+
+After the first round of section 5, oc_alu had 334,235 cells, +62 ps and
+-37 ps buffered, on the request opcode (fanout 175 into 16 lanes) through the
+FADD and FMUL operand select into the stage 1 alignment.
 
 Before the request register of section 5, oc_sfu had 161,149 cells, +183 ps
 and -36 ps buffered, on the 24x33 product of stage c fed from the request
@@ -242,12 +250,21 @@ the changes below.
   dispatch is unchanged, because the credits are counted inside the unit.
 
 The synthesis runs of oc_alu and of oc_variant (compute) after the second
-round were started from commit 5ccfabf and were stopped during technology
-mapping, after 78 and 66 minutes, without a timing report. No figure for
-the second round exists for either unit, so the table of section 4.1 still
-gives the figures before it, and both units count as missing 400 MHz until
-a run completes. The inference build of oc_variant is not changed by the
-second round and was not synthesized again.
+round were first started from commit 5ccfabf and were stopped during
+technology mapping, after 78 and 66 minutes, without a timing report. No
+figure for the second round exists for oc_variant (compute), so it counts
+as missing 400 MHz until a run completes. The inference build of oc_variant
+is not changed by the second round and was not synthesized again.
+
+oc_alu was synthesized again from commit e65df10, in which it is unchanged
+since the second round. It has 329,604 cells, -22 ps and -289 ps buffered,
+so the second round made the buffered figure worse than the -37 ps of the
+first. The worst buffered path starts at an opcode bit of the request
+(500 ps input delay, 160 loads, 356 ps on the port net). It passes through
+the central decode (a NOR2 and an AND5, 262 ps) and a buffer tree of about
+250 ps to lane 1, and then through the FP32 operand select and the
+exponent arithmetic into the stage 1 addend alignment. The central decode
+adds its own depth to the fan-out of the port instead of replacing it.
 
 oc_alu_lane alone was synthesized from the same commit with the new select
 ports. It has 20,879 cells, +576 ps and +523 ps buffered (+428 ps and
