@@ -266,6 +266,19 @@ the central decode (a NOR2 and an AND5, 262 ps) and a buffer tree of about
 exponent arithmetic into the stage 1 addend alignment. The central decode
 adds its own depth to the fan-out of the port instead of replacing it.
 
+A third round took the decode out of oc_alu, with the latency still four
+cycles. The collector decodes the opcode of each FP32/INT32 collector unit
+from that unit's instruction register, beside the oldest-ready pick, and the
+selected decode goes out with the request. The request carries one copy of
+the selects per lane (``oc_alu_sel_t``, four function valids and the three
+operand selects), so a select bit of the request drives only the operand
+multiplexers of one lane. oc_alu itself decodes nothing. The opcode still
+reaches the INT32 and other FP32 units, which do not feed the multiplier
+or the alignment. The checker requires every copy to equal the decode of
+the opcode. Note that the sixteen copies leave the collector from one
+multiplexer output, so in a synthesis of the whole sub-core their fan-out
+is buffered by the flow and not by the RTL.
+
 oc_alu_lane alone was synthesized from the same commit with the new select
 ports. It has 20,879 cells, +576 ps and +523 ps buffered (+428 ps and
 +388 ps before), and its worst path runs from the b-is-1.0 select input into
