@@ -102,21 +102,21 @@ layout's hold repair.
 -------------------
 
 The execution units were synthesized from the working tree after the first
-round of fixes of section 5. The oc_alu row is from commit e65df10, after the
-second round. The results are given in the following table.
+round of fixes of section 5. The oc_alu row is from commit 071c63b, after the
+third round. The results are given in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
                               (ps)    buffered
                                       (ps)
 =================== ========= ======= ======== =================================
-oc_alu              329,604   -22     -289     request opcode (fanout 160)
-                                               through the central opcode
-                                               decode and a buffer tree into
-                                               the FP32 operand select and
-                                               the stage 1 addend alignment
-                                               (raw: the stage 1 multiplier
-                                               rows)
+oc_alu              329,103   +463    +421     c-is-b select of lane 1 (one
+                                               load at the port) through the
+                                               FP32 operand select and the
+                                               exponent arithmetic into the
+                                               stage 1 addend alignment (raw:
+                                               request modifier, fanout 200,
+                                               into the INT32 stage 1 result)
 oc_alu_lane         21,052    +428    +388     opcode to the stage 1 slice
                                                products
 oc_variant          133,590   +112    -72      request opcode through the DADD
@@ -134,7 +134,9 @@ oc_sfu_lane         37,387    +324    +182     24x33 product of the sine and
 
 After the first round of section 5, oc_alu had 334,235 cells, +62 ps and
 -37 ps buffered, on the request opcode (fanout 175 into 16 lanes) through the
-FADD and FMUL operand select into the stage 1 alignment.
+FADD and FMUL operand select into the stage 1 alignment. After the second
+round (commit e65df10) it had 329,604 cells, -22 ps and -289 ps buffered,
+on the path that section 5 describes.
 
 Before the request register of section 5, oc_sfu had 161,149 cells, +183 ps
 and -36 ps buffered, on the 24x33 product of stage c fed from the request
@@ -266,6 +268,18 @@ the central decode (a NOR2 and an AND5, 262 ps) and a buffer tree of about
 exponent arithmetic into the stage 1 addend alignment. The central decode
 adds its own depth to the fan-out of the port instead of replacing it.
 
+oc_alu_lane alone was synthesized from commit 5ccfabf with the new select
+ports. It has 20,879 cells, +576 ps and +523 ps buffered (+428 ps and
++388 ps before), and its worst path runs from the b-is-1.0 select input into
+the stage 1 addend alignment. This run does not contain the fan-out of the
+selects over sixteen lanes, which only the oc_alu run measures.
+
+One FP64 lane (oc_fma with the parameters of section 3) was synthesized
+from commit 5ccfabf as well. It has 29,937 cells, +159 ps and +48 ps buffered. Its
+inputs are ports with the 500 ps input delay of section 2, whereas in
+oc_variant they now come from the request register, so this is not the
+unit's figure.
+
 A third round took the decode out of oc_alu, with the latency still four
 cycles. The collector decodes the opcode of each FP32/INT32 collector unit
 from that unit's instruction register, beside the oldest-ready pick, and the
@@ -279,17 +293,14 @@ the opcode. Note that the sixteen copies leave the collector from one
 multiplexer output, so in a synthesis of the whole sub-core their fan-out
 is buffered by the flow and not by the RTL.
 
-oc_alu_lane alone was synthesized from the same commit with the new select
-ports. It has 20,879 cells, +576 ps and +523 ps buffered (+428 ps and
-+388 ps before), and its worst path runs from the b-is-1.0 select input into
-the stage 1 addend alignment. This run does not contain the fan-out of the
-selects over sixteen lanes, which only the oc_alu run measures.
-
-One FP64 lane (oc_fma with the parameters of section 3) was synthesized
-from the same commit. It has 29,937 cells, +159 ps and +48 ps buffered. Its
-inputs are ports with the 500 ps input delay of section 2, whereas in
-oc_variant they now come from the request register, so this is not the
-unit's figure.
+oc_alu after the third round (commit 071c63b, ``make -C syn synth
+TOP=oc_alu``) has 329,103 cells, +463 ps and +421 ps buffered, which is
+above the 300 ps margin of section 4. The worst buffered path now starts
+at one lane's own select, which reaches the FP32 operand select of that
+lane 159 ps after the input delay (830 ps from the opcode bit in the
+second round). The worst path before buffering runs from the request
+modifier (200 loads) into the INT32 unit. The FP64 lanes and oc_fma are
+not changed by this round.
 
 6 Layout
 ========
