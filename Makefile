@@ -20,9 +20,26 @@ TEST_PREREQS :=
 TEST_CHAINS  :=
 DURATIONS    := dv/tools/durations.txt
 
+# ---- coverage ----
+# make test builds every testbench with COVERAGE=1. Each run then writes its
+# own file under COVERAGE_DIR, named after its test target, and make coverage
+# merges them. A binary built without coverage ignores the file argument.
+COVERAGE       ?=
+COVERAGE_DIR   := $(BUILD)/coverage
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+coverage_file   = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
+
+# A binary that make keeps depends on this stamp, so turning coverage on or
+# off rebuilds it
+.PHONY: FORCE
+.PRECIOUS: %/coverage_flags.txt
+%/coverage_flags.txt: FORCE
+	@mkdir -p $(@D)
+	@echo '$(COVERAGE_FLAGS)' | cmp -s - $@ || echo '$(COVERAGE_FLAGS)' > $@
+
 # Proofs that finish in a few minutes run in CI
 
-.PHONY: all lint elab test formal model synth pnr clean
+.PHONY: all lint elab test coverage formal model synth pnr clean
 all: lint elab test
 
 # ---- lint ----
@@ -58,9 +75,17 @@ include $(wildcard dv/mutants/mutants.mk)
 
 # The top-level binaries build once, beside the unit tests
 test:
-	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
+	COVERAGE=1 $(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
 	  --summary test --durations $(DURATIONS) --chains "$(TEST_CHAINS)" --prereq "$(TEST_PREREQS)" \
 	  $(UNIT_TESTS) $(TOP_TESTS)
+
+# Status 3 is a figure below the goal, 1 a broken run
+COVERAGE_TESTS ?= $(UNIT_TESTS) $(TOP_TESTS)
+coverage:
+	@rm -f $(COVERAGE_DIR)/status
+	$(PYTHON) dv/tools/coverage.py --dir $(COVERAGE_DIR) --goal 90 \
+	  --scope $(RTL_COMPUTE) $(RTL_INFERENCE) --exclusions dv/coverage/exclusions.txt \
+	  --known dv/known_failures.txt $(COVERAGE_TESTS)
 
 formal:
 	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \

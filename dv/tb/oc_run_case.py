@@ -106,6 +106,7 @@ def main():
     parser.add_argument("case")
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--coverage", default="", help="coverage file that the run writes")
     args = parser.parse_args()
 
     case_dir = os.path.join(args.build, "model", "cases", args.case)
@@ -124,6 +125,11 @@ def main():
         if os.path.exists(os.path.join(case_dir, name)):
             plusargs.append("+%s=%s" % (plusarg, os.path.join(case_dir, name)))
     plusargs += read_lines(os.path.join(case_dir, "plusargs.txt"))
+    if args.coverage:
+        os.makedirs(os.path.dirname(args.coverage), exist_ok=True)
+        if os.path.exists(args.coverage):
+            os.remove(args.coverage)
+        plusargs.append("+verilator+coverage+file+" + args.coverage)
 
     # A stale result file must never be compared
     if os.path.exists(out):

@@ -8,16 +8,18 @@ TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
 # The three configurations build side by side, so each takes half the cores
 TB_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -CFLAGS -O1
+             --x-assign unique --x-initial unique -CFLAGS -O1 $(COVERAGE_FLAGS)
 
 # build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
-$(BUILD)/tb/full-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null)
+$(BUILD)/tb/full-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null) \
+                              $(BUILD)/tb/full-%/coverage_flags.txt
 	@mkdir -p $(BUILD)/tb/full-$*
 	$(VERILATOR) $(TB_VFLAGS) --top-module oc_tb_top -Mdir $(BUILD)/tb/full-$* \
 	  -F rtl/oc_sm_$*.f -F $(SIM_MODELS) -F $(CHECKERS) $(TB_SRCS) >$(BUILD)/tb/full-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb/full-$*/build.log; exit 1)
 
-$(BUILD)/tb/pnr-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null)
+$(BUILD)/tb/pnr-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null) \
+                             $(BUILD)/tb/pnr-%/coverage_flags.txt
 	@mkdir -p $(BUILD)/tb/pnr-$*
 	$(VERILATOR) $(TB_VFLAGS) --top-module oc_tb_top -Mdir $(BUILD)/tb/pnr-$* \
 	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
@@ -34,7 +36,8 @@ tb-build: $(TB_BINS)
 
 .SECONDEXPANSION:
 top-%: $(BUILD)/model/cases/%/expect.txt $$(BUILD)/tb/$$(call case_config,$$*)/Voc_tb_top
-	$(PYTHON) $(TB_DIR)/oc_run_case.py $* --build $(BUILD)
+	$(PYTHON) $(TB_DIR)/oc_run_case.py $* --build $(BUILD) \
+	  --coverage $(COVERAGE_DIR)/top-$*/seed1.dat
 
 # Cases that run for more than a few minutes stay out of make test
 LONG_CASES := $(shell sed 's/\#.*//' dv/tests/long_cases.txt 2>/dev/null)

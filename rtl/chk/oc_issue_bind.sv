@@ -35,6 +35,7 @@ bind oc_simt_stack oc_simt_stack_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .is_ss_op_valid_i   (is_ss_op_valid_i),
+    .is_ss_op_i         (is_ss_op_i),
     .is_ss_op_wslot_i   (is_ss_op_wslot_i),
     .op_split           (op_split),
     .op_active          (op_active),

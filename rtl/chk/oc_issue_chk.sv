@@ -136,4 +136,99 @@ module oc_issue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_lc_fault_valid_i |-> (sc_lc_fault_i.cause != OC_CAUSE_NONE));
 
+  // ---- cover points: every opcode picked for issue ----
+  logic       picked;
+  oc_opcode_e picked_op;
+
+  assign picked    = pick_valid && (pick_instr.cause == OC_CAUSE_NONE);
+  assign picked_op = pick_instr.opcode;
+
+  c_op_nop :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_NOP));
+  c_op_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_EXIT));
+  c_op_bra :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_BRA));
+  c_op_bar :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_BAR));
+  c_op_fence :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FENCE));
+  c_op_mov :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_MOV));
+  c_op_movi :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_MOVI));
+  c_op_s2r :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_S2R));
+  c_op_sel :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_SEL));
+  c_op_iadd :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IADD));
+  c_op_isub :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_ISUB));
+  c_op_imul :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IMUL));
+  c_op_imad :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IMAD));
+  c_op_shl :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_SHL));
+  c_op_shr :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_SHR));
+  c_op_sra :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_SRA));
+  c_op_and :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_AND));
+  c_op_or :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_OR));
+  c_op_xor :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_XOR));
+  c_op_imin :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IMIN));
+  c_op_imax :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IMAX));
+  c_op_isetp :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_ISETP));
+  c_op_fadd :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FADD));
+  c_op_fmul :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FMUL));
+  c_op_ffma :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FFMA));
+  c_op_fmin :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FMIN));
+  c_op_fmax :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FMAX));
+  c_op_fsetp :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_FSETP));
+  c_op_f2i :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_F2I));
+  c_op_i2f :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_I2F));
+  c_op_hadd2 :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_HADD2));
+  c_op_hmul2 :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_HMUL2));
+  c_op_hfma2 :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_HFMA2));
+  c_op_mufu :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_MUFU));
+  c_op_dadd :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_DADD));
+  c_op_dmul :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_DMUL));
+  c_op_dfma :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_DFMA));
+  c_op_idp4a :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_IDP4A));
+  c_op_ld :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_LD));
+  c_op_st :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_ST));
+  c_op_atom :
+  cover property (@(posedge clk) disable iff (!rst_n) picked && (picked_op == OC_OP_ATOM));
+
+  // ---- cover points: barrier ----
+  c_bar_partial_warp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sc_lc_bar_valid_i && (32'(sc_lc_bar_i.threads) < OC_LANES));
+
 endmodule

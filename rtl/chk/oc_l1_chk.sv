@@ -366,4 +366,7 @@ module oc_l1_chk
   c_ready_port :
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
 
+  c_mshr_full :
+  cover property (@(posedge clk) disable iff (!rst_n) m2_valid_q && mshr_full_m2);
+
 endmodule

@@ -134,4 +134,73 @@ module oc_launch_chk
       lc_ic_inval_req_l
   ) |-> lc_l1_inval_req_l);
 
+  // ---- cover points: completions by cause ----
+  oc_done_t  done_beat;
+  logic      done_sent;
+  oc_cause_e fault_cause;
+  oc_cause_e reject_cause;
+
+  assign done_beat = oc_done_t'(m_axis_done_tdata);
+  assign done_sent = m_axis_done_tvalid && m_axis_done_tready;
+  assign fault_cause  = (done_sent && (done_beat.status == OC_DONE_FAULT)) ? done_beat.cause
+                                                                           : OC_CAUSE_NONE;
+  assign reject_cause = (done_sent && (done_beat.status == OC_DONE_REJECTED)) ? done_beat.cause
+                                                                              : OC_CAUSE_NONE;
+
+  c_fault_illegal :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_ILLEGAL);
+  c_fault_reg_range :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_REG_RANGE);
+  c_fault_pc_range :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_PC_RANGE);
+  c_fault_addr_range :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_ADDR_RANGE);
+  c_fault_misaligned :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_MISALIGNED);
+  c_fault_permission :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_PERMISSION);
+  c_fault_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_SLVERR);
+  c_fault_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_DECERR);
+  c_fault_bar_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_BAR_MISMATCH);
+  c_fault_bar_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_BAR_TIMEOUT);
+  c_fault_stack_ovf :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_STACK_OVF);
+  c_fault_killed :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_KILLED);
+  c_fault_atomic :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_cause == OC_CAUSE_ATOMIC);
+
+  c_rej_length :
+  cover property (@(posedge clk) disable iff (!rst_n) reject_cause == OC_CAUSE_REJ_LENGTH);
+  c_rej_field :
+  cover property (@(posedge clk) disable iff (!rst_n) reject_cause == OC_CAUSE_REJ_FIELD);
+  c_rej_capacity :
+  cover property (@(posedge clk) disable iff (!rst_n) reject_cause == OC_CAUSE_REJ_CAPACITY);
+
+  // ---- cover points: zeroing, invalidation and splits ----
+  c_rf_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (lc_sc_rf_zero_valid_l & sc_lc_rf_zero_ready_w) != '0);
+  c_smem_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) lc_l1_zero_valid_l && l1_lc_zero_ready_m);
+  c_l1_inval :
+  cover property (@(posedge clk) disable iff (!rst_n) lc_l1_inval_req_l);
+  c_ic_inval :
+  cover property (@(posedge clk) disable iff (!rst_n) lc_ic_inval_req_l);
+  c_split_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lc_all_cta_cfg_valid_l && (lc_l1_split_l == 2'd1));
+  c_split_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lc_all_cta_cfg_valid_l && (lc_l1_split_l == 2'd2));
+  c_split_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lc_all_cta_cfg_valid_l && (lc_l1_split_l == 2'd3));
+  c_split_change :
+  cover property (@(posedge clk) disable iff (!rst_n) lc_l1_split_l != $past(lc_l1_split_l));
+
 endmodule

@@ -16,6 +16,7 @@ module oc_simt_stack_chk
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      is_ss_op_valid_i,
+    input oc_ss_op_e                                 is_ss_op_i,
     input oc_wslot_t                                 is_ss_op_wslot_i,
     input logic                                      op_split,
     input oc_lane_mask_t                             op_active,
@@ -266,5 +267,24 @@ module oc_simt_stack_chk
     a_spill_busy :
     assert property (@(posedge clk) disable iff (!rst_n) spill_pend_q[w] |-> ss_is_busy_i[w]);
   end
+
+  // ---- cover points: divergence, spill and fill ----
+  logic op_nested;
+
+  assign op_nested = op_active != live_q[is_ss_op_wslot_i];
+
+  c_split :
+  cover property (@(posedge clk) disable iff (!rst_n) is_ss_op_valid_i && op_split);
+  c_split_nested :
+  cover property (@(posedge clk) disable iff (!rst_n) is_ss_op_valid_i && op_split && op_nested);
+  c_exit_divergent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      is_ss_op_valid_i && (is_ss_op_i == SS_OP_EXIT) && op_nested);
+  c_spill :
+  cover property (@(posedge clk) disable iff (!rst_n) is_ss_op_valid_i && op_spill);
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_done);
+  c_kill_in_spill :
+  cover property (@(posedge clk) disable iff (!rst_n) (is_ss_flush_i & spill_pend_q) != '0);
 
 endmodule

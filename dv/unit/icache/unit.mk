@@ -12,29 +12,33 @@ FETCH_CYCLES   ?= 40000
 # compile takes most of the test's time, so the generated code is compiled
 # without optimization.
 ICACHE_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
-                  --x-assign unique --x-initial unique -CFLAGS -O0
+                  --x-assign unique --x-initial unique -CFLAGS -O0 $(COVERAGE_FLAGS)
 ICACHE_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f \
                   -F rtl/macros/oc_macros.f -F rtl/fetch/oc_fetch.f \
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
                   -F rtl/chk/oc_fetch_chk.f
 
-$(ICACHE_BUILD)/cache/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+$(ICACHE_BUILD)/cache/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv \
+  $(ICACHE_BUILD)/cache/coverage_flags.txt
 	@mkdir -p $(dir $@)
 	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_icache_tb --Mdir $(ICACHE_BUILD)/cache \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
 
-$(ICACHE_BUILD)/fetch/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+$(ICACHE_BUILD)/fetch/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv \
+  $(ICACHE_BUILD)/fetch/coverage_flags.txt
 	@mkdir -p $(dir $@)
 	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_fetch_tb --Mdir $(ICACHE_BUILD)/fetch \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
 
 # reduced configuration: one fetch port, eight warp slots
-$(ICACHE_BUILD)/cache1/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+$(ICACHE_BUILD)/cache1/Voc_icache_tb: $(ICACHE_TB_DIR)/oc_icache_tb.sv rtl/fetch/*.sv rtl/chk/*.sv \
+  $(ICACHE_BUILD)/cache1/coverage_flags.txt
 	@mkdir -p $(dir $@)
 	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_icache_tb -GPORTS=1 --Mdir $(ICACHE_BUILD)/cache1 \
 	  $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_icache_tb.sv
 
-$(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv
+$(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*.sv rtl/chk/*.sv \
+  $(ICACHE_BUILD)/fetch1/coverage_flags.txt
 	@mkdir -p $(dir $@)
 	$(or $(VERILATOR),verilator) $(ICACHE_VFLAGS) --top-module oc_fetch_tb -GSUBCORES=1 -GWARPS=8 \
 	  --Mdir $(ICACHE_BUILD)/fetch1 $(ICACHE_SOURCES) $(ICACHE_TB_DIR)/oc_fetch_tb.sv
@@ -42,19 +46,22 @@ $(ICACHE_BUILD)/fetch1/Voc_fetch_tb: $(ICACHE_TB_DIR)/oc_fetch_tb.sv rtl/fetch/*
 .PHONY: test-icache
 test-icache: $(ICACHE_BUILD)/cache/Voc_icache_tb $(ICACHE_BUILD)/fetch/Voc_fetch_tb \
              $(ICACHE_BUILD)/cache1/Voc_icache_tb $(ICACHE_BUILD)/fetch1/Voc_fetch_tb
+	@rm -rf $(COVERAGE_DIR)/test-icache && mkdir -p $(COVERAGE_DIR)/test-icache
 	for seed in $(ICACHE_SEEDS); do \
 	  $(ICACHE_BUILD)/cache/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +cycles=$(ICACHE_CYCLES) || exit 1; \
+	    +cycles=$(ICACHE_CYCLES) $(call coverage_file,test-icache/cache-seed$$seed) || exit 1; \
 	  for lag in 0 1; do \
 	    $(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +cycles=$(FETCH_CYCLES) +free_lag=$$lag || exit 1; \
+	      +cycles=$(FETCH_CYCLES) +free_lag=$$lag \
+	      $(call coverage_file,test-icache/fetch-seed$$seed-lag$$lag) || exit 1; \
 	  done; \
 	  $(ICACHE_BUILD)/cache1/Voc_icache_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +cycles=$(ICACHE_CYCLES) || exit 1; \
+	    +cycles=$(ICACHE_CYCLES) $(call coverage_file,test-icache/cache1-seed$$seed) || exit 1; \
 	  $(ICACHE_BUILD)/fetch1/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +cycles=$(FETCH_CYCLES) +free_lag=1 || exit 1; \
+	    +cycles=$(FETCH_CYCLES) +free_lag=1 $(call coverage_file,test-icache/fetch1-seed$$seed) \
+	    || exit 1; \
 	done
 	$(ICACHE_BUILD)/fetch/Voc_fetch_tb +verilator+rand+reset+2 +verilator+seed+1 \
-	  +cycles=20000 +perf=1 +free_lag=1
+	  +cycles=20000 +perf=1 +free_lag=1 $(call coverage_file,test-icache/fetch-perf)
 
 UNIT_TESTS += test-icache

@@ -8,7 +8,7 @@ L1_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macro
             -F rtl/l1/oc_l1.f rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv \
             rtl/chk/oc_common_bind.sv -F rtl/chk/oc_l1_chk.f
 L1_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-            -x-assign unique -x-initial unique
+            -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 L1_SEEDS := 1 2
 L1_SIZES := 128 64
 
@@ -19,12 +19,13 @@ test-l1: $(addprefix test-l1-kb,$(L1_SIZES))
 
 .PHONY: test-l1 $(addprefix test-l1-kb,$(L1_SIZES))
 $(addprefix test-l1-kb,$(L1_SIZES)): test-l1-kb%:
-	@mkdir -p $(L1_BUILD)/kb$*
+	@mkdir -p $(L1_BUILD)/kb$* $(COVERAGE_DIR)/test-l1
+	@rm -f $(COVERAGE_DIR)/test-l1/kb$*-*.dat
 	$(VERILATOR) $(L1_VLT) --top-module oc_l1_tb -GARRAY_KB=$* -Mdir $(L1_BUILD)/kb$*/obj \
 	  $(L1_RTL) $(L1_DV)/oc_l1_tb.sv
 	@for seed in $(L1_SEEDS); do \
 	  $(L1_BUILD)/kb$*/obj/Voc_l1_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    | tee $(L1_BUILD)/kb$*/seed$$seed.log; \
+	    $(call coverage_file,test-l1/kb$*-seed$$seed) | tee $(L1_BUILD)/kb$*/seed$$seed.log; \
 	  grep -q "^PASS oc_l1_tb" $(L1_BUILD)/kb$*/seed$$seed.log || exit 1; \
 	done
 
@@ -32,6 +33,7 @@ $(addprefix test-l1-kb,$(L1_SIZES)): test-l1-kb%:
 # Its own object folders keep it apart from test-l1 when both run at once.
 .PHONY: test-l1-rate
 test-l1-rate:
+	@rm -rf $(COVERAGE_DIR)/test-l1-rate && mkdir -p $(COVERAGE_DIR)/test-l1-rate
 	@set -e; for kb in $(L1_SIZES); do \
 	  mkdir -p $(L1_BUILD)/rate-kb$$kb; \
 	  $(VERILATOR) $(L1_VLT) --top-module oc_l1_tb -GARRAY_KB=$$kb -Mdir $(L1_BUILD)/rate-kb$$kb/obj \
@@ -39,6 +41,7 @@ test-l1-rate:
 	done
 	@fail=0; for kb in $(L1_SIZES); do for seed in $(L1_SEEDS); do \
 	  $(L1_BUILD)/rate-kb$$kb/obj/Voc_l1_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +rate_check | tee $(L1_BUILD)/rate-kb$$kb/seed$$seed.log | grep "acceptance"; \
+	    +rate_check $(call coverage_file,test-l1-rate/kb$$kb-seed$$seed) \
+	    | tee $(L1_BUILD)/rate-kb$$kb/seed$$seed.log | grep "acceptance"; \
 	  grep -q "^PASS oc_l1_tb" $(L1_BUILD)/rate-kb$$kb/seed$$seed.log || fail=1; \
 	done; done; exit $$fail

@@ -6,7 +6,7 @@ LAUNCH_TB_DIR  := dv/unit/launch
 LAUNCH_BUILD   ?= $(BUILD)/unit/launch
 LAUNCH_SEEDS   ?= 1 2 3
 LAUNCH_VFLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                  --x-assign unique --x-initial unique -CFLAGS -O1
+                  --x-assign unique --x-initial unique -CFLAGS -O1 $(COVERAGE_FLAGS)
 LAUNCH_SOURCES := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/launch/oc_launch.f \
                   rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv \
                   -F rtl/chk/oc_launch_chk.f
@@ -14,12 +14,12 @@ LAUNCH_DEPS    := $(LAUNCH_TB_DIR)/oc_launch_tb.sv $(LAUNCH_TB_DIR)/oc_launch_tb
                   rtl/launch/*.sv rtl/chk/oc_launch*.sv
 
 # full configuration and the reduced layout configuration
-$(LAUNCH_BUILD)/full/Voc_launch_tb: $(LAUNCH_DEPS)
+$(LAUNCH_BUILD)/full/Voc_launch_tb: $(LAUNCH_DEPS) $(LAUNCH_BUILD)/full/coverage_flags.txt
 	@mkdir -p $(LAUNCH_BUILD)/full
 	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_tb --Mdir $(LAUNCH_BUILD)/full \
 	  -I$(LAUNCH_TB_DIR) $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_tb.sv
 
-$(LAUNCH_BUILD)/pnr/Voc_launch_tb: $(LAUNCH_DEPS)
+$(LAUNCH_BUILD)/pnr/Voc_launch_tb: $(LAUNCH_DEPS) $(LAUNCH_BUILD)/pnr/coverage_flags.txt
 	@mkdir -p $(LAUNCH_BUILD)/pnr
 	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_tb --Mdir $(LAUNCH_BUILD)/pnr \
 	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
@@ -27,10 +27,12 @@ $(LAUNCH_BUILD)/pnr/Voc_launch_tb: $(LAUNCH_DEPS)
 
 .PHONY: test-launch
 test-launch: $(LAUNCH_BUILD)/full/Voc_launch_tb $(LAUNCH_BUILD)/pnr/Voc_launch_tb
+	@rm -rf $(COVERAGE_DIR)/test-launch && mkdir -p $(COVERAGE_DIR)/test-launch
 	for config in full pnr; do \
 	  for seed in $(LAUNCH_SEEDS); do \
 	    $(LAUNCH_BUILD)/$$config/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed >$(LAUNCH_BUILD)/$$config/seed$$seed.log; \
+	      +seed=$$seed $(call coverage_file,test-launch/$$config-seed$$seed) \
+	      >$(LAUNCH_BUILD)/$$config/seed$$seed.log; \
 	    grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/$$config/seed$$seed.log | tail -5; \
 	    grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/$$config/seed$$seed.log || exit 1; \
 	  done; \
@@ -41,8 +43,11 @@ UNIT_TESTS += test-launch
 # A kill while warps wait at a barrier, then the same barrier in the next CTA
 .PHONY: test-launch-barrier-kill
 test-launch-barrier-kill: $(LAUNCH_BUILD)/full/Voc_launch_tb
+	@rm -rf $(COVERAGE_DIR)/test-launch-barrier-kill
+	@mkdir -p $(COVERAGE_DIR)/test-launch-barrier-kill
 	$(LAUNCH_BUILD)/full/Voc_launch_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
-	  +kill_at_barrier >$(LAUNCH_BUILD)/full/barrier_kill.log; \
+	  +kill_at_barrier $(call coverage_file,test-launch-barrier-kill/seed1) \
+	  >$(LAUNCH_BUILD)/full/barrier_kill.log; \
 	grep -E "^(PASS|FAIL|ERROR|drain)" $(LAUNCH_BUILD)/full/barrier_kill.log | tail -5; \
 	grep -q "^PASS oc_launch_tb" $(LAUNCH_BUILD)/full/barrier_kill.log
 
@@ -51,12 +56,14 @@ UNIT_TESTS += test-launch-barrier-kill
 # Reset inside a descriptor and an APB transfer, then the first cycle after it
 LAUNCH_RESET_DEPS := $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv rtl/launch/*.sv rtl/chk/oc_launch*.sv
 
-$(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
+$(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS) \
+                                                 $(LAUNCH_BUILD)/reset-full/coverage_flags.txt
 	@mkdir -p $(LAUNCH_BUILD)/reset-full
 	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_reset_tb --Mdir $(LAUNCH_BUILD)/reset-full \
 	  $(LAUNCH_SOURCES) $(LAUNCH_TB_DIR)/oc_launch_reset_tb.sv
 
-$(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
+$(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS) \
+                                                $(LAUNCH_BUILD)/reset-pnr/coverage_flags.txt
 	@mkdir -p $(LAUNCH_BUILD)/reset-pnr
 	verilator $(LAUNCH_VFLAGS) --top-module oc_launch_reset_tb --Mdir $(LAUNCH_BUILD)/reset-pnr \
 	  -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64 \
@@ -65,10 +72,13 @@ $(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb: $(LAUNCH_RESET_DEPS)
 .PHONY: test-launch-reset
 test-launch-reset: $(LAUNCH_BUILD)/reset-full/Voc_launch_reset_tb \
                    $(LAUNCH_BUILD)/reset-pnr/Voc_launch_reset_tb
+	@rm -rf $(COVERAGE_DIR)/test-launch-reset && mkdir -p $(COVERAGE_DIR)/test-launch-reset
 	for config in full pnr; do \
 	  for seed in $(LAUNCH_SEEDS); do \
 	    $(LAUNCH_BUILD)/reset-$$config/Voc_launch_reset_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed >$(LAUNCH_BUILD)/reset-$$config/seed$$seed.log; \
+	      +verilator+seed+$$seed +seed=$$seed \
+	      $(call coverage_file,test-launch-reset/$$config-seed$$seed) \
+	      >$(LAUNCH_BUILD)/reset-$$config/seed$$seed.log; \
 	    grep -E "^(PASS|FAIL|ERROR)" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log | tail -5; \
 	    grep -q "^PASS oc_launch_reset_tb" $(LAUNCH_BUILD)/reset-$$config/seed$$seed.log || exit 1; \
 	  done; \

@@ -8,7 +8,7 @@ LSU_RTL   := -F rtl/pkg/oc_pkg.f -F rtl/common/oc_common.f -F rtl/macros/oc_macr
              -F rtl/lsu/oc_lsu.f -F rtl/chk/oc_lsu_chk.f \
              rtl/chk/oc_fifo_chk.sv rtl/chk/oc_rr_arb_chk.sv rtl/chk/oc_common_bind.sv
 LSU_VLT   := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-             -x-assign unique -x-initial unique
+             -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 LSU_SEEDS := 1 2 3
 
 UNIT_TESTS += test-lsu
@@ -16,9 +16,10 @@ UNIT_TESTS += test-lsu
 # ---- load-store unit against the L1 stand-in ----
 test-lsu:
 	@mkdir -p $(LSU_BUILD)
+	@rm -rf $(COVERAGE_DIR)/test-lsu && mkdir -p $(COVERAGE_DIR)/test-lsu
 	$(VERILATOR) $(LSU_VLT) --top-module oc_lsu_tb -Mdir $(LSU_BUILD)/obj $(LSU_RTL) $(LSU_DV)/oc_lsu_tb.sv
 	@for seed in $(LSU_SEEDS); do \
 	  $(LSU_BUILD)/obj/Voc_lsu_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    | tee $(LSU_BUILD)/seed$$seed.log; \
+	    $(call coverage_file,test-lsu/seed$$seed) | tee $(LSU_BUILD)/seed$$seed.log; \
 	  grep -q "^PASS oc_lsu_tb" $(LSU_BUILD)/seed$$seed.log || exit 1; \
 	done
