@@ -54,13 +54,16 @@ formal          the SymbiYosys proofs: scoreboard, SIMT stack, operand
                 collector and MSHRs (section 8)
 mutants         the rows of ``dv/mutants/mutants.tsv``, each applied to a copy
                 and run against its unit test (Mutant Testing, section 3)
+coverage        the line and branch coverage of the shipped RTL and the hit
+                count of every cover property, from the files that make test
+                leaves, against a goal of 90% (section 9)
 =============== ================================================================
 
 ``make long`` runs
 the mixed-tenant cases listed in ``dv/tests/long_cases.txt``, ``make rand``
 random kernels beyond the committed seeds, ``make model`` the Murphi models
 of the L1 protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. These
-run outside CI. Coverage is not collected.
+run outside CI.
 
 2.1 CI run
 ----------
@@ -86,6 +89,13 @@ no longer applies and a test that fails unmutated are not counted. CI fails
 when a mutant is not counted, when a survivor has no waiver in
 ``dv/mutants/waivers.tsv``, when the table or the waivers fail the runner's
 checks, and when any other target fails.
+
+make coverage starts when make test has ended and runs beside the mutants.
+It reads the coverage files that make test leaves, so no testbench is built
+twice. The mutant copies are built without coverage, because the mutant
+runner does not pass ``COVERAGE=1``. They therefore find no object of a
+coverage build in the cache, apart from the Verilator runtime files whose
+preprocessed text is the same in both.
 
 Verilator's C++ goes through ccache, with paths hashed relative to the
 clone (``CCACHE_BASEDIR`` and ``CCACHE_NOHASHDIR``). A one-line change to
