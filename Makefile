@@ -79,8 +79,9 @@ test:
 	  --summary test --durations $(DURATIONS) --chains "$(TEST_CHAINS)" --prereq "$(TEST_PREREQS)" \
 	  $(UNIT_TESTS) $(TOP_TESTS)
 
-# Status 3 is a figure below the goal, 1 a broken run
-COVERAGE_TESTS ?= $(UNIT_TESTS) $(TOP_TESTS)
+# Status 3 is a figure below the goal, 1 a broken run. test-model runs the
+# reference model alone, so it writes no coverage file.
+COVERAGE_TESTS ?= $(filter-out test-model,$(UNIT_TESTS)) $(TOP_TESTS)
 coverage:
 	@rm -f $(COVERAGE_DIR)/status
 	$(PYTHON) dv/tools/coverage.py --dir $(COVERAGE_DIR) --goal 90 \

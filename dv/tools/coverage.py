@@ -122,6 +122,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def share(hit, total):
+    return "%.1f%%" % percent(hit, total) if total else "-"
+
+
 def parse_args():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, help="one folder of coverage files per test")
@@ -134,7 +138,6 @@ def parse_args():
 
 
 def main(args):
-
     # Inputs. A known failure that stopped on an assertion wrote no file, so
     # the figures lack its share and can only miss the goal.
     known = set()
@@ -218,9 +221,9 @@ def main(args):
     for unit in sorted(table, key=lambda u: (u == "total", u)):
         line_hit, line_total = table[unit]["line"]
         branch_hit, branch_total = table[unit]["branch"]
-        print("%-10s %9d %9d %7.1f%% %9d %9d %7.1f%%" % (
-            unit, line_total, line_hit, percent(line_hit, line_total), branch_total, branch_hit,
-            percent(branch_hit, branch_total)))
+        print("%-10s %9d %9d %8s %9d %9d %8s" % (
+            unit, line_total, line_hit, share(line_hit, line_total), branch_total, branch_hit,
+            share(branch_hit, branch_total)))
     print("points not hit: %s" % os.path.join(args.dir, "missed.txt"))
 
     # Cover properties of the checkers
@@ -243,12 +246,12 @@ def main(args):
         shortfalls.append("%d known failures wrote no coverage file and are not counted: %s"
                           % (len(missing), " ".join(missing)))
     if never:
-        shortfalls.append("%d cover properties were never hit: %s" % (
-            len(never), ", ".join("%s:%d %s" % key for key in sorted(never))))
+        shortfalls.append("%d of %d cover properties were never hit (count 0 above)"
+                          % (len(never), len(covers)))
     print()
     if not shortfalls:
-        print("coverage goal met: lines %.1f%%, branches %.1f%%, every cover property hit"
-              % (line_figure, branch_figure))
+        print("coverage goal met: lines %.1f%%, branches %.1f%%, %d of %d cover properties hit"
+              % (line_figure, branch_figure, len(covers), len(covers)))
         return MET
     for shortfall in shortfalls:
         print("MISS:", shortfall)
