@@ -481,3 +481,166 @@ buffer, to a depth that holds a spill and the pops after it but not a fill.
 The whole target took 82 s. In an earlier run of the deep and reach sizes,
 with a load average above 30 on the machine, the deep check reached step 20
 after 230 s and the reach run reached the pop of the filled entry after 403 s.
+
+9 Coverage
+==========
+
+make test builds every unit and top-level testbench with Verilator's
+``--coverage-line`` and ``--coverage-user``, because it runs each test
+target with ``COVERAGE=1``. Every simulation writes its own coverage file
+under ``build/coverage/<test target>/``, and a test target removes the files
+of its earlier runs before it starts. A kept binary depends on a stamp of its
+coverage flags, so a change of ``COVERAGE`` rebuilds it. ``make coverage``
+merges the files of every test of make test with ``verilator_coverage`` and
+reports the figures of the shipped RTL, which is the file list of
+``rtl/oc_sm_compute.f`` and ``rtl/oc_sm_inference.f``. The testbenches, the
+checkers and the macro models are not counted. A unit is a folder under
+``rtl/``.
+
+Verilator places a point on every procedural block, case item and branch
+arm (if, else and the two arms of a conditional operator), and each point
+spans a set of source lines. A source line is hit when a point that spans it
+was hit in any instance and any test. A branch arm is counted in the same
+way. Continuous assignments carry no point, and code that no build elaborates
+has none, so neither is in the figures. The points that were not hit are
+listed in ``build/coverage/missed.txt``.
+
+The goal is 90% of the lines and 90% of the branch arms in total, with every
+cover property hit. The exit status of ``dv/tools/coverage.py`` is given in
+the following table. make reports every failing recipe as status 2, so the
+script also writes its status to ``build/coverage/status``, and ``.ci/run``
+keeps that as the result of the coverage step.
+
+====== ===================================================================
+Status Meaning
+====== ===================================================================
+0      goal met
+1      broken run: a test of make test that is not a known failure wrote
+       no coverage file, a file is unreadable or holds a line that is not
+       parsed, verilator_coverage failed, or an exclusion has no reason
+       or excludes nothing
+3      goal missed: a figure is below 90%, a cover property was never hit,
+       or a known failure wrote no coverage file, so its share is missing
+====== ===================================================================
+
+A test that stops on a failed assertion or ``$fatal`` writes no coverage
+file, because Verilator writes the file only at ``$finish``. The known
+failures that fail in this way therefore leave the figures short, and the
+script names them.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line: a source
+file, optionally with a line or a range of lines, and the reason.
+
+9.1 Cost of the coverage flags
+------------------------------
+
+The cost of the flags was measured on two unit testbenches. Each was built
+cold, without ccache, with and without the flags at the same time, while
+other jobs kept the 8-core machine at a load average near 15. The build time
+is Verilator's own figure for translation and C++ compile, and the run time
+is the simulation's wall time. The results are given in the following
+table.
+
+=================== ================= ================= ===================
+Testbench           Generated C++     Build             Runs
+=================== ================= ================= ===================
+test-alu, without   6.0 MB, 19 files  66 s              3.8 s
+test-alu, with      6.9 MB, 25 files  75 s (+13%)       4.7 s
+test-lsu, without   12.1 MB, 35 files 288 s             68 s, three seeds
+test-lsu, with      14.0 MB, 43 files 371 s (+29%)      65 s, three seeds
+=================== ================= ================= ===================
+
+The runs of test-lsu took the same time within the spread that the load
+causes.
+
+The full-compute testbench was built in the same way (``make
+build/tb/full-compute/Voc_tb_top TB_JOBS=2``, without ccache), at different
+times. Without the flags it took 672 s, 67 s in Verilator and 595 s of C++
+compile, at a load average near 12. With the flags Verilator took under two
+minutes, but the C++ compile had not ended after 60 minutes, at load averages
+of 7 to 22. The design is flattened into the testbench, so every instance
+registers its own points, about 84,000 registrations in the slow code and
+40,002 of them in one generated function. The compile that had not ended is
+the group of slow files that holds them, at -O1. Compiling the slow code at
+-O0, or a Verilator configuration that turns coverage off for the testbench
+and the checkers, could shorten it. Neither was tried.
+
+9.2 Cover properties
+--------------------
+
+The cover points of section 6 that a checker can see in one cycle are
+written as cover properties in the checkers, as listed in the following
+table. make coverage prints the hit count of every cover property of the
+checkers, these and the L1 checker's own, summed over every test.
+
+================================================ ============================
+Cover point                                      Cover properties
+================================================ ============================
+every opcode of both builds                      ``c_op_<opcode>``, picked
+                                                 for issue without a fault
+                                                 (``oc_issue_chk``)
+every fault cause                                ``c_fault_<cause>``, a
+                                                 FAULT completion with that
+                                                 cause (``oc_launch_chk``)
+every descriptor rejection                       ``c_rej_length``,
+                                                 ``c_rej_field``,
+                                                 ``c_rej_capacity``
+divergence, nested, EXIT inside divergence       ``c_split``,
+                                                 ``c_split_nested``,
+                                                 ``c_exit_divergent``
+                                                 (``oc_simt_stack_chk``)
+stack at eight entries and overflow              ``c_spill``, ``c_fill``,
+                                                 ``c_fault_stack_ovf``
+barrier by a partial warp                        ``c_bar_partial_warp``
+load miss, store, load on one line               ``c_store_waits``
+                                                 (``oc_l1_chk``)
+64 reads in flight                               ``c_mshr_full``
+registers and shared memory zero at start        ``c_rf_zero``,
+                                                 ``c_smem_zero``
+kill while a spill is in flight                  ``c_kill_in_spill``
+APB kill                                         ``c_fault_killed``
+cache invalidate between launches                ``c_l1_inval``,
+                                                 ``c_ic_inval``
+all L1 splits in both configurations             ``c_split_1`` to
+                                                 ``c_split_3``,
+                                                 ``c_split_change``
+killed target behind a full serve queue          ``c_dead_read``
+================================================ ============================
+
+The other cover points of section 6 are sequences over several units or
+instructions (an ordering case, a retry count, a reset) and are not written
+as properties. They are hit only by the tests that section 6 names.
+
+9.3 Figures
+-----------
+
+The unit tests of make test were run with coverage in one call, ``make
+test JOBS=3 TOP_TESTS= TEST_PREREQS=`` with ccache, while the top-level
+testbenches were still being built. They took 3,727 s at a load average of
+15 to 22, with 13 passed and the known failure test-l1-rate. ``make coverage
+COVERAGE_TESTS=...`` over these 13 targets gave the figures in the following
+table. It reported a miss, because 33 of the 81 cover properties are reached
+only at the top level or were never hit.
+
+========= ============ ============ ============== ==============
+Unit      Lines        Lines hit    Branch arms    Arms hit
+========= ============ ============ ============== ==============
+collect   346          99.7%        92             100.0%
+common    20           100.0%       22             100.0%
+exec      638          99.5%        206            99.5%
+fetch     420          100.0%       156            100.0%
+issue     913          99.0%        244            95.9%
+l1        502          93.0%        214            91.1%
+launch    754          98.7%        242            97.5%
+lsu       564          99.6%        168            98.2%
+pkg       7            71.4%        0              none
+total     4,164        98.5%        1,344          97.1%
+========= ============ ============ ============== ==============
+
+The unit tests do not reach ``rtl/top``, which only the top-level cases run.
+No exclusion is in ``dv/coverage/exclusions.txt``.
+
+The top-level cases with coverage, and make test as a whole, were not run
+at this revision, because the coverage builds of the top-level testbenches
+had not finished. The figure over all of make test is therefore not measured.
+make coverage itself took 1.2 s on the 58 files of the unit tests.

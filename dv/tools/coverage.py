@@ -196,7 +196,7 @@ def main(args):
     points = [(("line", source, number, ""), count) for (source, number), count in lines.items()]
     points += [(("branch", source, number, comment), count)
                for (source, number, column, comment), count in branches.items()]
-    for (kind, source, number, comment), count in sorted(points):
+    for (kind, source, number, comment), count in sorted(points, key=lambda p: p[0][1:3]):
         if excluded(exclusions, source, number):
             continue
         unit = source.split(os.sep)[1] if source.count(os.sep) > 1 else source
