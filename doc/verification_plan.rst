@@ -556,14 +556,20 @@ causes.
 The full-compute testbench was built in the same way (``make
 build/tb/full-compute/Voc_tb_top TB_JOBS=2``, without ccache), at different
 times. Without the flags it took 672 s, 67 s in Verilator and 595 s of C++
-compile, at a load average near 12. With the flags Verilator took under two
-minutes, but the C++ compile had not ended after 60 minutes, at load averages
-of 7 to 22. The design is flattened into the testbench, so every instance
-registers its own points, about 84,000 registrations in the slow code and
-40,002 of them in one generated function. The compile that had not ended is
-the group of slow files that holds them, at -O1. Compiling the slow code at
--O0, or a Verilator configuration that turns coverage off for the testbench
-and the checkers, could shorten it. Neither was tried.
+compile, at a load average near 12. With the flags and every file at -O1,
+Verilator took under two minutes, but the C++ compile had not ended after 65
+minutes, at load averages of 7 to 22, when it was stopped. The full-inference
+build, with ccache, was stopped after 78 minutes in the same state. The design
+is flattened into the testbench, so every instance registers its own points,
+about 84,000 registrations in the slow code and 40,002 of them in one
+generated function. The compile that had not ended was the group of slow
+files that holds them. That group was compiled again by hand at -O0 with the
+same flags otherwise (without the precompiled header) and took 121 s.
+
+A coverage build of a top-level testbench therefore compiles its slow code at
+-O0 and the rest at -O1, where a build without coverage compiles everything at
+-O1. The slow code runs once, at construction. A whole top-level build with
+this setting was not timed at this revision.
 
 9.2 Cover properties
 --------------------
@@ -642,5 +648,6 @@ No exclusion is in ``dv/coverage/exclusions.txt``.
 
 The top-level cases with coverage, and make test as a whole, were not run
 at this revision, because the coverage builds of the top-level testbenches
-had not finished. The figure over all of make test is therefore not measured.
+did not finish in the time available. The figure over all of make test is
+therefore not measured.
 make coverage itself took 1.2 s on the 58 files of the unit tests.

@@ -7,8 +7,12 @@ case_config = $(or $(shell sed -n 's/^config[[:space:]]\+\([a-z-]*\).*/\1/p' dv/
 TB_SRCS   := $(TB_DIR)/oc_tb_axi_mem.sv $(TB_DIR)/oc_tb_top.sv
 # The three configurations build side by side, so each takes half the cores
 TB_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+# With coverage, the slow code registers every point of the flattened design
+# in one function that gcc at -O1 takes over an hour to compile, so the slow
+# code is compiled at -O0 there. It runs once, at construction.
+TB_COPT   := $(if $(COVERAGE_FLAGS),-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0,-CFLAGS -O1)
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -CFLAGS -O1 $(COVERAGE_FLAGS)
+             --x-assign unique --x-initial unique $(TB_COPT) $(COVERAGE_FLAGS)
 
 # build/tb/<config>/Voc_tb_top for config full-compute, full-inference, pnr-compute
 $(BUILD)/tb/full-%/Voc_tb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.f' 2>/dev/null) \
