@@ -568,8 +568,12 @@ same flags otherwise (without the precompiled header) and took 121 s.
 
 A coverage build of a top-level testbench therefore compiles its slow code at
 -O0 and the rest at -O1, where a build without coverage compiles everything at
--O1. The slow code runs once, at construction. A whole top-level build with
-this setting was not timed at this revision.
+-O1. The slow code runs once, at construction. With this setting the
+full-compute build took 509 s, 69 s in Verilator and 429 s of C++ compile, at
+a load average near 8, and generated 158 MB of C++ in 148 files against 118
+MB in 106 files without coverage. The simulation of top-vadd took 1.9 s with
+coverage and 1.1 s without, by Verilator's own figure, each run beside other
+cases.
 
 9.2 Cover properties
 --------------------
@@ -646,8 +650,12 @@ total     4,164        98.5%        1,344          97.1%
 The unit tests do not reach ``rtl/top``, which only the top-level cases run.
 No exclusion is in ``dv/coverage/exclusions.txt``.
 
-The top-level cases with coverage, and make test as a whole, were not run
-at this revision, because the coverage builds of the top-level testbenches
-did not finish in the time available. The figure over all of make test is
-therefore not measured.
+Three top-level cases (vadd, faults and div_loop) were then run with
+coverage on the full-compute testbench built with the setting above. make
+coverage over these and the 13 unit-test targets gave 98.7% of 4,168 lines
+and 97.2% of 1,348 branch arms, with ``rtl/top`` at 1 line and 2 arms. It
+reported a miss, because 25 of the 81 cover properties were never hit: 24
+opcodes and ``c_fault_atomic``, which other top-level cases run. The other
+top-level cases with coverage, and make test as a whole, were not run at this
+revision, so the figure over all of make test is not measured.
 make coverage itself took 1.2 s on the 58 files of the unit tests.
