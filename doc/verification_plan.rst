@@ -653,9 +653,9 @@ No exclusion is in ``dv/coverage/exclusions.txt``.
 Three top-level cases (vadd, faults and div_loop) were then run with
 coverage on the full-compute testbench built with the setting above. make
 coverage over these and the 13 unit-test targets gave 98.7% of 4,168 lines
-and 97.2% of 1,348 branch arms, with ``rtl/top`` at 1 line and 2 arms. It
-reported a miss, because 25 of the 81 cover properties were never hit: 24
-opcodes and ``c_fault_atomic``, which other top-level cases run. The other
+and 97.2% of 1,348 branch arms. It reported a miss, because 25 of the 81
+cover properties were never hit: 24 opcodes and ``c_fault_atomic``, whose
+cases in section 6 were not among the three. The other
 top-level cases with coverage, and make test as a whole, were not run at this
 revision, so the figure over all of make test is not measured.
 make coverage itself took 1.2 s on the 58 files of the unit tests.
