@@ -75,8 +75,8 @@ run outside CI.
 2.1 CI run
 ----------
 
-``.ci/run`` starts lint, elab, the proofs and make test at the same
-time. make test builds the top-level testbench once per configuration (full
+``.ci/run`` starts make test and, beside it, lint, elab and the proofs one
+after the other. make test builds the top-level testbench once per configuration (full
 compute, full inference and pnr compute) and the model beside the unit
 tests, and the top-level cases start when these binaries exist. Among the
 unit tests, and again among the top-level cases, the targets start in order
@@ -87,8 +87,8 @@ random kernels of the ``rand_`` cases come from
 CI runs three seeds per configuration, one more with global atomics and one
 with deep divergence.
 
-The mutants start when the last unit test has ended, one mutant per two
-cores and at most three at a time. They take the unmutated result and time
+The mutants start when the last unit test has ended, two at a time on up to
+five cores, one per two cores above that and at most three at a time. They take the unmutated result and time
 of each unit test from make test, so no unit test runs twice. A mutant is
 killed only when its test fails, through a check, an assertion or the
 testbench's cycle watchdog. A wall-clock time-out, a build error, a row that
@@ -172,12 +172,14 @@ test-icache) are therefore compiled at -O0. At -O0 they passed in 57 s
 test-l1-rate passed at -O0 too, but mutant M27 makes test-l1 wait out its
 drain time-out in every phase. At -O0 that mutant ran for over 20 minutes
 in a loaded run, close to the mutant run's wall-clock limit, so the L1 tests
-keep Verilator's default level. test-lsu,
-whose three runs take 35 s each at -Os and 143 s at -O0 in the comparison
-above, and test-launch keep their levels. A full-compute build with eight groups
-and the slow code at -O0 took 1,190 s with two threads, under a heavier load
-than the 1,105 s above, so no gain was shown and the testbench flags are
-unchanged. The top-level cases stay at -O1, where they run in seconds.
+are compiled at -O1, which takes about half the time of the default -Os.
+test-lsu, whose three runs take 35 s each at -Os and 143 s at -O0 in the
+comparison above, keeps the default level, and test-launch is compiled at
+-O0. A full-compute build with eight groups and the slow code at -O0 took
+1,190 s with two threads, under a heavier load than the 1,105 s above.
+Section 2.3 gives the later measurement with one thread on which the
+testbench's slow code moved to -O0. The top-level cases stay at -O1, where
+they run in seconds.
 
 With the unit tests at -O0, ``make mutants MUTANT_IDS="M13 M15 M19 M21"``
 with the -O0 unit results as its baseline killed all four, in 46 s (M21) to
