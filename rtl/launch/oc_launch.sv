@@ -38,6 +38,10 @@ module oc_launch
     output oc_cta_t lc_all_cta_cfg_slot_l,
     output oc_cta_cfg_t lc_all_cta_cfg_l,
     output logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    output logic [OC_CTA_SLOTS-1:0][OC_WARP_W-1:0] lc_all_rec_warp_l,
+    output oc_seq_t [OC_CTA_SLOTS-1:0] lc_all_rec_seq_l,
+    output logic [OC_CTA_SLOTS-1:0] lc_all_rec_by_seq_l,
+    output logic [OC_CTA_SLOTS-1:0] lc_all_rec_by_any_l,
     output logic [15:0] lc_all_starve_bound_l,
     output logic [7:0] lc_l1_atom_retry_l,
     output logic [NUM_SUBCORES-1:0] lc_sc_warp_init_valid_l,
@@ -393,19 +397,23 @@ module oc_launch
       .WARP_SLOTS  (WARP_SLOTS),
       .NUM_SOURCES (NUM_SOURCES)
   ) u_contain (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .src_valid_l       (src_valid_l),
-      .src_fault_l       (src_fault_l),
-      .ap_ct_kill_valid_l(ap_ct_kill_valid_l),
-      .ap_ct_kill_tag_l  (ap_ct_kill_tag_l),
-      .al_all_state_l    (al_all_state_l),
-      .al_all_tag_l      (al_all_tag_l),
-      .wp_all_cta_warp_l (wp_all_cta_warp_l),
-      .dn_ct_release_l   (dn_al_push_ack_l),
-      .lc_all_kill_l     (lc_all_kill_l),
-      .ct_al_settled_l   (ct_al_settled_l),
-      .ct_dn_record_l    (ct_dn_record_l)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .src_valid_l        (src_valid_l),
+      .src_fault_l        (src_fault_l),
+      .ap_ct_kill_valid_l (ap_ct_kill_valid_l),
+      .ap_ct_kill_tag_l   (ap_ct_kill_tag_l),
+      .al_all_state_l     (al_all_state_l),
+      .al_all_tag_l       (al_all_tag_l),
+      .wp_all_cta_warp_l  (wp_all_cta_warp_l),
+      .dn_ct_release_l    (dn_al_push_ack_l),
+      .lc_all_kill_l      (lc_all_kill_l),
+      .lc_all_rec_warp_l  (lc_all_rec_warp_l),
+      .lc_all_rec_seq_l   (lc_all_rec_seq_l),
+      .lc_all_rec_by_seq_l(lc_all_rec_by_seq_l),
+      .lc_all_rec_by_any_l(lc_all_rec_by_any_l),
+      .ct_al_settled_l    (ct_al_settled_l),
+      .ct_dn_record_l     (ct_dn_record_l)
   );
 
   // ==========================================================================

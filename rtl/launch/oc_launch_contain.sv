@@ -29,9 +29,13 @@ module oc_launch_contain
     input logic          [OC_CTA_SLOTS-1:0]       dn_ct_release_l,
 
     // kill levels and records
-    output logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l,
-    output logic          [OC_CTA_SLOTS-1:0] ct_al_settled_l,
-    output oc_lc_record_t [OC_CTA_SLOTS-1:0] ct_dn_record_l
+    output logic          [OC_CTA_SLOTS-1:0]                lc_all_kill_l,
+    output logic          [OC_CTA_SLOTS-1:0][OC_WARP_W-1:0] lc_all_rec_warp_l,
+    output oc_seq_t       [OC_CTA_SLOTS-1:0]                lc_all_rec_seq_l,
+    output logic          [OC_CTA_SLOTS-1:0]                lc_all_rec_by_seq_l,
+    output logic          [OC_CTA_SLOTS-1:0]                lc_all_rec_by_any_l,
+    output logic          [OC_CTA_SLOTS-1:0]                ct_al_settled_l,
+    output oc_lc_record_t [OC_CTA_SLOTS-1:0]                ct_dn_record_l
 );
 
   localparam int unsigned SETTLE_CYCLES = 3;
@@ -176,6 +180,16 @@ module oc_launch_contain
 
   assign lc_all_kill_l  = killed_q;
   assign ct_dn_record_l = record_q;
+
+  // ---- recorded warp, for the older instructions that must still be checked ----
+  always_comb begin
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      lc_all_rec_warp_l[c]   = rec_key_q[c];
+      lc_all_rec_seq_l[c]    = rec_seq_q[c];
+      lc_all_rec_by_seq_l[c] = (rec_mode_q[c] == OC_REC_SEQ);
+      lc_all_rec_by_any_l[c] = (rec_mode_q[c] == OC_REC_ANY);
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < OC_CTA_SLOTS; c++) ct_al_settled_l[c] = (age_q[c] == 2'(SETTLE_CYCLES));

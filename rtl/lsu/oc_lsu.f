@@ -4,6 +4,7 @@ oc_lsu_cfg.sv
 oc_lsu_agu.sv
 oc_lsu_coalesce.sv
 oc_lsu_l1req.sv
+oc_lsu_drop.sv
 oc_lsu_ldtable.sv
 oc_lsu_return.sv
 oc_lsu_wrtrack.sv

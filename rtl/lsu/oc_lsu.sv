@@ -15,6 +15,10 @@ module oc_lsu
     input oc_cta_t lc_all_cta_cfg_slot_l,
     input oc_cta_cfg_t lc_all_cta_cfg_l,
     input logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input logic [OC_CTA_SLOTS-1:0][OC_WARP_W-1:0] lc_all_rec_warp_l,
+    input oc_seq_t [OC_CTA_SLOTS-1:0] lc_all_rec_seq_l,
+    input logic [OC_CTA_SLOTS-1:0] lc_all_rec_by_seq_l,
+    input logic [OC_CTA_SLOTS-1:0] lc_all_rec_by_any_l,
     input logic [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
     input oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
     output logic [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
@@ -133,21 +137,66 @@ module oc_lsu
   logic                                   at_busy;
   // verilator lint_on UNUSEDSIGNAL
 
+  // ---- kill drop ----
+  localparam int unsigned DROP_SOURCES = 4;
+
+  oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] rec_l;
+  logic                             l1q_ret_own_m5;
+  logic          [             2:0] arb_dr_valid_m1;
+  oc_lsu_drop_t  [             2:0] arb_dr_m1;
+  logic          [             2:0] arb_dr_stall_m1;
+  logic          [             2:0] dr_arb_fire_m1;
+  logic                             agu_dr_valid_m2;
+  oc_lsu_drop_t                     agu_dr_m2;
+  logic                             agu_dr_stall_m2;
+  logic                             dr_agu_fire_m2;
+  logic          [DROP_SOURCES-1:0] src_dr_valid;
+  oc_lsu_drop_t  [DROP_SOURCES-1:0] src_dr;
+  logic          [DROP_SOURCES-1:0] src_dr_stall;
+  logic          [DROP_SOURCES-1:0] dr_src_fire;
+  logic                             dr_ev_valid;
+  oc_sc_t                           dr_ev_sc;
+  oc_mem_event_t                    dr_ev;
+  oc_sc_t                           dr_ret_sc;
+  logic                             dr_ret_fire;
+  oc_ld_rsp_t                       dr_ret;
+  logic                             empty_ret_fire_m5;
+  oc_sc_t                           empty_ret_sc_m5;
+  oc_ld_rsp_t                       empty_ret_m5;
+  logic                             ev_valid_m5;
+  oc_sc_t                           ev_sc_m5;
+  oc_mem_event_t                    ev_m5;
+
   // ==========================================================================
   // m0-m1: arbitration
   // ==========================================================================
+
+  always_comb begin
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      rec_l[c].warp   = lc_all_rec_warp_l[c];
+      rec_l[c].seq    = lc_all_rec_seq_l[c];
+      rec_l[c].by_seq = lc_all_rec_by_seq_l[c];
+      rec_l[c].by_any = lc_all_rec_by_any_l[c];
+    end
+  end
 
   oc_lsu_arb #(
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_arb (
       .clk                (clk),
       .rst_n              (rst_n),
+      .lc_all_kill_l      (lc_all_kill_l),
+      .lc_all_rec_l       (rec_l),
       .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
       .sc_lsu_req_c       (sc_lsu_req_c),
       .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
       .arb_agu_valid_m1   (arb_agu_valid_m1),
       .arb_agu_m1         (arb_agu_m1),
-      .agu_arb_ready_m1   (agu_arb_ready_m1)
+      .agu_arb_ready_m1   (agu_arb_ready_m1),
+      .arb_dr_valid_m1    (arb_dr_valid_m1),
+      .arb_dr_m1          (arb_dr_m1),
+      .arb_dr_stall_m1    (arb_dr_stall_m1),
+      .dr_arb_fire_m1     (dr_arb_fire_m1)
   );
 
   // ==========================================================================
@@ -170,6 +219,8 @@ module oc_lsu
   ) u_agu (
       .clk             (clk),
       .rst_n           (rst_n),
+      .lc_all_kill_l   (lc_all_kill_l),
+      .lc_all_rec_l    (rec_l),
       .arb_agu_valid_m1(arb_agu_valid_m1),
       .arb_agu_m1      (arb_agu_m1),
       .agu_arb_ready_m1(agu_arb_ready_m1),
@@ -178,8 +229,60 @@ module oc_lsu
       .cfg_agu_win_m1  (cfg_agu_win_m1),
       .agu_co_valid_m2 (agu_co_valid_m2),
       .agu_co_m2       (agu_co_m2),
-      .co_agu_ready_m2 (co_agu_ready_m2)
+      .co_agu_ready_m2 (co_agu_ready_m2),
+      .agu_dr_valid_m2 (agu_dr_valid_m2),
+      .agu_dr_m2       (agu_dr_m2),
+      .agu_dr_stall_m2 (agu_dr_stall_m2),
+      .dr_agu_fire_m2  (dr_agu_fire_m2)
   );
+
+  // ==========================================================================
+  // Killed instructions that wait before the coalescer
+  // ==========================================================================
+
+  // Sources oldest first: AGU, arbiter main, skid, port drop register
+  always_comb begin
+    src_dr_valid[0] = agu_dr_valid_m2;
+    src_dr[0]       = agu_dr_m2;
+    src_dr_stall[0] = agu_dr_stall_m2;
+    for (int src = 1; src < DROP_SOURCES; src++) begin
+      src_dr_valid[src] = arb_dr_valid_m1[DROP_SOURCES-1-src];
+      src_dr[src]       = arb_dr_m1[DROP_SOURCES-1-src];
+      src_dr_stall[src] = arb_dr_stall_m1[DROP_SOURCES-1-src];
+    end
+  end
+
+  assign dr_agu_fire_m2 = dr_src_fire[0];
+
+  for (genvar src = 1; src < DROP_SOURCES; src++) begin : g_drop_fire
+    assign dr_arb_fire_m1[DROP_SOURCES-1-src] = dr_src_fire[src];
+  end
+
+  oc_lsu_drop #(
+      .SOURCES(DROP_SOURCES)
+  ) u_drop (
+      .src_dr_valid(src_dr_valid),
+      .src_dr(src_dr),
+      .src_dr_stall(src_dr_stall),
+      .dr_src_fire(dr_src_fire),
+      .l1q_ev_valid_m5(l1q_ev_valid_m5),
+      .dr_ev_valid(dr_ev_valid),
+      .dr_ev_sc(dr_ev_sc),
+      .dr_ev(dr_ev),
+      .l1q_ret_own_m5(l1q_ret_own_m5),
+      .ret_ok_m5(ret_ok_m5),
+      .dr_ret_sc(dr_ret_sc),
+      .dr_ret_fire(dr_ret_fire),
+      .dr_ret(dr_ret)
+  );
+
+  // The stream owns the empty-return and event inputs whenever it uses them.
+  assign empty_ret_fire_m5 = l1q_ret_fire_m5 || dr_ret_fire;
+  assign empty_ret_sc_m5   = l1q_ret_own_m5 ? l1q_ret_sc_m5 : dr_ret_sc;
+  assign empty_ret_m5      = l1q_ret_own_m5 ? l1q_ret_m5 : dr_ret;
+  assign ev_valid_m5       = l1q_ev_valid_m5 || dr_ev_valid;
+  assign ev_sc_m5          = l1q_ev_valid_m5 ? l1q_ev_sc_m5 : dr_ev_sc;
+  assign ev_m5             = l1q_ev_valid_m5 ? l1q_ev_m5 : dr_ev;
 
   // ==========================================================================
   // m3: coalescing and shared passes
@@ -239,6 +342,7 @@ module oc_lsu
       .ret_ok_m5          (ret_ok_m5),
       .l1q_fault_fire_m5  (l1q_fault_fire_m5),
       .l1q_fault_m5       (l1q_fault_m5),
+      .l1q_ret_own_m5     (l1q_ret_own_m5),
       .l1q_ret_fire_m5    (l1q_ret_fire_m5),
       .l1q_ret_sc_m5      (l1q_ret_sc_m5),
       .l1q_ret_m5         (l1q_ret_m5),
@@ -341,9 +445,9 @@ module oc_lsu
       .at_ret_m4             (at_ret_m4),
       .ret_at_ready_m4       (ret_at_ready_m4),
       .ret_ok_m5             (ret_ok_m5),
-      .l1q_ret_fire_m5       (l1q_ret_fire_m5),
-      .l1q_ret_sc_m5         (l1q_ret_sc_m5),
-      .l1q_ret_m5            (l1q_ret_m5),
+      .l1q_ret_fire_m5       (empty_ret_fire_m5),
+      .l1q_ret_sc_m5         (empty_ret_sc_m5),
+      .l1q_ret_m5            (empty_ret_m5),
       .fault_busy_m5         (wt_fault_fire_a),
       .ret_fault_fire_m5     (ret_fault_fire_m5),
       .ret_fault_m5          (ret_fault_m5),
@@ -390,9 +494,9 @@ module oc_lsu
   ) u_event (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .l1q_ev_valid_m5     (l1q_ev_valid_m5),
-      .l1q_ev_sc_m5        (l1q_ev_sc_m5),
-      .l1q_ev_m5           (l1q_ev_m5),
+      .l1q_ev_valid_m5     (ev_valid_m5),
+      .l1q_ev_sc_m5        (ev_sc_m5),
+      .l1q_ev_m5           (ev_m5),
       .wt_ev_valid_a       (wt_ev_valid_a),
       .wt_ev_wslot_a       (wt_ev_wslot_a),
       .ev_wt_pop_a         (ev_wt_pop_a),

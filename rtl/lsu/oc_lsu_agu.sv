@@ -8,20 +8,27 @@ module oc_lsu_agu
 #(
     parameter int unsigned ARRAY_KB = 128
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic         [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  oc_lsu_rec_t  [OC_CTA_SLOTS-1:0] lc_all_rec_l,
     // accepted request
-    input  logic        arb_agu_valid_m1,
-    input  oc_lsu_acc_t arb_agu_m1,
-    output logic        agu_arb_ready_m1,
+    input  logic                            arb_agu_valid_m1,
+    input  oc_lsu_acc_t                     arb_agu_m1,
+    output logic                            agu_arb_ready_m1,
     // window lookup
-    output oc_cta_t     agu_cfg_cta_m1,
-    output oc_space_e   agu_cfg_space_m1,
-    input  oc_lsu_win_t cfg_agu_win_m1,
+    output oc_cta_t                         agu_cfg_cta_m1,
+    output oc_space_e                       agu_cfg_space_m1,
+    input  oc_lsu_win_t                     cfg_agu_win_m1,
     // checked instruction
-    output logic        agu_co_valid_m2,
-    output oc_lsu_chk_t agu_co_m2,
-    input  logic        co_agu_ready_m2
+    output logic                            agu_co_valid_m2,
+    output oc_lsu_chk_t                     agu_co_m2,
+    input  logic                            co_agu_ready_m2,
+    // killed instruction that waits here
+    output logic                            agu_dr_valid_m2,
+    output oc_lsu_drop_t                    agu_dr_m2,
+    output logic                            agu_dr_stall_m2,
+    input  logic                            dr_agu_fire_m2
 );
 
   // Array rows per bank and the offset bits that select one
@@ -62,6 +69,7 @@ module oc_lsu_agu
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m2_q <= 1'b0;
     else if (agu_arb_ready_m1) valid_m2_q <= arb_agu_valid_m1;
+    else if (dr_agu_fire_m2) valid_m2_q <= 1'b0;
   end
 
   // Payload is read only while valid_m2_q is set.
@@ -142,6 +150,26 @@ module oc_lsu_agu
     end
   end
 
+  // ---- kill ----
+  // A killed CTA's instruction makes no access. It goes on only to report
+  // its check fault, when that fault could still replace the record.
+  logic killed_m2;
+  logic checks_m2;
+
+  assign killed_m2 = lc_all_kill_l[acc_m2_q.cta];
+  assign checks_m2 = oc_lsu_kill_checks(
+      lc_all_rec_l[acc_m2_q.cta], acc_m2_q.sc, acc_m2_q.wslot, acc_m2_q.seq
+  );
+
+  assign agu_dr_valid_m2 = valid_m2_q && killed_m2 && (!checks_m2 || (cause_m2 == OC_CAUSE_NONE));
+  assign agu_dr_stall_m2 = !co_agu_ready_m2;
+  assign agu_dr_m2.sc = acc_m2_q.sc;
+  assign agu_dr_m2.wslot = acc_m2_q.wslot;
+  assign agu_dr_m2.load = agu_co_m2.load;
+  assign agu_dr_m2.store = agu_co_m2.store;
+  assign agu_dr_m2.to_stack = agu_co_m2.to_stack;
+  assign agu_dr_m2.tag = acc_m2_q.tag;
+
   // ---- checked instruction ----
   always_comb begin
     agu_co_m2.id.sc         = acc_m2_q.sc;
@@ -164,7 +192,7 @@ module oc_lsu_agu
     agu_co_m2.data          = acc_m2_q.data;
     agu_co_m2.tag           = acc_m2_q.tag;
 
-    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0)) begin
+    if ((cause_m2 != OC_CAUSE_NONE) || (acc_m2_q.mask == '0) || killed_m2) begin
       agu_co_m2.path = LSU_PATH_NONE;
     end else if (win_m2_q.shared_space) begin
       agu_co_m2.path = LSU_PATH_SHARED;

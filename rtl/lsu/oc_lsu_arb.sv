@@ -8,15 +8,43 @@ module oc_lsu_arb
 #(
     parameter int unsigned NUM_SUBCORES = 4
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic        [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
-    input  oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
-    output logic        [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
-    output logic                           arb_agu_valid_m1,
-    output oc_lsu_acc_t                    arb_agu_m1,
-    input  logic                           agu_arb_ready_m1
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic         [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  oc_lsu_rec_t  [OC_CTA_SLOTS-1:0] lc_all_rec_l,
+    input  logic         [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
+    input  oc_lsu_req_t  [NUM_SUBCORES-1:0] sc_lsu_req_c,
+    output logic         [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
+    output logic                            arb_agu_valid_m1,
+    output oc_lsu_acc_t                     arb_agu_m1,
+    input  logic                            agu_arb_ready_m1,
+    // killed instructions that wait here
+    output logic         [             2:0] arb_dr_valid_m1,
+    output oc_lsu_drop_t [             2:0] arb_dr_m1,
+    output logic         [             2:0] arb_dr_stall_m1,
+    input  logic         [             2:0] dr_arb_fire_m1
 );
+
+  localparam int unsigned DROP_PORT = 0;
+  localparam int unsigned DROP_SKID = 1;
+  localparam int unsigned DROP_MAIN = 2;
+
+  function automatic oc_lsu_drop_t drop_of(oc_sc_t sc, oc_wslot_t wslot, oc_mem_op_e op,
+                                           oc_wb_tag_t tag);
+    oc_lsu_drop_t rec;
+    rec.sc       = sc;
+    rec.wslot    = wslot;
+    rec.load     = op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
+    rec.store    = op inside {OC_MEM_STORE, OC_MEM_SPILL};
+    rec.to_stack = op == OC_MEM_FILL;
+    rec.tag      = tag;
+    return rec;
+  endfunction
+
+  // A killed CTA's instruction without a check left to make
+  function automatic logic dead(oc_cta_t cta, oc_sc_t sc, oc_wslot_t wslot, oc_seq_t seq);
+    return lc_all_kill_l[cta] && !oc_lsu_kill_checks(lc_all_rec_l[cta], sc, wslot, seq);
+  endfunction
 
   // ==========================================================================
   // m0: round-robin grant
@@ -49,10 +77,49 @@ module oc_lsu_arb
     else live_q <= 1'b1;
   end
 
+  // ---- killed instructions while the stream is full ----
+  // The drop register takes a killed instruction from a port only while the
+  // skid holds, so the stream and the drop register never accept together.
+  logic                            port_valid_q;
+  oc_lsu_drop_t                    port_q;
+  logic         [NUM_SUBCORES-1:0] port_dead_m0;
+  logic         [NUM_SUBCORES-1:0] port_take_m0;
+  logic                            port_load_m0;
+  oc_lsu_drop_t                    port_in_m0;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      port_dead_m0[sc] = sc_lsu_req_valid_c[sc] &&
+          dead(sc_lsu_req_c[sc].cta, oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].seq);
+    end
+    port_take_m0 = '0;
+    for (int sc = NUM_SUBCORES - 1; sc >= 0; sc--) begin
+      if (port_dead_m0[sc]) port_take_m0 = NUM_SUBCORES'(1) << sc;
+    end
+    port_take_m0 &= {NUM_SUBCORES{skid_valid_q && !port_valid_q}};
+    port_load_m0 = port_take_m0 != '0;
+    port_in_m0   = '0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      port_in_m0 |= port_take_m0[sc] ? drop_of(oc_sc_t'(sc), sc_lsu_req_c[sc].wslot,
+                                               sc_lsu_req_c[sc].op, sc_lsu_req_c[sc].tag) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_valid_q <= 1'b0;
+    else if (port_load_m0 || dr_arb_fire_m1[DROP_PORT]) port_valid_q <= port_load_m0;
+  end
+
+  // Payload is read only while port_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (port_load_m0) port_q <= port_in_m0;
+  end
+
   // The port ready comes from flops, so the long stall path of the
   // coalescer ends at the skid register instead of reaching the sub-cores.
-  assign lsu_sc_req_ready_m0 = grant_m0 & {NUM_SUBCORES{!skid_valid_q && live_q}};
-  assign accept_m0           = (sc_lsu_req_valid_c & lsu_sc_req_ready_m0) != '0;
+  assign lsu_sc_req_ready_m0 = (grant_m0 & {NUM_SUBCORES{!skid_valid_q && live_q}}) | port_take_m0;
+  assign accept_m0           = (sc_lsu_req_valid_c & grant_m0 & {NUM_SUBCORES{!skid_valid_q && live_q}})
+                               != '0;
 
   always_comb begin
     oc_lsu_req_t picked;
@@ -91,6 +158,7 @@ module oc_lsu_arb
 
   assign main_free = !main_valid_q || agu_arb_ready_m1;
 
+  // A killed instruction is dropped from a register that does not move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid_q <= 1'b0;
@@ -98,8 +166,10 @@ module oc_lsu_arb
     end else if (main_free) begin
       main_valid_q <= skid_valid_q || accept_m0;
       skid_valid_q <= 1'b0;
-    end else if (accept_m0) begin
-      skid_valid_q <= 1'b1;
+    end else begin
+      if (dr_arb_fire_m1[DROP_MAIN]) main_valid_q <= 1'b0;
+      if (accept_m0) skid_valid_q <= 1'b1;
+      else if (dr_arb_fire_m1[DROP_SKID]) skid_valid_q <= 1'b0;
     end
   end
 
@@ -113,6 +183,21 @@ module oc_lsu_arb
   end
 
   assign arb_agu_valid_m1 = main_valid_q;
-  assign arb_agu_m1       = main_q;
+  assign arb_agu_m1 = main_q;
+
+  // ---- drop candidates ----
+  assign arb_dr_valid_m1[DROP_PORT] = port_valid_q;
+  assign arb_dr_m1[DROP_PORT] = port_q;
+  assign arb_dr_stall_m1[DROP_PORT] = 1'b1;
+  assign arb_dr_valid_m1[DROP_SKID] = skid_valid_q && dead(
+      skid_q.cta, skid_q.sc, skid_q.wslot, skid_q.seq
+  );
+  assign arb_dr_m1[DROP_SKID] = drop_of(skid_q.sc, skid_q.wslot, skid_q.op, skid_q.tag);
+  assign arb_dr_stall_m1[DROP_SKID] = !main_free;
+  assign arb_dr_valid_m1[DROP_MAIN] = main_valid_q && dead(
+      main_q.cta, main_q.sc, main_q.wslot, main_q.seq
+  );
+  assign arb_dr_stall_m1[DROP_MAIN] = !agu_arb_ready_m1;
+  assign arb_dr_m1[DROP_MAIN] = drop_of(main_q.sc, main_q.wslot, main_q.op, main_q.tag);
 
 endmodule

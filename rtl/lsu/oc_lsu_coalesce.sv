@@ -67,7 +67,7 @@ module oc_lsu_coalesce
   logic                         load_m3;
   logic                         beat_m3;
   logic                         beat_valid_m3;
-  logic                         atom_abort_m3;
+  logic                         abort_m3;
   logic                         atom_data_m3;
   logic                         consume_m3;
   oc_lane_mask_t                served_m3;
@@ -77,31 +77,46 @@ module oc_lsu_coalesce
   assign need_credit_m2 = agu_co_m2.store && (agu_co_m2.path == LSU_PATH_GLOBAL);
   assign resources_m2 = (!need_ldt_m2 || ldt_co_free_m2) && (!need_credit_m2 || wt_co_credit_ok_m2);
 
+  // ---- kill ----
+  // A killed CTA's load drops its remaining lanes through the return path
+  // once its first beat has gone, which sends the entered event. An unstarted
+  // load sends that beat without access. An atomic finishes a pass pair it
+  // has started. A killed shared store ends with one beat without access,
+  // which sends its done event.
+  logic killed_m3;
+  logic cut_load_m3;
+  logic cut_store_m3;
+
+  assign killed_m3 = valid_m3_q && lc_all_kill_l[instr_m3_q.id.cta];
+  assign cut_load_m3  = killed_m3 && instr_m3_q.load && !instr_m3_q.gatom &&
+                        (instr_m3_q.path != LSU_PATH_NONE) &&
+                        (!instr_m3_q.atomic || (atom_state_q == ATOM_READ));
+  assign cut_store_m3 = killed_m3 && instr_m3_q.store && (instr_m3_q.path == LSU_PATH_SHARED);
+
   // ---- atomic sequencing ----
-  // A kill aborts the remaining pass pairs once the first pair has entered,
-  // so the entered event has already been sent. The load table then drops
-  // the remaining lanes through the return path.
-  assign atom_abort_m3  = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_READ) &&
-                          !first_m3_q && lc_all_kill_l[instr_m3_q.id.cta];
+  assign abort_m3 = cut_load_m3 && !first_m3_q;
   assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
                           ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);
-  assign beat_valid_m3  = valid_m3_q && !(instr_m3_q.atomic &&
-                                          ((atom_state_q == ATOM_WAIT) || atom_abort_m3)) &&
+  assign beat_valid_m3  = valid_m3_q && !abort_m3 &&
+                          !(instr_m3_q.atomic && (atom_state_q == ATOM_WAIT)) &&
                           !(instr_m3_q.gatom && !at_co_ready_m3);
   assign beat_m3 = beat_valid_m3 && l1q_co_ready_m3;
 
-  // A beat that removes lanes: every beat except an atomic read pass
-  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ));
+  // A beat that removes lanes: every beat except an atomic read pass and the
+  // entered beat of a killed load
+  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ)) &&
+                      !cut_load_m3;
   assign remain_next_m3 = remain_m3_q & ~served_m3;
-  assign done_m3        = (consume_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0))) ||
-                          (atom_abort_m3 && ret_co_abort_ready_m3);
+  assign done_m3        = (consume_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || cut_store_m3 ||
+                                          (remain_next_m3 == '0))) ||
+                          (abort_m3 && ret_co_abort_ready_m3);
 
   assign co_agu_ready_m2 = (!valid_m3_q || done_m3) && resources_m2;
   assign load_m3 = agu_co_valid_m2 && co_agu_ready_m2;
   assign co_ldt_alloc_m2 = load_m3 && need_ldt_m2;
   assign co_wt_credit_take_m2 = load_m3 && need_credit_m2;
 
-  assign co_ret_abort_valid_m3 = atom_abort_m3;
+  assign co_ret_abort_valid_m3 = abort_m3;
   assign co_ret_abort_idx_m3 = ldt_idx_m3_q;
   assign co_ret_abort_lanes_m3 = remain_m3_q;
 
@@ -131,7 +146,7 @@ module oc_lsu_coalesce
       atom_state_q <= ATOM_READ;
     end else if (load_m3) begin
       atom_state_q <= ATOM_READ;
-    end else if (valid_m3_q && instr_m3_q.atomic) begin
+    end else if (valid_m3_q && instr_m3_q.atomic && !cut_load_m3) begin
       case (atom_state_q)
         ATOM_READ: if (beat_m3) atom_state_q <= ATOM_WAIT;
         ATOM_WAIT: if (atom_data_m3) atom_state_q <= ATOM_WRITE;
@@ -229,34 +244,38 @@ module oc_lsu_coalesce
   always_comb begin
     case (instr_m3_q.path)
       LSU_PATH_GLOBAL: served_m3 = instr_m3_q.gatom ? remain_m3_q : line_lanes_m3;
-      LSU_PATH_SHARED: served_m3 = instr_m3_q.atomic ? atom_lanes_m3 : pass_lanes_m3;
-      default:         served_m3 = remain_m3_q;
+      LSU_PATH_SHARED:
+      served_m3 = cut_store_m3 ? remain_m3_q : instr_m3_q.atomic ? atom_lanes_m3 : pass_lanes_m3;
+      default: served_m3 = remain_m3_q;
     endcase
   end
 
   // A global atomic leaves the stream as one beat without access, which
   // marks its place for the sequencer and sends its entered event.
   always_comb begin
-    co_l1q_m3.id          = instr_m3_q.id;
-    co_l1q_m3.path        = instr_m3_q.gatom ? LSU_PATH_NONE : instr_m3_q.path;
-    co_l1q_m3.load        = instr_m3_q.load && !instr_m3_q.gatom;
-    co_l1q_m3.store       = instr_m3_q.store || (instr_m3_q.atomic && (atom_state_q == ATOM_WRITE));
-    co_l1q_m3.atomic      = instr_m3_q.atomic;
-    co_l1q_m3.gatom       = instr_m3_q.gatom;
-    co_l1q_m3.to_stack    = instr_m3_q.to_stack;
-    co_l1q_m3.tag         = instr_m3_q.tag;
-    co_l1q_m3.first       = first_m3_q;
-    co_l1q_m3.last        = (instr_m3_q.path == LSU_PATH_NONE) || (remain_next_m3 == '0);
-    co_l1q_m3.cause       = instr_m3_q.cause;
+    co_l1q_m3.id = instr_m3_q.id;
+    co_l1q_m3.path        = (instr_m3_q.gatom || cut_load_m3 || cut_store_m3) ? LSU_PATH_NONE :
+                                                                               instr_m3_q.path;
+    co_l1q_m3.load = instr_m3_q.load && !instr_m3_q.gatom && !cut_load_m3;
+    co_l1q_m3.store       = (instr_m3_q.store || (instr_m3_q.atomic && (atom_state_q == ATOM_WRITE)))
+                            && !cut_load_m3;
+    co_l1q_m3.atomic = instr_m3_q.atomic;
+    co_l1q_m3.gatom = instr_m3_q.gatom;
+    co_l1q_m3.to_stack = instr_m3_q.to_stack;
+    co_l1q_m3.tag = instr_m3_q.tag;
+    co_l1q_m3.first = first_m3_q;
+    co_l1q_m3.last        = !cut_load_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || cut_store_m3 ||
+                                             (remain_next_m3 == '0));
+    co_l1q_m3.cause = instr_m3_q.cause;
     co_l1q_m3.fault_lanes = instr_m3_q.fault_lanes;
-    co_l1q_m3.ldt_idx     = ldt_idx_m3_q;
-    co_l1q_m3.lanes       = served_m3;
-    co_l1q_m3.base_line   = instr_m3_q.base_line;
-    co_l1q_m3.key         = leader_key_m3;
-    co_l1q_m3.bank_en     = bank_en_m3;
-    co_l1q_m3.bank_row    = bank_row_m3;
-    co_l1q_m3.wofs        = instr_m3_q.wofs;
-    co_l1q_m3.data        = instr_m3_q.atomic ? atom_new_q : instr_m3_q.data;
+    co_l1q_m3.ldt_idx = ldt_idx_m3_q;
+    co_l1q_m3.lanes = served_m3;
+    co_l1q_m3.base_line = instr_m3_q.base_line;
+    co_l1q_m3.key = leader_key_m3;
+    co_l1q_m3.bank_en = bank_en_m3;
+    co_l1q_m3.bank_row = bank_row_m3;
+    co_l1q_m3.wofs = instr_m3_q.wofs;
+    co_l1q_m3.data = instr_m3_q.atomic ? atom_new_q : instr_m3_q.data;
   end
 
   assign co_l1q_valid_m3 = beat_valid_m3;

@@ -33,6 +33,7 @@ module oc_lsu_l1req
     input  logic          ret_ok_m5,
     output logic          l1q_fault_fire_m5,
     output oc_fault_t     l1q_fault_m5,
+    output logic          l1q_ret_own_m5,
     output logic          l1q_ret_fire_m5,
     output oc_sc_t        l1q_ret_sc_m5,
     output oc_ld_rsp_t    l1q_ret_m5,
@@ -194,6 +195,7 @@ module oc_lsu_l1req
 
   // ---- fault and empty return of an instruction without access ----
   assign l1q_fault_fire_m5 = retire_m5 && !access_m5 && (out_m5_q.cause != OC_CAUSE_NONE);
+  assign l1q_ret_own_m5 = valid_m5_q && !access_m5 && out_m5_q.load;
   assign l1q_ret_fire_m5 = retire_m5 && !access_m5 && out_m5_q.load;
   assign l1q_ret_sc_m5 = out_m5_q.id.sc;
   assign l1q_at_enter_m5 = retire_m5 && out_m5_q.gatom;

@@ -42,6 +42,24 @@ package oc_lsu_pkg;
     oc_pc_t    pc;
   } oc_lsu_id_t;
 
+  // Record of a killed CTA: an older fault of this warp still replaces it
+  typedef struct packed {
+    logic [OC_WARP_W-1:0] warp;
+    oc_seq_t              seq;
+    logic                 by_seq;  // a fault older than seq
+    logic                 by_any;  // any instruction fault of the warp
+  } oc_lsu_rec_t;
+
+  // Instruction dropped before the L1, retired without access
+  typedef struct packed {
+    oc_sc_t     sc;
+    oc_wslot_t  wslot;
+    logic       load;
+    logic       store;
+    logic       to_stack;
+    oc_wb_tag_t tag;
+  } oc_lsu_drop_t;
+
   // ==========================================================================
   // CTA window view for one instruction
   // ==========================================================================
@@ -211,6 +229,16 @@ package oc_lsu_pkg;
       below = below | (below << step);
     end
     return vec & ~(below << 1);
+  endfunction
+
+  // A killed CTA's instruction that could still replace its record keeps its
+  // address check; every other one is dropped without a check.
+  function automatic logic oc_lsu_kill_checks(oc_lsu_rec_t rec, oc_sc_t sc, oc_wslot_t wslot,
+                                              oc_seq_t seq);
+    oc_seq_t distance;
+    distance = rec.seq - seq;
+    if ({sc, wslot} != rec.warp) return 1'b0;
+    return rec.by_any || (rec.by_seq && (distance != '0) && !distance[OC_SEQ_W-1]);
   endfunction
 
   // Highest set bit as a one-hot vector

@@ -17,8 +17,14 @@ module oc_lsu_tb;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b1;
+
+  // recorded warp of a killed CTA
+  logic    [OC_CTA_SLOTS-1:0][OC_WARP_W-1:0] lc_all_rec_warp_l;
+  oc_seq_t [OC_CTA_SLOTS-1:0]                lc_all_rec_seq_l;
+  logic    [OC_CTA_SLOTS-1:0]                lc_all_rec_by_seq_l;
+  logic    [OC_CTA_SLOTS-1:0]                lc_all_rec_by_any_l;
 
   always #5 clk = ~clk;
 
@@ -61,6 +67,10 @@ module oc_lsu_tb;
       .lc_all_cta_cfg_slot_l     (lc_all_cta_cfg_slot_l),
       .lc_all_cta_cfg_l          (lc_all_cta_cfg_l),
       .lc_all_kill_l             (lc_all_kill_l),
+      .lc_all_rec_warp_l         (lc_all_rec_warp_l),
+      .lc_all_rec_seq_l          (lc_all_rec_seq_l),
+      .lc_all_rec_by_seq_l       (lc_all_rec_by_seq_l),
+      .lc_all_rec_by_any_l       (lc_all_rec_by_any_l),
       .sc_lsu_req_valid_c        (sc_lsu_req_valid_c),
       .sc_lsu_req_c              (sc_lsu_req_c),
       .lsu_sc_req_ready_m0       (lsu_sc_req_ready_m0),
@@ -171,6 +181,7 @@ module oc_lsu_tb;
   endclass
 
   instr_c recs[int];
+  bit drop_ids[int];  // instructions that a kill drops before the L1
   instr_c l1_order[$];  // access instructions in acceptance order
   instr_c gatom_q[$];  // global atomics in acceptance order, head in sequence
   int next_id = 1;
@@ -251,6 +262,18 @@ module oc_lsu_tb;
     need_write = req.op inside {OC_MEM_STORE, OC_MEM_SPILL, OC_MEM_ATOM};
     r.returns = need_read;
     r.store = req.op inside {OC_MEM_STORE, OC_MEM_SPILL};
+
+    // An instruction that the kill drops makes no access and raises no fault.
+    if (drop_ids.exists(r.id)) begin
+      r.killed = 1'b1;
+      r.path   = 0;
+      may_enter[sc][req.wslot]++;
+      exp_entered[sc][req.wslot]++;
+      if (r.returns) exp_load_done[sc][req.wslot]++;
+      else exp_store_done[sc][req.wslot]++;
+      recs[r.id] = r;
+      return;
+    end
 
     mis = '0;
     oor = '0;
@@ -1182,6 +1205,124 @@ module oc_lsu_tb;
       );
   endtask
 
+  // A killed CTA's instructions wait behind a live 32-pass shared load while
+  // the L1 holds its port. After the kill they must retire without access
+  // while the port is still held, except the one that can replace the record,
+  // which is checked and faults in stream order.
+  task automatic directed_kill_drop();
+    oc_lsu_req_t req;
+    int live_id;
+    int checked_id;
+    int waited;
+    int dropped_left;
+    oc_mem_op_e ops[5] = '{OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_ATOM};
+    oc_space_e spaces[5] = '{
+        OC_SPACE_SHARED,
+        OC_SPACE_SHARED,
+        OC_SPACE_G0,
+        OC_SPACE_G0,
+        OC_SPACE_SHARED
+    };
+
+    p_l1_ready = 0;
+
+    // live CTA 0: one bank, 32 rows
+    req        = '0;
+    req.op     = OC_MEM_LOAD;
+    req.space  = OC_SPACE_SHARED;
+    req.cta    = 0;
+    req.wslot  = 1;
+    req.mask   = '1;
+    req.seq    = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(128 * lane);
+    live_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_id);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+
+    // killed CTA 2, warp 5: dropped without a check
+    for (int i = 0; i < 5; i++) begin
+      int id = next_id++;
+      req       = '0;
+      req.op    = ops[i];
+      req.space = spaces[i];
+      req.cta   = 2;
+      req.wslot = 5;
+      req.mask  = '1;
+      req.seq   = seq_q[0][5]++;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        req.addr[lane] = 32'(1024 + 4 * lane);
+        req.data[lane] = 32'hD00D_0000 + 32'(lane);
+      end
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+      req.tag.wslot = 5;
+      drop_ids[id] = 1'b1;
+      directed_q.push_back(req);
+    end
+
+    // killed CTA 2, warp 6: misaligned, older than the recorded fault, so it is checked
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.cta   = 2;
+    req.wslot = 6;
+    req.mask  = '1;
+    req.seq   = 8'd3;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2 + 4 * lane);
+    checked_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(checked_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // killed CTA 2, warp 6: misaligned but younger, so it is dropped
+    req.seq = 8'd12;
+    begin
+      int id = next_id++;
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+      drop_ids[id] = 1'b1;
+    end
+    directed_q.push_back(req);
+
+    // kill once the stream has filled up behind the live load
+    while (!recs.exists(live_id)) @(posedge clk);
+    repeat (12) @(posedge clk);
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= 8'd10;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    // every dropped instruction retires while the L1 still holds its port
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      // the checked load of warp 6 still owes its own events
+      dropped_left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5] +
+                     exp_entered[0][6] + exp_load_done[0][6] - 2;
+    end while ((directed_q.size() != 0 || dropped_left != 0) && waited < 60);
+    if (dropped_left != 0 || directed_q.size() != 0)
+      fail($sformatf("kill drop: %0d events missing after %0d cycles", dropped_left, waited));
+    else
+      $display(
+          "directed kill drop: dropped instructions retired %0d cycles after the kill", waited
+      );
+    if (l1_order.size() != 1 || l1_order[0].id != live_id)
+      fail("kill drop: the live load is not alone at the L1");
+    begin
+      bit fault_due = 1'b0;
+      foreach (exp_faults[i])
+      if (exp_faults[i].cta == 2 && exp_faults[i].seq == 8'd3) fault_due = 1;
+      if (!recs.exists(checked_id) || !fault_due)
+        fail("kill drop: the checked load did not wait in the stream for its fault");
+    end
+
+    p_l1_ready = 100;
+    wait_drain("kill drop");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // A shared atomic from port 0 on one word or on distinct banks, optionally
   // killed after a few passes.
   task automatic directed_atomic(string name, oc_atom_e op, int stride_words, int kill_after,
@@ -1473,6 +1614,10 @@ module oc_lsu_tb;
     lc_all_cta_cfg_slot_l  = '0;
     lc_all_cta_cfg_l       = '0;
     lc_all_kill_l          = '0;
+    lc_all_rec_warp_l      = '0;
+    lc_all_rec_seq_l       = '0;
+    lc_all_rec_by_seq_l    = '0;
+    lc_all_rec_by_any_l    = '0;
     sc_lsu_req_valid_c     = '0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) sc_lsu_req_c[sc] = '0;
     sc_lsu_ld_rsp_ready_w      = '0;
@@ -1512,6 +1657,7 @@ module oc_lsu_tb;
     directed_atomic("atomic max stride 2", OC_ATOM_MAX, 2, 0, 4);
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
+    directed_kill_drop();
 
     // ---- global atomics: exclusive sequences ----
     directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
