@@ -246,13 +246,31 @@ Code  Name          Raised by
 The first fault detected in a CTA kills it and fixes the recorded warp. When
 several warps fault in one cycle, the warp on the lowest sub-core, then the
 lowest warp slot, is recorded. A kill stops fetch and issue for every warp of
-the CTA at once. Instructions that had already issued run to completion,
-including their address checks and AXI accesses, so no response is lost and
-no other CTA's request is disturbed. The remaining passes of a killed CTA's
-shared atomic are abandoned. A killed CTA's global atomic sends no further
-exclusive read or write. An exclusive access that was already sent is
-answered, and the line it names is then either fully written or unchanged.
-The atomic's lanes write no register.
+the CTA at once. Instructions that had already issued and are not memory
+instructions run to completion, and their results are discarded.
+
+A memory instruction of the killed CTA that has not yet reached the L1 is
+dropped before it. A dropped instruction makes no L1 or shared-memory access,
+writes no register, and no longer counts as in flight for the drain. Only an
+instruction of the recorded warp that is older in program order than the
+recorded fault is still checked against its window, because its fault can
+still replace the record, and it then performs no access either. An
+instruction whose lines or passes have started towards the L1 is cut short
+as follows.
+
+* A load, fill or shared atomic sends at most the lines or passes already on
+  their way and returns no further lanes. A shared atomic first completes a
+  read and write pass pair that it has started.
+* A shared store writes at most the passes already on their way.
+* A global store may still send every line, each with its AXI write, and
+  the CTA then waits for each write response.
+* A global atomic sends no further exclusive read or write. An exclusive
+  access that was already sent is answered, and the line it names is then
+  either fully written or unchanged.
+
+Accesses that the L1 has accepted run to completion, so no response is lost
+and no other CTA's request is disturbed. The lanes of a killed CTA's loads
+and atomics write no register.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -441,6 +459,10 @@ write answered SLVERR or DECERR    faults the storing CTA and invalidates the
                                    line in the L1
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
+kill with the CTA's memory         every instruction that the L1 has not
+instructions waiting before the    accepted is dropped without access, and only
+L1 behind other CTAs' requests     an older instruction of the recorded warp
+                                   is checked, which may replace the record
 load of a killed CTA and loads of  the killed CTA's load is answered first,
 live CTAs waiting on L1 lines      without data, once its line's RLAST has
                                    arrived; the live loads return the line's

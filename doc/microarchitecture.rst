@@ -357,6 +357,35 @@ Instructions enter the L1 and shared-memory pipeline in the order the unit
 accepted them. A warp's barrier arrival or fence counts only after all its
 earlier memory instructions have entered this pipeline.
 
+A killed CTA's instruction leaves the stream before the L1 wherever it waits.
+The arbiter's main and skid registers and the AGU register each drop a
+killed instruction that does not move on in that cycle, and while the skid
+is full a one-entry drop register takes a killed instruction from a
+sub-core port, so the collector unit that holds it is freed. A drop unit
+(``oc_lsu_drop``) retires one dropped instruction per cycle, oldest register
+first. It sends the entered event, a done event for a store and an empty
+last return for a load, on the same ports as an instruction without access,
+in a cycle in which the stream does not use them. A killed instruction that
+moves into the coalescer becomes an instruction without access. The
+instruction in the coalescer, if it has started, drops the remaining lanes
+of a load or shared atomic through the load table as an aborted atomic does,
+and a shared store ends with one beat without access. An unstarted load in
+the coalescer first sends one beat without access for its entered event. A
+global store keeps sending its lines, each of which has an AXI response,
+because its store credit is returned only by the write tracker. Lines and
+passes already past the coalescer enter the L1.
+
+A killed instruction still waits in its collector unit until the sub-core
+port offers it. The two load-store collector units of a sub-core dispatch in
+issue order, so a killed instruction behind a live one of another CTA waits
+until the live one is accepted.
+
+The recorded warp, its sequence number and the mode in which the record can
+be replaced come from the containment unit with the kill level. An
+instruction of the recorded warp that is older than the recorded fault is
+not dropped before its check. It is checked in the AGU, makes no access, and
+retires in stream order with its fault, if it has one.
+
 6.1.1 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -567,10 +596,11 @@ warp with the PC and lanes of its arrival.
 ------------------
 
 The first fault of a CTA kills it. Fetch and issue stop for its warps at once,
-and their I-buffer entries are dropped. Every instruction that already issued
-runs to completion, with its checks and AXI accesses, and only the remaining
-passes of a shared atomic are abandoned. A global atomic stops before its
-next exclusive read or write. An exclusive access already sent is answered
+and their I-buffer entries are dropped. An instruction that already issued
+and is not a memory instruction runs to completion. A memory instruction
+that the L1 has not accepted is dropped in the load-store unit (section 6.1),
+so it does not wait there behind other CTAs' accesses. A global atomic stops
+before its next exclusive read or write. An exclusive access already sent is answered
 and its response taken, and the remaining lanes then return without data. No
 MSHR is cancelled and no response is dropped, so a live CTA that shares an
 MSHR with a killed one is served as usual. The L1 answers the killed CTA's
