@@ -247,16 +247,16 @@ The first fault detected in a CTA kills it and fixes the recorded warp. When
 several warps fault in one cycle, the warp on the lowest sub-core, then the
 lowest warp slot, is recorded. A kill stops fetch and issue for every warp of
 the CTA at once. Instructions that had already issued and are not memory
-instructions run to completion, and their results are discarded.
+instructions run to completion.
 
 A memory instruction of the killed CTA that has not yet reached the L1 is
 dropped before it. A dropped instruction makes no L1 or shared-memory access,
-writes no register, and no longer counts as in flight for the drain. Only an
+writes no register, and no longer counts as in flight for the drain. An
 instruction of the recorded warp that is older in program order than the
-recorded fault is still checked against its window, because its fault can
-still replace the record, and it then performs no access either. An
-instruction whose lines or passes have started towards the L1 is cut short
-as follows.
+recorded fault is not dropped, because its fault can still replace the
+record. It is checked against its window, and a global access also makes
+its AXI accesses, so that a bus error on them is reported. An instruction
+whose lines or passes have started towards the L1 is cut short as follows.
 
 * A load, fill or shared atomic sends at most the lines or passes already on
   their way and returns no further lanes. A shared atomic first completes a
@@ -269,8 +269,8 @@ as follows.
   either fully written or unchanged.
 
 Accesses that the L1 has accepted run to completion, so no response is lost
-and no other CTA's request is disturbed. The lanes of a killed CTA's loads
-and atomics write no register.
+and no other CTA's request is disturbed. A global atomic's lanes write no
+register.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -460,9 +460,9 @@ write answered SLVERR or DECERR    faults the storing CTA and invalidates the
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
 kill with the CTA's memory         every instruction that the L1 has not
-instructions waiting before the    accepted is dropped without access, and only
-L1 behind other CTAs' requests     an older instruction of the recorded warp
-                                   is checked, which may replace the record
+instructions waiting before the    accepted is dropped without access, except
+L1 behind other CTAs' requests     an older instruction of the recorded warp,
+                                   whose fault may replace the record
 load of a killed CTA and loads of  the killed CTA's load is answered first,
 live CTAs waiting on L1 lines      without data, once its line's RLAST has
                                    arrived; the live loads return the line's

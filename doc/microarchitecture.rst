@@ -383,8 +383,10 @@ until the live one is accepted.
 The recorded warp, its sequence number and the mode in which the record can
 be replaced come from the containment unit with the kill level. An
 instruction of the recorded warp that is older than the recorded fault is
-not dropped before its check. It is checked in the AGU, makes no access, and
-retires in stream order with its fault, if it has one.
+not dropped, because its check fault or a bus error on its global lines can
+replace the record. It goes on in stream order as for a live CTA, except
+that a shared access is cut in the coalescer, where its check is already
+done and no bus error can follow.
 
 6.1.1 Global atomics
 ~~~~~~~~~~~~~~~~~~~~

@@ -292,6 +292,7 @@ module oc_lsu
       .clk                  (clk),
       .rst_n                (rst_n),
       .lc_all_kill_l        (lc_all_kill_l),
+      .lc_all_rec_l         (rec_l),
       .agu_co_valid_m2      (agu_co_valid_m2),
       .agu_co_m2            (agu_co_m2),
       .co_agu_ready_m2      (co_agu_ready_m2),

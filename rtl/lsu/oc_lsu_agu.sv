@@ -151,17 +151,15 @@ module oc_lsu_agu
   end
 
   // ---- kill ----
-  // A killed CTA's instruction makes no access. It goes on only to report
-  // its check fault, when that fault could still replace the record.
+  // A killed CTA's instruction makes no access, unless a fault of it, a bus
+  // error included, could still replace the record.
   logic killed_m2;
-  logic checks_m2;
 
-  assign killed_m2 = lc_all_kill_l[acc_m2_q.cta];
-  assign checks_m2 = oc_lsu_kill_checks(
+  assign killed_m2 = lc_all_kill_l[acc_m2_q.cta] && !oc_lsu_kill_checks(
       lc_all_rec_l[acc_m2_q.cta], acc_m2_q.sc, acc_m2_q.wslot, acc_m2_q.seq
   );
 
-  assign agu_dr_valid_m2 = valid_m2_q && killed_m2 && (!checks_m2 || (cause_m2 == OC_CAUSE_NONE));
+  assign agu_dr_valid_m2 = valid_m2_q && killed_m2;
   assign agu_dr_stall_m2 = !co_agu_ready_m2;
   assign agu_dr_m2.sc = acc_m2_q.sc;
   assign agu_dr_m2.wslot = acc_m2_q.wslot;

@@ -9,6 +9,7 @@ module oc_lsu_coalesce
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] lc_all_rec_l,
     // checked instruction
     input  logic                             agu_co_valid_m2,
     input  oc_lsu_chk_t                      agu_co_m2,
@@ -87,7 +88,11 @@ module oc_lsu_coalesce
   logic cut_load_m3;
   logic cut_store_m3;
 
-  assign killed_m3 = valid_m3_q && lc_all_kill_l[instr_m3_q.id.cta];
+  // A global access whose bus error could still replace the record goes on.
+  assign killed_m3 = valid_m3_q && lc_all_kill_l[instr_m3_q.id.cta] &&
+                     ((instr_m3_q.path != LSU_PATH_GLOBAL) || !oc_lsu_kill_checks(
+      lc_all_rec_l[instr_m3_q.id.cta], instr_m3_q.id.sc, instr_m3_q.id.wslot, instr_m3_q.id.seq
+  ));
   assign cut_load_m3  = killed_m3 && instr_m3_q.load && !instr_m3_q.gatom &&
                         (instr_m3_q.path != LSU_PATH_NONE) &&
                         (!instr_m3_q.atomic || (atom_state_q == ATOM_READ));

@@ -231,8 +231,8 @@ package oc_lsu_pkg;
     return vec & ~(below << 1);
   endfunction
 
-  // A killed CTA's instruction that could still replace its record keeps its
-  // address check; every other one is dropped without a check.
+  // A killed CTA's instruction whose fault could still replace the record
+  // goes on as if the CTA were alive; every other one is dropped.
   function automatic logic oc_lsu_kill_checks(oc_lsu_rec_t rec, oc_sc_t sc, oc_wslot_t wslot,
                                               oc_seq_t seq);
     oc_seq_t distance;

@@ -1207,8 +1207,8 @@ module oc_lsu_tb;
 
   // A killed CTA's instructions wait behind a live 32-pass shared load while
   // the L1 holds its port. After the kill they must retire without access
-  // while the port is still held, except the one that can replace the record,
-  // which is checked and faults in stream order.
+  // while the port is still held, except the two that can replace the record,
+  // which go on in stream order: one faults its check, one makes its access.
   task automatic directed_kill_drop();
     oc_lsu_req_t req;
     int live_id;
@@ -1274,7 +1274,14 @@ module oc_lsu_tb;
     req.tag.wslot = 6;
     directed_q.push_back(req);
 
+    // killed CTA 2, warp 6: older and in its window, so it still makes its access
+    req.seq = 8'd4;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2048 + 4 * lane);
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    directed_q.push_back(req);
+
     // killed CTA 2, warp 6: misaligned but younger, so it is dropped
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2 + 4 * lane);
     req.seq = 8'd12;
     begin
       int id = next_id++;
@@ -1296,9 +1303,9 @@ module oc_lsu_tb;
     do begin
       @(posedge clk);
       waited++;
-      // the checked load of warp 6 still owes its own events
+      // the two older loads of warp 6 still owe their own events
       dropped_left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5] +
-                     exp_entered[0][6] + exp_load_done[0][6] - 2;
+                     exp_entered[0][6] + exp_load_done[0][6] - 4;
     end while ((directed_q.size() != 0 || dropped_left != 0) && waited < 60);
     if (dropped_left != 0 || directed_q.size() != 0)
       fail($sformatf("kill drop: %0d events missing after %0d cycles", dropped_left, waited));
@@ -1306,8 +1313,8 @@ module oc_lsu_tb;
       $display(
           "directed kill drop: dropped instructions retired %0d cycles after the kill", waited
       );
-    if (l1_order.size() != 1 || l1_order[0].id != live_id)
-      fail("kill drop: the live load is not alone at the L1");
+    if (l1_order.size() != 2 || l1_order[0].id != live_id)
+      fail("kill drop: the L1 does not wait for exactly the live load and the older load");
     begin
       bit fault_due = 1'b0;
       foreach (exp_faults[i])
