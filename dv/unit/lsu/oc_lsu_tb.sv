@@ -1205,6 +1205,60 @@ module oc_lsu_tb;
       );
   endtask
 
+  // A killed CTA's 32-line load or 32-pass shared store is killed in the
+  // coalescer after a few of its lines or passes; the rest must not reach
+  // the L1, and the instruction must still finish its returns and events.
+  task automatic directed_kill_cut(string name, oc_mem_op_e op, oc_space_e space, int kill_after);
+    oc_lsu_req_t req;
+    int id;
+    int count_before;
+    int seen;
+    int total;
+    count_before = (space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen;
+    req = '0;
+    req.op = op;
+    req.space = space;
+    req.cta = 3;
+    req.wslot = 7;
+    req.mask = '1;
+    req.seq = seq_q[0][7]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(128 * lane);
+      req.data[lane] = 32'hC0DE_0000 + 32'(lane);
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = 7;
+    p_l1_ready = 30;
+    directed_q.push_back(req);
+    while (!recs.exists(id)) @(posedge clk);
+    recs[id].killed = 1'b1;
+    while (((space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen) - count_before < kill_after)
+      @(posedge clk);
+    lc_all_kill_l[3] <= 1'b1;
+    repeat (2) @(posedge clk);
+    // a store has no return to take it off the L1 order, so its done event does
+    if (op == OC_MEM_STORE) begin
+      int waited = 0;
+      while ((exp_store_done[0][7] != 0 || exp_entered[0][7] != 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      foreach (l1_order[i]) if (l1_order[i].id == id) l1_order.delete(i);
+    end
+    wait_drain(name);
+    lc_all_kill_l <= '0;
+    p_l1_ready = 100;
+    total = ((space == OC_SPACE_SHARED) ? n_passes_seen : n_lines_seen) - count_before;
+    // the model wrote every lane of a store, the array only the passes before the kill
+    if (op == OC_MEM_STORE) smem_ref = smem_l1;
+    seen = total;
+    if (seen >= 32 || seen < kill_after)
+      fail($sformatf("%s: %0d of 32 requests after a kill", name, seen));
+    else $display("directed %s: %0d of 32 requests before the cut", name, seen);
+    @(posedge clk);
+  endtask
+
   // A killed CTA's instructions wait behind a live 32-pass shared load while
   // the L1 holds its port. After the kill they must retire without access
   // while the port is still held, except the two that can replace the record,
@@ -1665,6 +1719,9 @@ module oc_lsu_tb;
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
     directed_kill_drop();
+    directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
+    directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
+    directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
 
     // ---- global atomics: exclusive sequences ----
     directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
