@@ -1,0 +1,86 @@
+// ============================================================================
+// oc_lsu_return_chk.sv : return buffer and credit assertions
+// ============================================================================
+
+module oc_lsu_return_chk
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+#(
+    parameter int unsigned NUM_SUBCORES = 4,
+    parameter int unsigned CREDITS = 16,
+    parameter int unsigned CREDIT_W = 5,
+    parameter int unsigned OUT_CNT_W = 2
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic          [  NUM_SUBCORES-1:0]                arb_ret_credit_take_m0,
+    input logic          [  NUM_SUBCORES-1:0]                ret_arb_credit_ok_m0,
+    input logic          [  NUM_SUBCORES-1:0]                lsu_sc_ld_rsp_valid_m7,
+    input logic          [  NUM_SUBCORES-1:0]                sc_lsu_ld_rsp_ready_w,
+    input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] held_q,
+    input logic          [  NUM_SUBCORES-1:0]                complete_push,
+    input logic          [  NUM_SUBCORES-1:0]                complete_in_ready,
+    input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] complete_count,
+    input logic          [  NUM_SUBCORES-1:0]                out_push,
+    input logic          [  NUM_SUBCORES-1:0]                out_in_ready,
+    input logic          [  NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count,
+    input logic                                              valid_m7_q,
+    input oc_sc_t                                            sc_m7_q,
+    input logic                                              valid_m5_q,
+    input logic                                              fault_m5,
+    input logic                                              advance_m5,
+    input logic                                              write_m5,
+    input logic          [      OC_LDT_W-1:0]                idx_m5_q,
+    input oc_lane_mask_t                                     write_lanes_m5,
+    input oc_lane_mask_t [OC_LDT_ENTRIES-1:0]                have_q
+);
+
+  // ---- line data never waits for a sub-core ----
+  a_m5_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m5_q && !fault_m5 |-> advance_m5);
+
+  // ---- a lane is merged once per load ----
+  a_lane_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_m5 |-> (have_q[idx_m5_q] & write_lanes_m5) == '0);
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
+    logic [CREDIT_W+1:0] queued;
+
+    assign queued = (CREDIT_W + 2)'(complete_count[sc]) + (CREDIT_W + 2)'(out_count[sc]) +
+                    (CREDIT_W + 2)'(valid_m7_q && (sc_m7_q == oc_sc_t'(sc)));
+
+    // ---- credits: no overflow, no underflow ----
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[sc] <= CREDIT_W'(CREDITS));
+
+    a_credit_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ret_credit_take_m0[sc] |-> ret_arb_credit_ok_m0[sc]);
+
+    a_credit_give :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc] |-> held_q[sc] != '0);
+
+    // ---- every queued return holds a credit ----
+    a_credit_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n) queued <= (CREDIT_W + 2)'(held_q[sc]));
+
+    a_credit_step :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> held_q[sc] == $past(
+        held_q[sc]
+    ) + CREDIT_W'($past(
+        arb_ret_credit_take_m0[sc]
+    )) - CREDIT_W'($past(
+        lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc]
+    )));
+
+    // ---- queues never overflow ----
+    a_complete_room :
+    assert property (@(posedge clk) disable iff (!rst_n) complete_push[sc] |-> complete_in_ready[sc]);
+
+    a_out_room :
+    assert property (@(posedge clk) disable iff (!rst_n) out_push[sc] |-> out_in_ready[sc]);
+  end
+
+endmodule
