@@ -402,6 +402,24 @@ One read port serves the return buffer for every sub-core by round robin,
 among those whose return queue has room. At most one line enters the buffer
 per cycle, so one read per cycle keeps up.
 
+A killed CTA's loads return like those of a live CTA, and write-back drops
+their data without a bank write. The return path's share of the drain bound of
+the interface specification (section 5.2) runs from the L1 answer of a load's
+last line, or its last atomic result, to its return at the sub-core port.
+While the sub-core takes its returns, it is four cycles plus one read round
+for each completed load of the same sub-core queued ahead. A read round is at
+most four cycles in the full configuration and one in the pnr configuration,
+and the return checker asserts it. Because every queued load holds one of its
+sub-core's credits, at most 15 loads can be ahead in the full configuration.
+The return path never waits for the request stream, the AXI write channel or
+another sub-core's port.
+
+A memory instruction that a CTA issued before its kill and that is still in
+the load-store collectors or the in-order request stream is not covered by
+this share. It enters the L1 behind the requests accepted before it, for
+example another CTA's store lines that wait for the AXI write channel, and
+the CTA's drain can then pass the bound (known issue K17).
+
 6.1.2 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -21,6 +21,8 @@ bind oc_lsu_return oc_lsu_return_chk #(
     .out_push              (out_push),
     .out_in_ready          (out_in_ready),
     .out_count             (out_count),
+    .read_req_m6           (read_req_m6),
+    .read_pick_m6          (read_pick_m6),
     .valid_m7_q            (valid_m7_q),
     .sc_m7_q               (sc_m7_q),
     .valid_m5_q            (valid_m5_q),

@@ -24,6 +24,8 @@ module oc_lsu_return_chk
     input logic          [  NUM_SUBCORES-1:0]                out_push,
     input logic          [  NUM_SUBCORES-1:0]                out_in_ready,
     input logic          [  NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count,
+    input logic          [  NUM_SUBCORES-1:0]                read_req_m6,
+    input logic          [  NUM_SUBCORES-1:0]                read_pick_m6,
     input logic                                              valid_m7_q,
     input oc_sc_t                                            sc_m7_q,
     input logic                                              valid_m5_q,
@@ -43,6 +45,8 @@ module oc_lsu_return_chk
   a_lane_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_m5 |-> (have_q[idx_m5_q] & write_lanes_m5) == '0);
+
+  localparam int unsigned WAIT_W = $clog2(NUM_SUBCORES + 1);
 
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
     logic [CREDIT_W+1:0] queued;
@@ -74,6 +78,18 @@ module oc_lsu_return_chk
     )) - CREDIT_W'($past(
         lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc]
     )));
+
+    // ---- a completed load with room is read within one round ----
+    logic [WAIT_W-1:0] read_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) read_wait_q <= '0;
+      else if (read_req_m6[sc] && !read_pick_m6[sc]) read_wait_q <= read_wait_q + 1'b1;
+      else read_wait_q <= '0;
+    end
+
+    a_read_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) read_wait_q < WAIT_W'(NUM_SUBCORES));
 
     // ---- queues never overflow ----
     a_complete_room :
