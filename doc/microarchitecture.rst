@@ -406,14 +406,18 @@ A killed CTA's loads return like those of a live CTA, and write-back drops
 their data without a bank write. The return path's share of the drain bound of
 the interface specification (section 5.2) runs from the L1 answer of a load's
 last line, or its last atomic result, to its return at the sub-core port.
-While the sub-core takes its returns, it is four cycles plus one read round
-for each completed load of the same sub-core queued ahead, apart from the
-cycles named above in which the L1 response port waits. A read round is at
-most four cycles in the full configuration and one in the pnr configuration,
-and the return checker asserts it. Because every queued load holds one of its
-sub-core's credits, at most 15 loads can be ahead in the full configuration.
-The return path never waits for the AXI write channel or for another
-sub-core's port.
+While the sub-core takes its returns, it is four cycles, plus the wait for the
+load's own buffer read, plus one read round for each completed load of the
+same sub-core queued ahead, apart from the cycles named above in which the L1
+response port waits. A read round is at most four cycles in the full
+configuration and one in the pnr configuration, and the return checker asserts
+it. The unit test checks this latency for every load of the three streaming
+ports while the fourth port is held. Because every queued load holds one of
+its sub-core's credits, at most 15 loads can be ahead in the full
+configuration, and 67 cycles is the worst case. It needs completed loads for
+all four sub-cores in every cycle, because a sub-core's queue grows only while
+the other sub-cores also have reads waiting. The return path never waits for
+the AXI write channel or for another sub-core's port.
 
 A memory instruction that a CTA issued before its kill and that is still in
 the load-store collectors or the in-order request stream is not covered by

@@ -216,6 +216,13 @@ module oc_lsu_tb;
   int return_gap[NUM_SUBCORES];
   int max_return_gap[NUM_SUBCORES];
   int held_answered[$];  // port 0 loads in the order their last line was answered
+  // return latency of the streaming ports, from the last line's answer
+  int latency_answer_at[int];
+  int latency_ahead[int];
+  bit latency_counted[int];
+  int completed_open[NUM_SUBCORES];
+  int latency_checked = 0;
+  int latency_worst = 0;
   int held_returned[$];  // port 0 loads in the order they returned
 
   // Atomic result as the instruction set defines it
@@ -960,6 +967,16 @@ module oc_lsu_tb;
           accept_at = cycle;
           if (sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM}) loads_open[sc]++;
           if (hold_watch) hold_accepts[sc]++;
+
+          // An access-free load is counted as queued from its acceptance, which
+          // can only loosen the bound below.
+          if (hold_watch && !held_ports[sc]) begin
+            automatic int id = int'({sc_lsu_req_c[sc].tag.rd_loc, sc_lsu_req_c[sc].tag.rd_hi_loc});
+            if (recs.exists(id) && recs[id].returns && (recs[id].path == 0)) begin
+              latency_counted[id] = 1'b1;
+              completed_open[sc]++;
+            end
+          end
         end
       end
       if ($countones(sc_lsu_req_valid_c & lsu_sc_req_ready_m0) > 1)
@@ -989,6 +1006,12 @@ module oc_lsu_tb;
           line_answered(r, rsp_hold.rsp.err, rsp_hold.rsp.decerr, rsp_hold.rsp.lanes);
           if (hold_track && (r.sc == 0) && (r.answered == r.line_count))
             held_answered.push_back(r.id);
+          if (hold_watch && !held_ports[r.sc] && r.returns && (r.answered == r.line_count)) begin
+            latency_answer_at[r.id] = int'(cycle);
+            latency_ahead[r.id] = completed_open[r.sc];
+            latency_counted[r.id] = 1'b1;
+            completed_open[r.sc]++;
+          end
         end
         rsp_hold = null;
         rsp_at   = cycle;
@@ -1004,6 +1027,7 @@ module oc_lsu_tb;
           if (hold_track && (sc == 0) && lsu_sc_ld_rsp_m7[sc].last)
             held_returned.push_back(
                 int'({lsu_sc_ld_rsp_m7[sc].tag.rd_loc, lsu_sc_ld_rsp_m7[sc].tag.rd_hi_loc}));
+          if (lsu_sc_ld_rsp_m7[sc].last) check_return_latency(sc, lsu_sc_ld_rsp_m7[sc]);
         end
         if (hold_watch && !held_ports[sc]) begin
           if (taken) hold_returns[sc]++;
@@ -1177,6 +1201,33 @@ module oc_lsu_tb;
   endtask
 
   // Pass or line count of one known instruction.
+  // A port that takes every return gets a load four cycles after the answer
+  // of its last line, plus the wait for its own buffer read and one read
+  // round per completed load of the same port queued ahead of it.
+  function automatic void check_return_latency(int sc, oc_ld_rsp_t rsp);
+    int id = int'({rsp.tag.rd_loc, rsp.tag.rd_hi_loc});
+    if (latency_answer_at.exists(id)) begin
+      int latency = int'(cycle) - latency_answer_at[id];
+      int bound = 4 + (NUM_SUBCORES - 1) + NUM_SUBCORES * latency_ahead[id];
+      latency_checked++;
+      if (latency > latency_worst) latency_worst = latency;
+      if (latency > bound)
+        fail($sformatf(
+             "id %0d: returned %0d cycles after its last line, bound %0d with %0d ahead",
+             id,
+             latency,
+             bound,
+             latency_ahead[id]
+             ));
+      latency_answer_at.delete(id);
+      latency_ahead.delete(id);
+    end
+    if (latency_counted.exists(id)) begin
+      completed_open[sc]--;
+      latency_counted.delete(id);
+    end
+  endfunction
+
   task automatic directed_single(string name, oc_space_e space, int stride_words, int start,
                                  int exp_requests);
     oc_lsu_req_t req;
@@ -1506,6 +1557,9 @@ module oc_lsu_tb;
     end
     $display("held port: %0d loads returned in order after release, %0d held at the port",
              held_returned.size(), held_loads - CREDITS);
+    $display("held port: %0d returns of ports 1-3 timed from their last line, longest %0d cycles",
+             latency_checked, latency_worst);
+    if (latency_checked == 0) fail("held port: no return of ports 1-3 was timed");
 
     mode         = "random";
     active_ports = '1;
