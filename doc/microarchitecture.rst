@@ -367,10 +367,10 @@ so the scoreboard and the counters drain.
 
 Global accesses are coalesced into one request per 128-byte line, one line per
 cycle, with the window base added once per line. A load table holds every load
-in flight with its lanes' word offsets, and each load's data returns to the
-sub-core's write-back once, with a lane mask. A store becomes one AXI write
-per line with byte strobes, and a write tracker holds the warp, PC and lanes
-of every line until its response returns.
+in flight with its lanes' word offsets, and each line's data returns to the
+sub-core's write-back with a lane mask. A store becomes one AXI write per line
+with byte strobes, and a write tracker holds the warp, PC and lanes of every
+line until its response returns.
 
 Shared memory maps word offset a to bank a[6:2] and to row a[N:7] plus the
 CTA's base row. Each pass serves at most one row per bank, and lanes reading
@@ -412,69 +412,7 @@ replace the record. It goes on in stream order as for a live CTA, except
 that a shared access is cut in the coalescer, where its check is already
 done and no bus error can follow.
 
-6.1.1 Load returns
-~~~~~~~~~~~~~~~~~~
-
-Each load, fill or atomic returns to its sub-core exactly once. The data of
-its lines and passes is written by lane into the return-buffer row of its
-load-table entry, and after its last line the row goes to the sub-core with
-the mask of the lanes that received data and the last flag set. A line with a
-bus error and the lanes of an aborted or failed atomic write no lane. An
-instruction that performs no access returns once without data. A sub-core
-receives its loads in the order in which their last lines arrived, at up to
-one return per cycle, four cycles after the L1 response of the last line.
-
-The return storage is shared by the sub-cores, but the right to use it is
-not. A load, fill or atomic is accepted at its sub-core port only while that
-sub-core holds a free return credit. It takes the credit when it is accepted
-and gives it back when the sub-core takes its return. Each sub-core has an
-equal share of the 64 load-table entries as credits, so a load that reaches
-the coalescer always finds a free entry, and every L1 response has a row to
-go to.
-
-A sub-core that holds its return ready low therefore stops only its own
-returns and, once its credits are in use, its own loads, which wait at its
-port. Its stores and the other sub-cores' loads and stores go on at full
-rate. The L1 response port is never held for a sub-core. It waits only while
-an aborted shared atomic or a global atomic result takes the return stage, or
-in a cycle in which a load fault meets a write-response fault.
-
-The return storage and credits have the sizes in the following table. With
-four sub-cores, one sub-core alone keeps at most 16 loads in flight.
-
-=============================== ================================================
-Item                            Size
-=============================== ================================================
-return credits per sub-core     64 divided by the sub-cores (16 in the full
-                                configuration, 64 in the pnr configuration)
-return buffer                   64 rows of 32 lanes by 32 bits, one per
-                                load-table entry, behind the RAM wrapper
-completed-load queue            one per sub-core, as deep as its credits
-return queue                    one per sub-core, 2 entries
-=============================== ================================================
-
-One read port serves the return buffer for every sub-core by round robin,
-among those whose return queue has room. At most one line enters the buffer
-per cycle, so one read per cycle keeps up.
-
-A killed CTA's loads return like those of a live CTA, and write-back drops
-their data without a bank write. The return path's share of the drain bound of
-the interface specification (section 5.2) runs from the L1 answer of a load's
-last line, or its last atomic result, to its return at the sub-core port.
-While the sub-core takes its returns, it is four cycles, plus the wait for the
-load's own buffer read, plus one read round for each completed load of the
-same sub-core queued ahead, apart from the cycles named above in which the L1
-response port waits. A read round is at most four cycles in the full
-configuration and one in the pnr configuration, and the return checker asserts
-it. The unit test checks this latency for every load of the three streaming
-ports while the fourth port is held. Because every queued load holds one of
-its sub-core's credits, at most 15 loads can be ahead in the full
-configuration, and 67 cycles is the worst case. It needs completed loads for
-all four sub-cores in every cycle, because a sub-core's queue grows only while
-the other sub-cores also have reads waiting. The return path never waits for
-the AXI write channel or for another sub-core's port.
-
-6.1.2 Global atomics
+6.1.1 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
 
 A global atomic leaves the coalescer as one request without access, which
@@ -496,8 +434,8 @@ exclusive write (OC_L1_ATOM_WRITE) with strobes on the words it changed.
 Lanes on one word are applied one per cycle in lane order, every word of the
 line in parallel, and each lane keeps the word it saw. A line whose write is
 answered OKAY is read again and recomputed, up to ATOM_RETRY retries. After
-a line's EXOKAY the lanes' old words go into the return buffer, and the
-instruction returns after its last line.
+a line's EXOKAY the lanes' old words go to the sub-core through the load
+return path, and the last line releases the load-table entry.
 
 While the sequencer or the queue holds an instruction whose marker has
 entered, a later global load or store whose line is the line of one of its

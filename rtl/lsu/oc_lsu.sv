@@ -107,8 +107,8 @@ module oc_lsu
   oc_wslot_t         [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
   logic              [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
 
-  logic                                   ret_ldt_free_m7;
-  logic              [      OC_LDT_W-1:0] ret_ldt_free_idx_m7;
+  logic                                   ret_ldt_free_m5;
+  logic              [      OC_LDT_W-1:0] ret_ldt_free_idx_m5;
   logic                                   ret_co_valid_m5;
   logic              [      OC_LDT_W-1:0] ret_co_idx_m5;
   oc_warp_data_t                          ret_co_old_m5;
@@ -132,9 +132,6 @@ module oc_lsu
   logic                                   at_fault_valid;
   oc_fault_t                              at_fault;
   logic                                   at_fault_ok;
-  logic              [  NUM_SUBCORES-1:0] arb_req_valid_c;
-  logic              [  NUM_SUBCORES-1:0] arb_ret_credit_take_m0;
-  logic              [  NUM_SUBCORES-1:0] ret_arb_credit_ok_m0;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic                                   at_busy;
@@ -183,16 +180,6 @@ module oc_lsu
     end
   end
 
-  // A load, fill or atomic waits at its port until its sub-core has a return
-  // credit, so it never holds up the in-order stream for want of one.
-  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit_gate
-    logic returns;
-
-    assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] && (!returns || ret_arb_credit_ok_m0[sc]);
-    assign arb_ret_credit_take_m0[sc] = sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;
-  end
-
   oc_lsu_arb #(
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_arb (
@@ -200,7 +187,7 @@ module oc_lsu
       .rst_n              (rst_n),
       .lc_all_kill_l      (lc_all_kill_l),
       .lc_all_rec_l       (rec_l),
-      .sc_lsu_req_valid_c (arb_req_valid_c),
+      .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
       .sc_lsu_req_c       (sc_lsu_req_c),
       .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
       .arb_agu_valid_m1   (arb_agu_valid_m1),
@@ -423,8 +410,8 @@ module oc_lsu
       .ldt_ret_err_lanes_m4(ldt_ret_err_lanes_m4),
       .ldt_ret_decerr_m4   (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
-      .ret_ldt_free_m7     (ret_ldt_free_m7),
-      .ret_ldt_free_idx_m7 (ret_ldt_free_idx_m7),
+      .ret_ldt_free_m5     (ret_ldt_free_m5),
+      .ret_ldt_free_idx_m5 (ret_ldt_free_idx_m5),
       .ldt_busy_q          (ldt_busy_q)
   );
 
@@ -446,8 +433,8 @@ module oc_lsu
       .ldt_ret_err_lanes_m4  (ldt_ret_err_lanes_m4),
       .ldt_ret_decerr_m4     (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5       (ldt_ret_wofs_m5),
-      .ret_ldt_free_m7       (ret_ldt_free_m7),
-      .ret_ldt_free_idx_m7   (ret_ldt_free_idx_m7),
+      .ret_ldt_free_m5       (ret_ldt_free_m5),
+      .ret_ldt_free_idx_m5   (ret_ldt_free_idx_m5),
       .ret_co_valid_m5       (ret_co_valid_m5),
       .ret_co_idx_m5         (ret_co_idx_m5),
       .ret_co_old_m5         (ret_co_old_m5),
@@ -465,8 +452,6 @@ module oc_lsu
       .fault_busy_m5         (wt_fault_fire_a),
       .ret_fault_fire_m5     (ret_fault_fire_m5),
       .ret_fault_m5          (ret_fault_m5),
-      .arb_ret_credit_take_m0(arb_ret_credit_take_m0),
-      .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
       .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
       .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
       .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),

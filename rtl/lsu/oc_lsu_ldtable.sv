@@ -26,8 +26,8 @@ module oc_lsu_ldtable
     output oc_lane_mask_t                         ldt_ret_err_lanes_m4,
     output logic                                  ldt_ret_decerr_m4,
     output oc_lsu_wofs_t                          ldt_ret_wofs_m5,
-    input  logic                                  ret_ldt_free_m7,
-    input  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m7,
+    input  logic                                  ret_ldt_free_m5,
+    input  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5,
     // occupancy for the checker
     output logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q
 );
@@ -74,8 +74,8 @@ module oc_lsu_ldtable
   // ---- state update ----
   // Allocation takes a free entry and a response names a busy one, so the
   // two never touch the same entry in a cycle. An entry is freed only when
-  // its merged return leaves the return buffer, after its last response, so
-  // a reused index never meets an older response of the same index.
+  // its last response leaves m5, so a reused index never meets an older
+  // response of the same index in the return stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q      <= '0;
@@ -94,7 +94,7 @@ module oc_lsu_ldtable
         err_lanes_q[ret_ldt_idx_m4] <= ldt_ret_err_lanes_m4;
         decerr_q[ret_ldt_idx_m4]    <= ldt_ret_decerr_m4;
       end
-      if (ret_ldt_free_m7) busy_q[ret_ldt_free_idx_m7] <= 1'b0;
+      if (ret_ldt_free_m5) busy_q[ret_ldt_free_idx_m5] <= 1'b0;
     end
   end
 
