@@ -461,6 +461,10 @@ L1 port
 kill of a global atomic that waits for the sequencer test-lsu, gatom_retry_limit
 load passing a global atomic that waits for the      test-lsu
 sequencer
+killed CTA's loads, stores and shared passes behind  test-lsu, rand_compute_1,
+a held stream, dropped before the L1                 rand_gatom_1
+ALU collector unit reported free before its first    test-collect, fma_loop
+half leaves
 launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
