@@ -282,6 +282,15 @@ minutes. That total is an estimate and has not been measured. On two cores
 neither aim is met, ten minutes for lint, elab and test or half an hour
 for the whole run, and elab alone takes over five minutes per build.
 
+A clean-clone ``bash .ci/run`` of the merged tree with coverage, pinned to
+six cores (``taskset -c 0-5``), took 2,066 s in all. Lint ended at 155 s,
+elab at 727 s and the proofs at 1,143 s in their lane, the mutants at
+1,580 s, make test at 2,061 s and make coverage 5 s later. A run on two
+cores (``taskset -c 6,7``) of a tree that still held the load-return buffer
+ended lint at 273 s, elab at 1,992 s and the proofs at 3,271 s, and had 76
+of the 97 tests done after about 64 minutes. Both shared the machine with
+other jobs.
+
 3 Fault causes at the top level
 ===============================
 
@@ -735,38 +744,32 @@ as properties. They are hit only by the tests that section 6 names.
 9.3 Figures
 -----------
 
-The unit tests of make test were run with coverage in one call, ``make
-test JOBS=3 TOP_TESTS= TEST_PREREQS=`` with ccache, while the top-level
-testbenches were still being built. They took 3,727 s at a load average of
-15 to 22, with 13 passed and the known failure test-l1-rate. ``make coverage
-COVERAGE_TESTS=...`` over these 13 targets gave the figures in the following
-table. It reported a miss, because 33 of the 81 cover properties are reached
-only at the top level or were never hit.
+The figures over all of make test were taken from a clean-clone ``bash
+.ci/run`` on six cores, where make coverage read the 141 coverage files of
+96 test targets (test-model writes none). They are given in the following
+table. The goal was met, and all 81 cover properties were hit. No exclusion
+is in ``dv/coverage/exclusions.txt``.
 
 ========= ============ ============ ============== ==============
 Unit      Lines        Lines hit    Branch arms    Arms hit
 ========= ============ ============ ============== ==============
-collect   346          99.7%        92             100.0%
-common    20           100.0%       22             100.0%
-exec      638          99.5%        206            99.5%
+collect   362          99.7%        98             100.0%
+common    23           100.0%       24             100.0%
+exec      611          99.5%        206            99.5%
 fetch     420          100.0%       156            100.0%
-issue     913          99.0%        244            95.9%
-l1        502          93.0%        214            91.1%
-launch    754          98.7%        242            97.5%
-lsu       564          99.6%        168            98.2%
-pkg       7            71.4%        0              none
-total     4,164        98.5%        1,344          97.1%
+issue     913          99.8%        244            96.3%
+l1        502          100.0%       214            100.0%
+launch    805          99.0%        254            98.4%
+lsu       683          99.7%        208            99.0%
+pkg       30           100.0%       0              none
+top       1            100.0%       2              100.0%
+total     4,350        99.6%        1,406          98.9%
 ========= ============ ============ ============== ==============
 
-The unit tests do not reach ``rtl/top``, which only the top-level cases run.
-No exclusion is in ``dv/coverage/exclusions.txt``.
+Verilator places line and branch points only in procedural code, so the
+continuous assignments of the RTL carry no point and are not in these
+figures.
 
-Three top-level cases (vadd, faults and div_loop) were then run with
-coverage on the full-compute testbench built with the setting above. make
-coverage over these and the 13 unit-test targets gave 98.7% of 4,168 lines
-and 97.2% of 1,348 branch arms. It reported a miss, because 25 of the 81
-cover properties were never hit: 24 opcodes and ``c_fault_atomic``, whose
-cases in section 6 were not among the three. The other
-top-level cases with coverage, and make test as a whole, were not run at this
-revision, so the figure over all of make test is not measured.
-make coverage itself took 1.2 s on the 58 files of the unit tests.
+Earlier, the unit tests alone gave 98.5% of 4,164 lines and 97.1% of 1,344
+branch arms, with 33 of the 81 cover properties reached only at the top
+level. make coverage itself takes about 5 s.

@@ -65,14 +65,15 @@ The instruction set, ports, registers and microarchitecture are specified in
 The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++,
 ccache and Python 3 with `softfloatpy`, `numpy` and `docutils`. CI runs
 `bash .ci/run`, which installs the missing packages, sends Verilator's C++
-through ccache and runs lint, elab, the proofs and the tests side by side,
-then the mutants once the unit tests are done:
+through ccache and runs the tests beside lint, elab and the proofs, then
+coverage after the tests and the mutants once the unit tests are done:
 
 ```
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make formal    # SymbiYosys proofs: scoreboard, SIMT stack, operand delivery, MSHRs
 make test      # unit tests and top-level cases, ends with "N passed, N failed"
+make coverage  # line, branch and cover-property figures from make test's runs
 make mutants   # 30 one-line RTL faults, each against its unit test
 ```
 
@@ -92,21 +93,22 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 83 of 90 unit and top-level tests, the other 7 listed as known failures | `make test` |
-| Long mixed-tenant cases | 2 of 2 pass, longest drain 8 cycles | `make top-tenant_mix_1 top-tenant_mix_2` |
+| Tests that pass | 96 of 97 unit and top-level tests, the other one (test-l1-rate) listed as a known failure | `make test` |
+| Long mixed-tenant cases | 2 of 2 passed, longest drain 8 cycles, before the kill drop and the barrier change; not run since | `make top-tenant_mix_1 top-tenant_mix_2` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
-| Mutants | last local run: 28 killed, M06 survived and waived as equivalent, one still running when read | `make mutants` |
+| Mutants | 29 killed, M06 survived and waived as equivalent | `make mutants` |
+| Coverage over make test | lines 99.6%, branches 98.9% of the points in procedural code (goal 90%), 81 of 81 cover properties hit | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | L1 R acceptance, 64 misses of four targets, latency 256 | 98.0% to 99.6% (128 KB array), 97.7% to 98.8% (64 KB array), target 98% | `make test-l1-rate` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
-| FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 71.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, directed kill cases | at most 9 cycles after the last AXI response (bound 64, checked by `oc_drain_chk`); random kernels miss the bound (known issue K17) | `make top-faults top-kill_inflight top-kill_held` |
+| FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
+| Drain after kill, every top-level case of make test | at most 14 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`) | `make test` |
 | Write-back grant bound | SFU, variant and load results written within 23 cycles under an ALU flood | `make test-writeback` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
-| Worst slack at 2.5 ns, slow corner, before placement | oc_launch +422 ps, oc_issue +214 ps; oc_alu -37 ps and oc_variant -72 ps before their last change | `make -C syn synth TOP=...` |
+| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_launch +422 ps, oc_issue +214 ps; oc_variant -72 ps before its last change | `make -C syn synth TOP=...` |
 
 `make pnr` has not been run to completion: the reduced configuration is about
 one million cells (see `doc/timing.rst`).
