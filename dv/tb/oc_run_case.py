@@ -20,6 +20,16 @@ def read_lines(path):
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
+# TIME TAG ACCEPT DONE: the cycles of a descriptor's last beat and of its completion
+def times_of(path):
+    times = {}
+    for line in read_lines(path):
+        fields = line.split()
+        if fields[0] == "TIME" and len(fields) == 4:
+            times[int(fields[1], 16)] = (int(fields[2]), int(fields[3]))
+    return times
+
+
 def stats_of(path):
     stats = {}
     for line in read_lines(path):
@@ -49,6 +59,43 @@ def check_targets(case, stats, config):
         print("AXI reads in flight, maximum %d" % stats["axi_reads_max_outstanding"])
         if stats["axi_reads_max_outstanding"] < 64:
             failures.append("only %d reads in flight, 64 required" % stats["axi_reads_max_outstanding"])
+    return failures
+
+
+# Clean CTAs whose load rate a case prints, per half of the run, and the
+# bytes that each of them loads
+LOAD_RATE_CASES = {
+    "ret_flood": ((("without the flood", (0xE01, 0xE02)), ("with the flood", (0xE11, 0xE12))), 49152),
+}
+
+# Pairs of CTAs of which the first must complete before the second
+ORDER_CASES = {
+    "sfu_starve": ((0xE21, 0xE20),),
+}
+
+
+# Load rate: the clean CTAs' load bytes over the cycles from the first one's
+# last descriptor beat to the last one's completion
+def check_timing(case, times):
+    failures = []
+    if case in LOAD_RATE_CASES:
+        halves, size = LOAD_RATE_CASES[case]
+        for name, tags in halves:
+            if any(tag not in times for tag in tags):
+                failures.append("no completion time for the clean CTAs %s" % name)
+                continue
+            start = min(times[tag][0] for tag in tags)
+            end = max(times[tag][1] for tag in tags)
+            print("load rate %s: %d bytes in %d cycles, %.2f bytes per cycle"
+                  % (name, size * len(tags), end - start, size * len(tags) / float(end - start)))
+    for first, second in ORDER_CASES.get(case, ()):
+        if first not in times or second not in times:
+            failures.append("no completion time for CTA %08x or %08x" % (first, second))
+            continue
+        print("CTA %08x completed at cycle %d, CTA %08x at cycle %d"
+              % (first, times[first][1], second, times[second][1]))
+        if times[first][1] >= times[second][1]:
+            failures.append("CTA %08x completed after CTA %08x" % (first, second))
     return failures
 
 
@@ -144,6 +191,7 @@ def main():
     compare = subprocess.run([sys.executable, os.path.join("dv", "model", "oc_compare.py"), expect, out])
     failures = [] if compare.returncode == 0 else ["results differ from the model"]
     failures += check_targets(args.case, stats_of(out), config)
+    failures += check_timing(args.case, times_of(out))
     failures += check_drain(drains, expect)
     failures += check_forced(forced, case_dir)
     for failure in failures:

@@ -356,6 +356,7 @@ module oc_tb_top;
         @(posedge clk);
       end while (!accepted);
     end
+    accept_cycles[beats[0][31:0]] = cycle;
     descs_sent++;
   endtask
 
@@ -416,11 +417,16 @@ module oc_tb_top;
   logic [63:0] dones[$];
   bit done_tags[logic [31:0]];
 
+  // Cycle of each descriptor's last beat and of its completion, by tag
+  longint unsigned accept_cycles[logic [31:0]];
+  longint unsigned done_cycles[logic [31:0]];
+
   // tready is held low over the hold window, otherwise random
   always @(posedge clk) begin
     if (rst_n && m_axis_done_tvalid && m_axis_done_tready) begin
       dones.push_back(m_axis_done_tdata);
       done_tags[m_axis_done_tdata[31:0]] = 1'b1;
+      done_cycles[m_axis_done_tdata[31:0]] = cycle;
       last_progress <= cycle;
     end
     m_axis_done_tready <= ($urandom_range(99) < done_ready_pct) &&
@@ -624,8 +630,26 @@ module oc_tb_top;
       kill_write_seen <= 1'b1;
   end
 
+  // A kill can also follow the first read address in [kill_read_lo,
+  // kill_read_hi) by kill_delay cycles, to land in the middle of a miss.
+  longint unsigned kill_read_lo;
+  longint unsigned kill_read_hi;
+  longint unsigned kill_delay;
+  longint unsigned kill_read_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && kill_read_cycle == 0 &&
+        longint'(araddr) >= kill_read_lo && longint'(araddr) < kill_read_hi)
+      kill_read_cycle <= cycle;
+  end
+
+  function automatic bit kill_read_due();
+    return kill_read_cycle != 0 && cycle >= kill_read_cycle + kill_delay;
+  endfunction
+
   task automatic kill_when_due();
-    while (kill_armed && !kill_write_seen && !(kill_cycle != 0 && cycle >= kill_cycle))
+    while (kill_armed && !kill_write_seen && !kill_read_due() &&
+           !(kill_cycle != 0 && cycle >= kill_cycle))
       @(posedge clk);
     if (kill_armed) begin
       apb_write(OC_REG_KILL_TAG, kill_tag);
@@ -706,6 +730,10 @@ module oc_tb_top;
       oc_done_t done;
       done = oc_done_t'(dones[i]);
       $fdisplay(out_fd, "DONE %08x %0d %0d", done.tag, done.status, done.cause);
+    end
+    foreach (done_cycles[tag]) begin
+      $fdisplay(out_fd, "TIME %08x %0d %0d", tag,
+                accept_cycles.exists(tag) ? accept_cycles[tag] : 0, done_cycles[tag]);
     end
 
     for (int i = 0; i < 64; i++) begin
@@ -799,6 +827,7 @@ module oc_tb_top;
     descs_sent = 0;
     kills_written = 0;
     kill_done_cycle = 0;
+    kill_read_cycle = 0;
     excl_before_kill = 0;
     excl_after_kill = 0;
     arvalid_held = 1'b0;
@@ -837,6 +866,8 @@ module oc_tb_top;
       apply_reset(3);
       dones.delete();
       done_tags.delete();
+      accept_cycles.delete();
+      done_cycles.delete();
       records.delete();
       descs_sent = 0;
 
@@ -874,6 +905,9 @@ module oc_tb_top;
         if (!$value$plusargs("kill_cycle=%d", kill_cycle)) kill_cycle = 0;
         if (!$value$plusargs("kill_lo=%h", kill_lo)) kill_lo = 0;
         if (!$value$plusargs("kill_hi=%h", kill_hi)) kill_hi = 0;
+        if (!$value$plusargs("kill_read_lo=%h", kill_read_lo)) kill_read_lo = 0;
+        if (!$value$plusargs("kill_read_hi=%h", kill_read_hi)) kill_read_hi = 0;
+        if (!$value$plusargs("kill_delay=%d", kill_delay)) kill_delay = 0;
         kill_armed = 1'b1;
         fork
           kill_when_due();
