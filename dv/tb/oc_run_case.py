@@ -70,7 +70,7 @@ LOAD_RATE_CASES = {
 
 # Pairs of CTAs of which the first must complete before the second
 ORDER_CASES = {
-    "sfu_starve": ((0xE21, 0xE20),),
+    "sfu_starve": ((0xE21, 0xE20), (0xE21, 0xE22), (0xE21, 0xE23)),
 }
 
 
