@@ -124,10 +124,10 @@ SR11  medium   Four targets per line at full R use the      Not built. Served ta
                single load return in every cycle. Each hit  share one return.
                takes a cycle from the serve, so one hit per
                line lowers R acceptance to 80%.
-SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR still takes four targets. none yet (known issue K14)
-               targets and waits in m2, holding every later
-               request of every sub-core for up to about
-               260 cycles.
+SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR still takes four targets. top-kill_m2_fifth and top-
+               targets and waits in m2, holding every later                                              kill_coalesce_hold, a kill behind the
+               request of every sub-core for up to about                                                 held stage (known failures, K14 and
+               260 cycles.                                                                               K17)
 SR13  medium   A killed and a live CTA share an MSHR. The   Each MSHR target keeps its CTA. Once its     test-l1 (killed target answered 3 cycles
                line waits in the serve queue behind many    line has its last beat, a killed CTA's       after the last R beat behind 255 queued
                four-target lines, so the dead target        target is answered ahead of the serve order, targets, killed hit after 4 cycles);
@@ -139,10 +139,10 @@ SR14  medium   In the pnr array with split 1, macro 0 of    Partly built. The yi
                slice. A stream of fills to that slice       quarter grants were not built.               checker's bound
                blocks a conflict-free LDS, and every
                request behind it, for the whole stream.
-SR15  high     Warps G and S both stream MUFU instructions, The starvation count restarts when a warp    test-issue (starvation bound); no case
-               and G is older. When the SFU collector unit  issues, not when it is picked or loses its   with two warps streaming SFU
-               frees, G wins, S loses its ready bit with    ready bit.                                   instructions
-               the class availability, and a count of
+SR15  high     Warps G and S both stream MUFU instructions, The starvation count restarts when a warp    test-issue (starvation bound); top-
+               and G is older. When the SFU collector unit  issues, not when it is picked or loses its   sfu_starve, three older warps and a
+               frees, G wins, S loses its ready bit with    ready bit.                                   younger one streaming SFU instructions
+               the class availability, and a count of                                                    (known failure, K26)
                cycles ready restarts, so S never reaches
                the starvation bound.
 ===== ======== ============================================ ============================================ ========================================

@@ -54,6 +54,11 @@ K8    One sub-core that holds its load-return  The load-store unit has one retur
                                                credit gate, and the load table then needs an entry for it, so the
                                                return buffer was taken out again. Its read round robin over the sub-
                                                cores could also add up to 67 cycles to a drain in the worst case.
+                                               top-ret_flood prints the clean CTAs' load rate on sub-cores 1 to 3
+                                               beside a register-bank flood on sub-core 0: 7.11 bytes per cycle
+                                               with the ALU results in other banks and 6.90 with them in the load
+                                               bank (seed 1). The ports do not show whether sub-core 0's return
+                                               queue was full during the flood.
 K9    CI misses its time aims.                 A clean-clone bash .ci/run pinned to six cores (taskset -c 0-5) took
                                                2,066 s in all on the merged tree: lint 155 s, elab 727 s and formal
                                                1,143 s in one lane, make test 2,061 s beside them, the mutants done
@@ -79,8 +84,11 @@ K17   Some killed memory instructions still    A killed CTA's memory instruction
                                                returns its store credit, and each line then has its AXI response. An
                                                instruction of the recorded warp that is older than the recorded fault
                                                is not dropped and keeps its place in the stream, because its fault
-                                               can still replace the record. No case of make test shows a drain over
-                                               64 cycles from these.
+                                               can still replace the record. top-kill_m2_fifth and top-
+                                               kill_coalesce_hold fail on it: a one-warp CTA killed while its load
+                                               waits behind a fifth target that holds the L1's lookup stage is
+                                               released 212 and 214 cycles after the kill, with no AXI response
+                                               outstanding, because its load reaches the L1 only after the fill.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
@@ -101,4 +109,9 @@ K25   The SIMT stack proof runs at a reduced   make formal-issue-simt proves at 
                                                depth holds a spill but no fill. The shipped groups of four are
                                                checked in simulation only, and the proof's reference-stack properties
                                                (nesting, depth, pop data) are not written as concurrent SVA.
+K26   The starvation bound does not let a      top-sfu_starve: three older one-warp CTAs on sub-core 0 issue 400 SFU
+      younger warp issue beside older warps    instructions each back to back, and a younger one issues 16, with
+      that stream SFU instructions.            STARVE_BOUND at 32. The younger CTA completes last (cycle 16,042,
+                                               against 15,870 to 15,967), as it does with the bound at 65,535. This
+                                               is finding SR15 of the Design Review.
 ===== ======================================== ======================================================================

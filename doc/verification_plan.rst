@@ -397,6 +397,22 @@ The slow cases are the following:
   wait for the L1 port and the exclusive sequencer while a live CTA's loads
   hold every MSHR at 400 cycles of latency, the second while an issued atomic
   has not yet entered the load-store unit.
+* kill_lsu_held, a kill of a one-warp CTA on sub-core 0 while a live CTA's
+  misses hold every MSHR at 400 cycles of latency and a live load of the same
+  sub-core waits at the load-store port;
+* kill_m2_fifth, a kill while a live CTA's fifth load to a missing line holds
+  the L1's lookup stage, with the killed CTA's load, a hit, behind it in the
+  load-store stream;
+* kill_coalesce_hold and kill_store_coalesce, the same hold with the killed
+  CTA's 32-line load or 32-line store in the coalescer. The store may still
+  send its lines, and word 0 of each line already holds the stored value, so
+  the compared image is the same whether or not a line is sent and the other
+  31 words of each line must be unchanged.
+
+These four kills are timed from the AXI port. The testbench writes KILL_TAG a
+set number of cycles (``+kill_delay``) after the first read address in a range
+(``+kill_read_lo``, ``+kill_read_hi``), so the kill lands inside a 400-cycle
+miss whatever the admission time.
 
 The L1 unit test times the L1's share alone: a killed CTA's target in the
 last slot of the last of 64 four-target lines in the serve queue, and a
@@ -493,6 +509,13 @@ all L1 splits in both configurations                 test-l1
 killed target behind a full serve queue, killed hit  test-l1, l1_kill_queue
 FP32/INT32 results for one bank in every cycle       test-writeback
 while SFU, variant, load and zeroing writes wait
+kill while full MSHRs hold the load-store path       kill_lsu_held
+kill behind a fifth target waiting in the L1         kill_m2_fifth
+kill while the L1 holds the coalescer, load or store kill_coalesce_hold,
+                                                     kill_store_coalesce
+load returns beside a register-bank flood            ret_flood
+younger warp streaming SFU instructions beside older sfu_starve
+streaming warps, starvation bound
 ==================================================== ==============================
 
 7 Targets measured
@@ -510,6 +533,34 @@ shared access passes                   1 and 2      test-lsu
 drain after kill                       64 cycles    every case that kills a CTA, from
                                                     the drain checker's figure
 ====================================== ============ ==================================
+
+Two cases print figures that the specification gives no number for, and fail
+only on their results and on the order below. ret_flood runs a hostile CTA
+whose four warps on sub-core 0 load a word of 32 lines four times a round and
+write 64 ALU results a round, beside two clean CTAs whose warps on sub-cores 1
+to 3 stream loads that hit in the L1. In the first half of the run the ALU
+results avoid the register bank of the hostile loads, and in the second half
+they all go to it. The load rate of a half is the clean CTAs' load bytes
+(49,152 per CTA) divided by the cycles from the first clean descriptor's last
+beat to the last clean completion, both taken at the ports (the ``TIME`` lines
+of the testbench output). The flood aims at one bank only if warp 4k of the
+hostile CTA sits in warp slot k, which the specification does not state.
+sfu_starve runs three one-warp CTAs that each issue 400 SFU instructions back
+to back and a younger one-warp CTA that issues 16, all on sub-core 0, with
+STARVE_BOUND written to 32. The younger CTA must complete before every older
+one.
+
+The figures of one run of each are given in the following table (seed 1,
+``make top-ret_flood`` and ``make top-sfu_starve``).
+
+=============================================== =================================
+Figure                                          Result
+=============================================== =================================
+clean load rate, ALU results in other banks     7.11 bytes per cycle
+clean load rate, ALU results in the load bank   6.90 bytes per cycle
+younger SFU CTA, completion                     cycle 16,042, after the older
+                                                three (15,870 to 15,967)
+=============================================== =================================
 
 8 Proofs
 ========
