@@ -409,6 +409,12 @@ The slow cases are the following:
   the compared image is the same whether or not a line is sent and the other
   31 words of each line must be unchanged.
 
+In the seed-1 runs the killed store of kill_store_coalesce sent its last three
+lines after the kill, when the hold ended, and its CTA was released 5 cycles
+after their last write response. kill_lsu_held was also run with the kill
+delay swept from 60 to 1,500 cycles in steps of 20, and no drain exceeded 11
+cycles. The run file keeps one kill, 250 cycles after the first slow read.
+
 These four kills are timed from the AXI port. The testbench writes KILL_TAG a
 set number of cycles (``+kill_delay``) after the first read address in a range
 (``+kill_read_lo``, ``+kill_read_hi``), so the kill lands inside a 400-cycle
