@@ -4,6 +4,7 @@
 
 module oc_l1
   import oc_pkg::*;
+  import oc_l1_pkg::*;
 #(
     parameter int unsigned ARRAY_KB = 128
 ) (
@@ -92,23 +93,8 @@ module oc_l1
   localparam int unsigned DIGITS = (TAG_W + 1) / 2;
   localparam int unsigned TARGETS = 4;
   localparam int unsigned TGT_W = OC_LDT_W + OC_LANES;
-  localparam int unsigned RSP_DEPTH = 2;
   localparam int unsigned GROUPS = OC_AXI_BEATS;
-  localparam int unsigned BEAT_WORDS = OC_AXI_DATA_W / OC_WORD_W;
-  localparam int unsigned MACRO_ROWS = 256;
-  localparam int unsigned MACRO_ROW_W = $clog2(MACRO_ROWS);
-  localparam int unsigned MACROS = ROWS / MACRO_ROWS;
-  localparam int unsigned MACRO_W = $clog2(MACROS);
   localparam logic [OC_AXI_ID_W-1:0] EXCL_ID = OC_AXI_ID_W'(OC_MSHRS);
-
-  typedef enum logic [2:0] {
-    ACC_NONE       = 3'd0,
-    ACC_L1_READ    = 3'd1,
-    ACC_L1_WRITE   = 3'd2,
-    ACC_SMEM_READ  = 3'd3,
-    ACC_SMEM_WRITE = 3'd4,
-    ACC_ERROR      = 3'd5
-  } access_e;
 
   typedef logic [OC_SMEM_BANKS-1:0][ROW_W-1:0] bank_rows_t;
   typedef logic [OC_SMEM_BANKS-1:0][OC_WORD_W-1:0] bank_words_t;
@@ -151,180 +137,119 @@ module oc_l1
     return {split + set[SET_W-1-:2], set[SET_LO_W-1:0], way};
   endfunction
 
-  // Pipeline responses keep their CTA, so a killed CTA's hits can go first.
-  typedef struct packed {
-    oc_cta_t    cta;
-    oc_l1_rsp_t rsp;
-  } rsp_entry_t;
-
   // ---- signals ----
-  logic                                                                  m2_valid_q;
+  logic                                         m2_valid_q;
   // Row bits above the array's own are never set.
   /* verilator lint_off UNUSEDSIGNAL */
-  oc_l1_req_t                                                            m2_req_q;
+  oc_l1_req_t                                   m2_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              SET_W-1:0]                               m2_set_q;
-  logic          [              TAG_W-1:0]                               m2_tag_q;
-  logic                                                                  m2_ok;
-  logic                                                                  m2_go;
-  logic                                                                  m2_hit;
-  logic          [                    1:0]                               m2_hit_way;
-  logic                                                                  m2_reserved;
-  logic          [                    3:0]                               m2_tag_eq;
-  logic                                                                  m2_merge;
-  logic                                                                  m2_alloc;
-  logic                                                                  m2_store;
-  access_e                                                               m2_access;
-  logic          [              SET_W-1:0]                               set_m1;
-  logic          [              SET_W-1:0]                               tag_rd_set;
+  logic          [        SET_W-1:0]            m2_set_q;
+  logic          [        TAG_W-1:0]            m2_tag_q;
+  logic                                         m2_ok;
+  logic                                         m2_go;
+  logic                                         m2_hit;
+  logic          [              1:0]            m2_hit_way;
+  logic                                         m2_reserved;
+  logic                                         m2_merge;
+  logic                                         m2_alloc;
+  logic                                         m2_store;
+  oc_l1_access_e                                m2_access;
+  logic          [        SET_W-1:0]            set_m1;
+  logic          [        SET_W-1:0]            tag_rd_set;
 
-  logic          [                    3:0][  TAG_W-1:0]                  tags_m2;
-  logic          [                    3:0]                               valid_m2;
-  logic          [                    3:0]                               reserved_m2;
-  logic          [                    1:0]                               victim_m2;
-  logic                                                                  victim_ok_m2;
+  logic          [              3:0][TAG_W-1:0] tags_m2;
+  logic          [              3:0]            valid_m2;
+  logic          [              3:0]            reserved_m2;
+  logic          [              1:0]            victim_m2;
+  logic                                         victim_ok_m2;
 
-  logic                                                                  mshr_hit_m2;
-  logic                                                                  mshr_full_m2;
-  logic                                                                  mshr_free_m2;
-  logic          [          OC_MSHR_W-1:0]                               mshr_idx_m2;
-  logic                                                                  mshr_busy;
-  logic                                                                  wr_ready_m2;
-  logic                                                                  wr_pending_m2;
-  logic                                                                  wr_busy;
-  logic                                                                  wr_inv;
-  logic          [              SET_W-1:0]                               wr_inv_set;
-  logic          [                    1:0]                               wr_inv_way;
+  logic                                         mshr_hit_m2;
+  logic                                         mshr_full_m2;
+  logic                                         mshr_free_m2;
+  logic          [    OC_MSHR_W-1:0]            mshr_idx_m2;
+  logic                                         mshr_busy;
+  logic                                         wr_ready_m2;
+  logic                                         wr_pending_m2;
+  logic                                         wr_busy;
+  logic                                         wr_inv;
+  logic          [        SET_W-1:0]            wr_inv_set;
+  logic          [              1:0]            wr_inv_way;
 
-  logic                                                                  fill_valid;
-  logic          [              SET_W-1:0]                               fill_set;
-  logic          [                    1:0]                               fill_way;
-  logic          [                    1:0]                               fill_beat;
-  logic          [      OC_AXI_DATA_W-1:0]                               fill_data;
+  logic                                         fill_valid;
+  logic          [        SET_W-1:0]            fill_set;
+  logic          [              1:0]            fill_way;
+  logic          [              1:0]            fill_beat;
+  logic          [OC_AXI_DATA_W-1:0]            fill_data;
 
-  logic                                                                  sv_push;
-  logic          [          OC_MSHR_W-1:0]                               sv_idx;
-  logic          [          OC_MSHR_W-1:0]                               sv_load_idx;
-  logic          [              SET_W-1:0]                               sv_load_set;
-  logic          [                    1:0]                               sv_load_way;
-  logic                                                                  sv_load_err;
-  logic                                                                  sv_load_drop;
-  logic          [          OC_MSHR_W-1:0]                               sv_head_idx;
-  logic          [  $clog2(TARGETS+1)-1:0]                               sv_count;
-  logic          [            TARGETS-1:0]                               sv_done;
-  logic                                                                  sv_err;
-  logic                                                                  sv_decerr;
-  logic                                                                  sv_dead_valid;
-  logic          [          OC_MSHR_W-1:0]                               sv_dead_idx;
-  logic          [    $clog2(TARGETS)-1:0]                               sv_dead_slot;
-  logic                                                                  sv_rd_req;
-  logic          [             GROUPS-1:0]                               sv_rd_groups;
-  logic                                                                  sv_rd_urgent;
-  logic          [              SET_W-1:0]                               sv_set;
-  logic          [                    1:0]                               sv_way;
-  logic          [             GROUPS-1:0]                               sv_rd_gnt;
-  logic                                                                  sv_upd;
-  logic                                                                  sv_install;
-  logic          [          OC_MSHR_W-1:0]                               sv_upd_idx;
-  logic                                                                  sv_tgt_rd;
-  logic                                                                  sv_tgt_dead;
-  logic          [          OC_MSHR_W-1:0]                               sv_tgt_idx;
-  logic          [    $clog2(TARGETS)-1:0]                               sv_tgt_slot;
-  logic          [              TGT_W-1:0]                               sv_tgt;
-  logic                                                                  sv_release;
-  logic          [          OC_MSHR_W-1:0]                               sv_release_idx;
-  logic                                                                  sv_rsp_valid;
-  logic          [              TGT_W-1:0]                               sv_rsp_tgt;
-  logic          [          OC_LINE_W-1:0]                               sv_rsp_data;
-  logic                                                                  sv_rsp_err;
-  logic                                                                  sv_rsp_decerr;
-  logic                                                                  sv_rsp_dead;
-  oc_l1_rsp_t                                                            sv_rsp;
-  logic                                                                  sv_hold_q;
-  logic                                                                  sv_busy;
+  logic                                         sv_rd_req;
+  logic          [       GROUPS-1:0]            sv_rd_groups;
+  logic                                         sv_rd_urgent;
+  logic          [        SET_W-1:0]            sv_set;
+  logic          [              1:0]            sv_way;
+  logic          [       GROUPS-1:0]            sv_rd_gnt;
+  logic                                         sv_upd;
+  logic                                         sv_install;
+  logic                                         sv_rsp_valid;
+  logic          [        TGT_W-1:0]            sv_rsp_tgt;
+  logic          [    OC_LINE_W-1:0]            sv_rsp_data;
+  logic                                         sv_rsp_err;
+  logic                                         sv_rsp_decerr;
+  logic                                         sv_busy;
 
-  logic                                                                  m3_valid_q;
-  access_e                                                               m3_access_q;
-  bank_rows_t                                                            m3_rows_q;
-  logic          [      OC_SMEM_BANKS-1:0]                               m3_banks_q;
-  logic          [          OC_LINE_W-1:0]                               m3_data_q;
-  logic          [           OC_LDT_W-1:0]                               m3_ldt_q;
-  oc_cta_t                                                               m3_cta_q;
-  oc_lane_mask_t                                                         m3_lanes_q;
-  logic                                                                  m3_array;
-  logic                                                                  m3_rsp;
-  logic                                                                  m3_gnt;
-  logic                                                                  m3_go;
-  logic                                                                  rsp_credit;
+  logic                                         m3_valid_q;
+  oc_l1_access_e                                m3_access_q;
+  bank_rows_t                                   m3_rows_q;
+  logic          [OC_SMEM_BANKS-1:0]            m3_banks_q;
+  logic          [    OC_LINE_W-1:0]            m3_data_q;
+  logic          [     OC_LDT_W-1:0]            m3_ldt_q;
+  oc_cta_t                                      m3_cta_q;
+  oc_lane_mask_t                                m3_lanes_q;
+  logic                                         m3_array;
+  logic                                         m3_rsp;
+  logic                                         m3_write;
+  logic                                         m3_gnt;
+  logic                                         m3_go;
+  logic                                         rsp_credit;
+  logic                                         rsp_busy;
+  logic                                         sv_rsp_ready;
+  logic                                         fill_yield;
 
-  logic                                                                  m4_valid_q;
-  logic                                                                  m4_array_q;
-  oc_l1_rsp_t                                                            m4_rsp;
-  logic          [           OC_LDT_W-1:0]                               m4_ldt_q;
-  oc_cta_t                                                               m4_cta_q;
-  oc_cta_t                                                               rsp_tail_cta_q;
-  logic                                                                  rsp_kill;
-  rsp_entry_t                                                            rsp_in;
-  rsp_entry_t                                                            rsp_out;
-  oc_lane_mask_t                                                         m4_lanes_q;
-  logic                                                                  m4_smem_q;
-  logic                                                                  m4_err_q;
-  logic                                                                  rsp_valid;
-  // Credit counting keeps the response FIFO from overflowing; the checker asserts it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                  rsp_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                                  rsp_pop;
-  logic                                                                  rsp_pick_fifo;
-  logic                                                                  rsp_hold_fifo_q;
-  oc_l1_rsp_t                                                            rsp_head;
-  logic          [$clog2(RSP_DEPTH+1)-1:0]                               rsp_count;
+  logic                                         m4_valid_q;
+  logic                                         m4_array_q;
+  oc_l1_rsp_t                                   m4_rsp;
+  logic          [     OC_LDT_W-1:0]            m4_ldt_q;
+  oc_cta_t                                      m4_cta_q;
+  oc_lane_mask_t                                m4_lanes_q;
+  logic                                         m4_smem_q;
+  logic                                         m4_err_q;
 
-  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0]                  bank_en;
-  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0]                  bank_wr;
-  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][MACRO_ROW_W-1:0] bank_row;
-  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][  OC_WORD_W-1:0] bank_wdata;
-  logic          [      OC_SMEM_BANKS-1:0][ MACROS-1:0][  OC_WORD_W-1:0] macro_rdata;
-  bank_words_t                                                           sv_rdata;
-  bank_words_t                                                           m4_rdata;
-  logic          [      OC_SMEM_BANKS-1:0]                               fill_bank;
-  logic          [              ROW_W-1:0]                               fill_row;
-  logic          [              ROW_W-1:0]                               sv_row;
-  logic          [              ROW_W-1:0]                               zero_row;
-  logic          [            MACRO_W-1:0]                               fill_macro;
-  logic          [            MACRO_W-1:0]                               sv_macro;
-  logic          [            MACRO_W-1:0]                               sv_macro_q;
-  logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m3_macro;
-  logic          [      OC_SMEM_BANKS-1:0][MACRO_W-1:0]                  m4_macro_q;
-  logic                                                                  m3_conflict;
-  logic                                                                  m3_fill_conflict;
-  logic                                                                  fill_starve;
-  logic                                                                  fill_starve_q;
-  logic                                                                  fill_yield_q;
-  logic                                                                  zero_gnt;
-  logic                                                                  inval_done_q;
-  logic                                                                  hit_q;
-  logic                                                                  miss_q;
+  bank_words_t                                  sv_rdata;
+  bank_words_t                                  m4_rdata;
+  logic          [        ROW_W-1:0]            fill_row;
+  logic          [        ROW_W-1:0]            sv_row;
+  logic                                         inval_done_q;
+  logic                                         hit_q;
+  logic                                         miss_q;
 
-  logic                                                                  m2_atom_read;
-  logic                                                                  m2_atom_write;
-  logic                                                                  wr_excl_ready_m2;
-  logic                                                                  ex_ready_m2;
-  logic                                                                  ex_busy;
-  logic                                                                  ex_arvalid;
-  logic                                                                  ex_arready;
-  logic          [      OC_AXI_ADDR_W-1:0]                               ex_araddr;
-  logic                                                                  ex_rbeat;
-  logic                                                                  atom_inv;
-  logic                                                                  ar_pick_excl;
-  logic                                                                  ar_hold_excl_q;
-  logic                                                                  ar_hold_mshr_q;
-  logic                                                                  mshr_arvalid;
-  logic                                                                  mshr_arready;
-  logic          [        OC_AXI_ID_W-1:0]                               mshr_arid;
-  logic          [      OC_AXI_ADDR_W-1:0]                               mshr_araddr;
-  logic                                                                  mshr_arlock;
-  logic                                                                  mshr_rvalid;
+  logic                                         m2_atom_read;
+  logic                                         m2_atom_write;
+  logic                                         wr_excl_ready_m2;
+  logic                                         ex_ready_m2;
+  logic                                         ex_busy;
+  logic                                         ex_arvalid;
+  logic                                         ex_arready;
+  logic          [OC_AXI_ADDR_W-1:0]            ex_araddr;
+  logic                                         ex_rbeat;
+  logic                                         atom_inv;
+  logic                                         ar_pick_excl;
+  logic                                         ar_hold_excl_q;
+  logic                                         ar_hold_mshr_q;
+  logic                                         mshr_arvalid;
+  logic                                         mshr_arready;
+  logic          [  OC_AXI_ID_W-1:0]            mshr_arid;
+  logic          [OC_AXI_ADDR_W-1:0]            mshr_araddr;
+  logic                                         mshr_arlock;
+  logic                                         mshr_rvalid;
 
   // ==========================================================================
   // m1: request port and tag read
@@ -382,83 +307,41 @@ module oc_l1
       .l1_tag_inval_m     (lc_l1_inval_req_l)
   );
 
-  always_comb begin
-    m2_hit_way = '0;
-    for (int way = 0; way < 4; way++) begin
-      m2_tag_eq[way] = (tags_m2[way] == m2_tag_q);
-      if (m2_tag_eq[way] && valid_m2[way]) m2_hit_way = 2'(way);
-    end
-  end
-
-  assign m2_hit = |(m2_tag_eq & valid_m2);
-  assign m2_reserved = |(m2_tag_eq & reserved_m2);
-
-  always_comb begin
-    m2_ok         = 1'b0;
-    m2_merge      = 1'b0;
-    m2_alloc      = 1'b0;
-    m2_store      = 1'b0;
-    m2_access     = ACC_NONE;
-    m2_atom_read  = 1'b0;
-    m2_atom_write = 1'b0;
-    case (m2_req_q.kind)
-      OC_L1_LOAD: begin
-        if (m2_hit) begin
-          m2_ok     = 1'b1;
-          m2_access = ACC_L1_READ;
-        end else if (mshr_hit_m2) begin
-          m2_ok    = !mshr_full_m2;
-          m2_merge = !mshr_full_m2;
-        end else if (!m2_reserved && !wr_pending_m2 && mshr_free_m2 && victim_ok_m2) begin
-          m2_ok    = 1'b1;
-          m2_alloc = 1'b1;
-        end
-      end
-      // A store waits for a fill or serve of its line, then looks the tag up again.
-      OC_L1_STORE: begin
-        if (!mshr_hit_m2 && !m2_reserved && wr_ready_m2) begin
-          m2_ok     = 1'b1;
-          m2_store  = 1'b1;
-          m2_access = m2_hit ? ACC_L1_WRITE : ACC_NONE;
-        end
-      end
-      OC_L1_SMEM_READ: begin
-        m2_ok     = 1'b1;
-        m2_access = ACC_SMEM_READ;
-      end
-      OC_L1_SMEM_WRITE: begin
-        m2_ok     = 1'b1;
-        m2_access = ACC_SMEM_WRITE;
-      end
-      // The exclusive read of an atomic waits, like a store, for a fill or
-      // write of its line, and drops the line from the L1 as it leaves. A
-      // cycle with a write-error invalidate leaves the tag port to it.
-      OC_L1_ATOM_READ: begin
-        if (!mshr_hit_m2 && !m2_reserved && !wr_pending_m2 && ex_ready_m2 && !wr_inv) begin
-          m2_ok        = 1'b1;
-          m2_atom_read = 1'b1;
-        end
-      end
-      OC_L1_ATOM_WRITE: begin
-        if (wr_excl_ready_m2) begin
-          m2_ok         = 1'b1;
-          m2_store      = 1'b1;
-          m2_atom_write = 1'b1;
-        end
-      end
-      default: begin
-        m2_ok     = 1'b1;
-        m2_access = ACC_ERROR;
-      end
-    endcase
-  end
+  oc_l1_lookup #(
+      .TAG_W(TAG_W)
+  ) u_lookup (
+      .l1_lk_kind_m2      (m2_req_q.kind),
+      .l1_lk_tag_m2       (m2_tag_q),
+      .tag_lk_tags_m2     (tags_m2),
+      .tag_lk_valid_m2    (valid_m2),
+      .tag_lk_reserved_m2 (reserved_m2),
+      .tag_lk_victim_ok_m2(victim_ok_m2),
+      .mshr_lk_hit_m2     (mshr_hit_m2),
+      .mshr_lk_full_m2    (mshr_full_m2),
+      .mshr_lk_free_m2    (mshr_free_m2),
+      .wr_lk_ready_m2     (wr_ready_m2),
+      .wr_lk_excl_ready_m2(wr_excl_ready_m2),
+      .wr_lk_pending_m2   (wr_pending_m2),
+      .wr_lk_inv_a        (wr_inv),
+      .ex_lk_ready_m2     (ex_ready_m2),
+      .lk_l1_hit_m2       (m2_hit),
+      .lk_l1_hit_way_m2   (m2_hit_way),
+      .lk_l1_reserved_m2  (m2_reserved),
+      .lk_l1_ok_m2        (m2_ok),
+      .lk_l1_merge_m2     (m2_merge),
+      .lk_l1_alloc_m2     (m2_alloc),
+      .lk_l1_store_m2     (m2_store),
+      .lk_l1_atom_read_m2 (m2_atom_read),
+      .lk_l1_atom_write_m2(m2_atom_write),
+      .lk_l1_access_m2    (m2_access)
+  );
 
   assign m2_go = m2_valid_q && m2_ok && (!m3_valid_q || m3_go);
 
-  oc_l1_mshr #(
+  oc_l1_fill #(
       .SET_W  (SET_W),
       .TARGETS(TARGETS)
-  ) u_mshr (
+  ) u_fill (
       .clk                  (clk),
       .rst_n                (rst_n),
       .l1_mshr_line_m2      (m2_req_q.line),
@@ -472,9 +355,10 @@ module oc_l1
       .l1_mshr_way_m2       (victim_m2),
       .l1_mshr_target_m2    ({m2_req_q.ldt_idx, m2_req_q.lanes}),
       .l1_mshr_cta_m2       (m2_req_q.cta),
-      .l1_mshr_inval_m      (lc_l1_inval_req_l),
+      .l1_fill_inval_m      (lc_l1_inval_req_l),
       .l1_mshr_kill_l       (lc_l1_kill_l),
       .mshr_l1_busy_m       (mshr_busy),
+      .sv_l1_busy_m         (sv_busy),
       .ic_l1_refill_valid_f1(ic_l1_refill_valid_f1),
       .ic_l1_refill_f1      (ic_l1_refill_f1),
       .l1_ic_refill_ready_a (l1_ic_refill_ready_a),
@@ -485,28 +369,22 @@ module oc_l1
       .mshr_l1_fill_way_a   (fill_way),
       .mshr_l1_fill_beat_a  (fill_beat),
       .mshr_l1_fill_data_a  (fill_data),
-      .l1_mshr_r_hold_a     (fill_yield_q),
-      .mshr_sv_push_a       (sv_push),
-      .mshr_sv_idx_a        (sv_idx),
-      .sv_mshr_load_idx_m   (sv_load_idx),
-      .mshr_sv_load_set_m   (sv_load_set),
-      .mshr_sv_load_way_m   (sv_load_way),
-      .mshr_sv_load_err_m   (sv_load_err),
-      .mshr_sv_load_drop_m  (sv_load_drop),
-      .sv_mshr_head_idx_m   (sv_head_idx),
-      .mshr_sv_count_m      (sv_count),
-      .mshr_sv_done_m       (sv_done),
-      .mshr_sv_err_m        (sv_err),
-      .mshr_sv_decerr_m     (sv_decerr),
-      .mshr_sv_dead_valid_m (sv_dead_valid),
-      .mshr_sv_dead_idx_m   (sv_dead_idx),
-      .mshr_sv_dead_slot_m  (sv_dead_slot),
-      .sv_mshr_tgt_rd_m     (sv_tgt_rd),
-      .sv_mshr_tgt_idx_m    (sv_tgt_idx),
-      .sv_mshr_tgt_slot_m   (sv_tgt_slot),
-      .mshr_sv_tgt_m        (sv_tgt),
-      .sv_mshr_release_m    (sv_release),
-      .sv_mshr_release_idx_m(sv_release_idx),
+      .l1_mshr_r_hold_a     (fill_yield),
+      .sv_l1_rd_req_m       (sv_rd_req),
+      .sv_l1_rd_groups_m    (sv_rd_groups),
+      .sv_l1_rd_urgent_m    (sv_rd_urgent),
+      .sv_l1_set_m          (sv_set),
+      .sv_l1_way_m          (sv_way),
+      .l1_sv_rd_gnt_m       (sv_rd_gnt),
+      .l1_sv_rdata_m        (sv_rdata),
+      .sv_l1_upd_m          (sv_upd),
+      .sv_l1_install_m      (sv_install),
+      .sv_rsp_valid_m       (sv_rsp_valid),
+      .sv_rsp_tgt_m         (sv_rsp_tgt),
+      .sv_rsp_data_m        (sv_rsp_data),
+      .sv_rsp_err_m         (sv_rsp_err),
+      .sv_rsp_decerr_m      (sv_rsp_decerr),
+      .sv_rsp_ready_m       (sv_rsp_ready),
       .m_axi_arvalid        (mshr_arvalid),
       .m_axi_arready        (mshr_arready),
       .m_axi_arid           (mshr_arid),
@@ -571,68 +449,12 @@ module oc_l1
       .m_axi_bresp               (m_axi_bresp)
   );
 
-  oc_l1_serve #(
-      .SET_W  (SET_W),
-      .TARGETS(TARGETS)
-  ) u_serve (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .mshr_sv_push_a       (sv_push),
-      .mshr_sv_idx_a        (sv_idx),
-      .sv_mshr_load_idx_m   (sv_load_idx),
-      .mshr_sv_load_set_m   (sv_load_set),
-      .mshr_sv_load_way_m   (sv_load_way),
-      .mshr_sv_load_err_m   (sv_load_err),
-      .mshr_sv_load_drop_m  (sv_load_drop),
-      .sv_mshr_head_idx_m   (sv_head_idx),
-      .mshr_sv_count_m      (sv_count),
-      .mshr_sv_done_m       (sv_done),
-      .mshr_sv_err_m        (sv_err),
-      .mshr_sv_decerr_m     (sv_decerr),
-      .mshr_sv_dead_valid_m (sv_dead_valid),
-      .mshr_sv_dead_idx_m   (sv_dead_idx),
-      .mshr_sv_dead_slot_m  (sv_dead_slot),
-      .l1_sv_inval_m        (lc_l1_inval_req_l),
-      .sv_l1_rd_req_m       (sv_rd_req),
-      .sv_l1_rd_groups_m    (sv_rd_groups),
-      .sv_l1_rd_urgent_m    (sv_rd_urgent),
-      .sv_l1_set_m          (sv_set),
-      .sv_l1_way_m          (sv_way),
-      .l1_sv_rd_gnt_m       (sv_rd_gnt),
-      .l1_sv_rdata_m        (sv_rdata),
-      .sv_l1_upd_m          (sv_upd),
-      .sv_l1_install_m      (sv_install),
-      .sv_l1_upd_idx_m      (sv_upd_idx),
-      .sv_mshr_tgt_rd_m     (sv_tgt_rd),
-      .sv_mshr_tgt_dead_m   (sv_tgt_dead),
-      .sv_mshr_tgt_idx_m    (sv_tgt_idx),
-      .sv_mshr_tgt_slot_m   (sv_tgt_slot),
-      .mshr_sv_tgt_m        (sv_tgt),
-      .sv_mshr_release_m    (sv_release),
-      .sv_mshr_release_idx_m(sv_release_idx),
-      .sv_rsp_valid_m       (sv_rsp_valid),
-      .sv_rsp_tgt_m         (sv_rsp_tgt),
-      .sv_rsp_data_m        (sv_rsp_data),
-      .sv_rsp_err_m         (sv_rsp_err),
-      .sv_rsp_decerr_m      (sv_rsp_decerr),
-      .sv_rsp_dead_m        (sv_rsp_dead),
-      .sv_rsp_ready_m       (lsu_l1_rsp_ready_m4 && !rsp_pick_fifo),
-      .sv_busy_m            (sv_busy)
-  );
-
-  assign sv_rsp.ldt_idx = sv_rsp_tgt[OC_LANES+:OC_LDT_W];
-  assign sv_rsp.lanes   = sv_rsp_tgt[OC_LANES-1:0];
-  assign sv_rsp.smem    = 1'b0;
-  assign sv_rsp.err     = sv_rsp_err;
-  assign sv_rsp.decerr  = sv_rsp_decerr;
-  assign sv_rsp.exokay  = 1'b0;
-  assign sv_rsp.data    = sv_rsp_data;
 
   // ==========================================================================
   // Exclusive reads of global atomics
   // ==========================================================================
 
-  assign atom_inv       = m2_go && m2_atom_read && m2_hit;
+  assign atom_inv = m2_go && m2_atom_read && m2_hit;
 
   oc_l1_excl u_excl (
       .clk                    (clk),
@@ -717,120 +539,43 @@ module oc_l1
   assign m3_array = m3_access_q != ACC_ERROR;
   assign m3_rsp = (m3_access_q == ACC_L1_READ) || (m3_access_q == ACC_SMEM_READ)
                || (m3_access_q == ACC_ERROR);
-  assign rsp_credit = (32'(rsp_count) + 32'(m4_valid_q)) < RSP_DEPTH;
+  assign m3_write = (m3_access_q == ACC_L1_WRITE) || (m3_access_q == ACC_SMEM_WRITE);
+  assign m3_go = m3_valid_q && (m3_array ? m3_gnt : rsp_credit);
 
-  // ---- bank arbitration ----
-  // Fill beats first, then the serve read, then m3, then zeroing rows. Two
-  // accesses conflict only where they need one macro of one bank. The serve
-  // read takes every word group of its line that the fill beat leaves free,
-  // so a line streaming in at one beat a cycle never locks it out.
+  // ---- bank arbitration and array ----
   assign fill_row = row_of(fill_set, fill_way, lc_l1_split_l);
   assign sv_row = row_of(sv_set, sv_way, lc_l1_split_l);
-  assign fill_macro = fill_row[ROW_W-1-:MACRO_W];
-  assign sv_macro = sv_row[ROW_W-1-:MACRO_W];
-  assign zero_row = lc_l1_zero_row_l[ROW_W-1:0];
 
-  always_comb begin
-    m3_conflict      = 1'b0;
-    m3_fill_conflict = 1'b0;
-    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
-      fill_bank[bank] = fill_valid && ((bank / BEAT_WORDS) == 32'(fill_beat));
-      m3_macro[bank]  = m3_rows_q[bank][ROW_W-1-:MACRO_W];
-      if (m3_banks_q[bank] && fill_bank[bank] && fill_macro == m3_macro[bank]) begin
-        m3_conflict      = 1'b1;
-        m3_fill_conflict = 1'b1;
-      end
-      if (m3_banks_q[bank] && sv_rd_gnt[bank/BEAT_WORDS] && sv_macro == m3_macro[bank])
-        m3_conflict = 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int group = 0; group < GROUPS; group++) begin
-      sv_rd_gnt[group] = sv_rd_groups[group]
-          && !(fill_valid && fill_macro == sv_macro && 32'(fill_beat) == group);
-    end
-  end
-  assign m3_gnt = m3_valid_q && m3_array && !m3_conflict && (!m3_rsp || rsp_credit);
-  assign m3_go = m3_valid_q && (m3_array ? m3_gnt : rsp_credit);
-  // ---- fill yield ----
-  // A stream of fill beats into one macro can hold off a full-row reader for
-  // as long as it lasts. After two cycles in a row in which m3 or a serve read
-  // that the targets wait for lost banks to a fill, rready is held low for one
-  // cycle, so the reader gets every bank.
-  assign fill_starve = (sv_rd_urgent && (sv_rd_gnt != sv_rd_groups))
-                     || (m3_valid_q && m3_array && m3_fill_conflict && (!m3_rsp || rsp_credit));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_starve_q <= 1'b0;
-      fill_yield_q  <= 1'b0;
-    end else begin
-      fill_starve_q <= fill_starve && !fill_yield_q;
-      fill_yield_q  <= fill_starve && fill_starve_q;
-    end
-  end
-
-  assign zero_gnt = lc_l1_zero_valid_l && !fill_valid && !sv_rd_req && !(m3_valid_q && m3_array);
-  assign l1_lc_zero_ready_m = zero_gnt;
-
-  always_comb begin
-    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
-      for (int macro = 0; macro < MACROS; macro++) begin
-        bank_en[bank][macro]    = 1'b0;
-        bank_wr[bank][macro]    = 1'b0;
-        bank_row[bank][macro]   = zero_row[MACRO_ROW_W-1:0];
-        bank_wdata[bank][macro] = '0;
-        if (fill_bank[bank] && fill_macro == MACRO_W'(macro)) begin
-          bank_en[bank][macro]    = 1'b1;
-          bank_wr[bank][macro]    = 1'b1;
-          bank_row[bank][macro]   = fill_row[MACRO_ROW_W-1:0];
-          bank_wdata[bank][macro] = fill_data[(bank%BEAT_WORDS)*OC_WORD_W+:OC_WORD_W];
-        end else if (sv_rd_gnt[bank/BEAT_WORDS] && sv_macro == MACRO_W'(macro)) begin
-          bank_en[bank][macro]  = 1'b1;
-          bank_row[bank][macro] = sv_row[MACRO_ROW_W-1:0];
-        end else if (m3_gnt && m3_banks_q[bank] && m3_macro[bank] == MACRO_W'(macro)) begin
-          bank_en[bank][macro] = 1'b1;
-          bank_wr[bank][macro] = (m3_access_q == ACC_L1_WRITE) || (m3_access_q == ACC_SMEM_WRITE);
-          bank_row[bank][macro] = m3_rows_q[bank][MACRO_ROW_W-1:0];
-          bank_wdata[bank][macro] = m3_data_q[bank*OC_WORD_W+:OC_WORD_W];
-        end else if (zero_gnt && zero_row[ROW_W-1-:MACRO_W] == MACRO_W'(macro)) begin
-          bank_en[bank][macro] = 1'b1;
-          bank_wr[bank][macro] = 1'b1;
-        end
-      end
-    end
-  end
-
-  oc_smem_array #(
+  oc_l1_bank #(
       .ROWS(ROWS)
-  ) u_array (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .l1_bank_en_m3   (bank_en),
-      .l1_bank_wr_m3   (bank_wr),
-      .l1_bank_row_m3  (bank_row),
-      .l1_bank_wdata_m3(bank_wdata),
-      .l1_bank_rdata_m4(macro_rdata)
+  ) u_bank (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mshr_bank_fill_valid_a(fill_valid),
+      .l1_bank_fill_row_a    (fill_row),
+      .mshr_bank_fill_beat_a (fill_beat),
+      .mshr_bank_fill_data_a (fill_data),
+      .bank_mshr_r_hold_a    (fill_yield),
+      .sv_bank_rd_req_m      (sv_rd_req),
+      .sv_bank_rd_groups_m   (sv_rd_groups),
+      .sv_bank_rd_urgent_m   (sv_rd_urgent),
+      .l1_bank_sv_row_m      (sv_row),
+      .bank_sv_rd_gnt_m      (sv_rd_gnt),
+      .bank_sv_rdata_m       (sv_rdata),
+      .l1_bank_valid_m3      (m3_valid_q),
+      .l1_bank_array_m3      (m3_array),
+      .l1_bank_rsp_m3        (m3_rsp),
+      .l1_bank_write_m3      (m3_write),
+      .l1_bank_banks_m3      (m3_banks_q),
+      .l1_bank_rows_m3       (m3_rows_q),
+      .l1_bank_data_m3       (m3_data_q),
+      .rsp_bank_credit_m3    (rsp_credit),
+      .bank_l1_gnt_m3        (m3_gnt),
+      .bank_l1_rdata_m4      (m4_rdata),
+      .lc_bank_zero_valid_l  (lc_l1_zero_valid_l),
+      .lc_bank_zero_row_l    (lc_l1_zero_row_l[ROW_W-1:0]),
+      .bank_lc_zero_ready_m  (l1_lc_zero_ready_m)
   );
-
-  // ---- read data, from the macro each reader used ----
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sv_macro_q <= '0;
-      m4_macro_q <= '0;
-    end else begin
-      if (sv_rd_gnt != '0) sv_macro_q <= sv_macro;
-      if (m3_gnt) m4_macro_q <= m3_macro;
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
-      sv_rdata[bank] = macro_rdata[bank][sv_macro_q];
-      m4_rdata[bank] = macro_rdata[bank][m4_macro_q[bank]];
-    end
-  end
 
   // ==========================================================================
   // m4: responses
@@ -866,55 +611,27 @@ module oc_l1
   assign m4_rsp.exokay  = 1'b0;
   assign m4_rsp.data    = m4_array_q ? OC_LINE_W'(m4_rdata) : '0;
 
-  assign rsp_in.cta     = m4_cta_q;
-  assign rsp_in.rsp     = m4_rsp;
-  assign rsp_head       = rsp_out.rsp;
-
-  oc_fifo #(
-      .T    (rsp_entry_t),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (m4_valid_q),
-      .in_ready (rsp_in_ready),
-      .in_data  (rsp_in),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_pop),
-      .out_data (rsp_out),
-      .count    (rsp_count)
+  oc_l1_rsp u_rsp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .l1_rsp_valid_m3    (m3_valid_q && m3_rsp),
+      .l1_rsp_cta_m3      (m3_cta_q),
+      .l1_rsp_valid_m4    (m4_valid_q),
+      .l1_rsp_cta_m4      (m4_cta_q),
+      .l1_rsp_m4          (m4_rsp),
+      .rsp_l1_credit_m3   (rsp_credit),
+      .rsp_l1_busy_m      (rsp_busy),
+      .sv_rsp_valid_m     (sv_rsp_valid),
+      .sv_rsp_tgt_m       (sv_rsp_tgt),
+      .sv_rsp_data_m      (sv_rsp_data),
+      .sv_rsp_err_m       (sv_rsp_err),
+      .sv_rsp_decerr_m    (sv_rsp_decerr),
+      .rsp_sv_ready_m     (sv_rsp_ready),
+      .lc_rsp_kill_l      (lc_l1_kill_l),
+      .l1_lsu_rsp_valid_m4(l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4      (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4(lsu_l1_rsp_ready_m4)
   );
-
-  // With two entries the one behind the head is the last pushed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rsp_tail_cta_q <= '0;
-    else if (m4_valid_q) rsp_tail_cta_q <= m4_cta_q;
-  end
-
-  // Served fills go first, so the serve queue drains and rready stays high.
-  // Hits of a killed CTA anywhere from m3 to the response queue take the
-  // port ahead of the serve, with the hits queued before them, so that the
-  // serve stream cannot hold a drain. A response that was offered keeps the
-  // port until it is taken.
-  assign rsp_kill = lc_l1_kill_l[rsp_out.cta]
-                 || ((32'(rsp_count) > 1) && lc_l1_kill_l[rsp_tail_cta_q])
-                 || (m4_valid_q && lc_l1_kill_l[m4_cta_q])
-                 || (m3_valid_q && m3_rsp && lc_l1_kill_l[m3_cta_q]);
-  assign rsp_pick_fifo = rsp_valid && (rsp_hold_fifo_q || !sv_rsp_valid
-                                       || (rsp_kill && !sv_hold_q));
-  assign l1_lsu_rsp_valid_m4 = sv_rsp_valid || rsp_valid;
-  assign l1_lsu_rsp_m4 = rsp_pick_fifo ? rsp_head : sv_rsp;
-  assign rsp_pop = rsp_pick_fifo && lsu_l1_rsp_ready_m4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_hold_fifo_q <= 1'b0;
-      sv_hold_q       <= 1'b0;
-    end else begin
-      rsp_hold_fifo_q <= rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
-      sv_hold_q       <= sv_rsp_valid && !rsp_pick_fifo && !lsu_l1_rsp_ready_m4;
-    end
-  end
 
   // ==========================================================================
   // Maintenance and status
@@ -935,7 +652,7 @@ module oc_l1
   assign l1_lc_inval_done_m = inval_done_q;
   assign l1_lc_hit_m = hit_q;
   assign l1_lc_miss_m = miss_q;
-  assign l1_lc_idle_m = !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_valid && !mshr_busy
+  assign l1_lc_idle_m = !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_busy && !mshr_busy
                       && !sv_busy && !wr_busy && !ex_busy;
 
 endmodule

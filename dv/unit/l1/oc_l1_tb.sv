@@ -498,7 +498,7 @@ module oc_l1_tb;
       lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
       if (l1_lc_hit_m) n_hits++;
       if (l1_lc_miss_m) n_misses++;
-      if (u_dut.fill_yield_q) n_yields++;
+      if (u_dut.fill_yield) n_yields++;
 
       if (l1_lsu_wr_rsp_valid_a) begin
         if (wr_expect.size() == 0) begin
