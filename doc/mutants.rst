@@ -223,9 +223,28 @@ The unmutated ``test-l1`` passed, and both mutants were killed, M29 by
 M06 is waived as equivalent. The fetch hold count is two bits wide, is
 loaded with 2 when a bundle returns and is otherwise only compared with
 zero. Counting down it runs 2, 1, 0, and with the mutant it runs 2, 3, 0,
-so it is non-zero for the same two cycles in both cases, a reload gives 2
-in both, and no other logic reads the count. This is argued by hand. It has
-not been proved by eqy or mcy.
+so it is non-zero for the same two cycles in both cases.
+
+``make mutants-equiv`` proves this with eqy (``dv/mutants/equiv.mk``). The
+script ``dv/mutants/equiv.py`` applies the row to a copy of
+``oc_fetch.sv`` under ``build/mutants-equiv/``, where the old text must
+occur exactly once, and runs eqy on the original against the copy with the
+configuration ``dv/mutants/equiv_M06.eqy``, at the shipped size of 16 warp
+slots. The hold counts are left unmatched because they differ in the middle
+cycle, and every other net is matched by name. The partition of each warp
+that holds its count and its selection eligibility is proved by k-induction
+with SymbiYosys (smtbmc with yices) at depth 5. That depth suffices because
+from any pair of counts a reload gives 2 in both, and without one the two
+zero flags either fall together or differ within three cycles. The other
+partitions are proved by SAT induction at depth 5. The target fails unless
+eqy reports every partition proved.
+
+``make mutants-equiv JOBS=4`` passed on the revision that splits the L1.
+eqy proved all 992 partitions, 976 by SAT and the 16 hold partitions by
+k-induction, in 301 s of wall-clock time on a machine shared with other
+builds (133 s of processor time). The same configuration with the count
+decremented by two instead of one, run once by hand as a control, reports
+the 16 hold partitions not equivalent.
 
 6 Table upkeep
 ==============
