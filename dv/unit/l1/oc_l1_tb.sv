@@ -287,6 +287,9 @@ module oc_l1_tb;
   longint            hit_at = 0;
   longint            last_rsp_at = 0;
   longint            r_last_at = 0;
+  // Acceptance and answer cycles of every request, by ID
+  longint            accepted_at       [int unsigned];
+  longint            answered_at       [int unsigned];
 
   // ---- instruction-cache refills ----
   bit                ic_busy           [IC_ENTRIES];
@@ -350,6 +353,7 @@ module oc_l1_tb;
   function automatic void accept(oc_l1_req_t req);
     expect_t e;
     longint unsigned line = longint'(req.line);
+    accepted_at[req.lanes] = cycle;
     case (req.kind)
       OC_L1_LOAD: begin
         e.line = line;
@@ -408,6 +412,7 @@ module oc_l1_tb;
     expects.delete(id);
     if (id == timed_id) timed_at = cycle;
     if (id == hit_id) hit_at = cycle;
+    answered_at[id] = cycle;
     last_rsp_at = cycle;
     if (!e.smem && lc_l1_kill_l[e.cta]) n_killed_rsp++;
     if (rsp.smem != e.smem) fail($sformatf("request %0d: smem flag %0d", id, rsp.smem));
@@ -966,6 +971,136 @@ module oc_l1_tb;
   endtask
 
   // ==========================================================================
+  // Costs of the review findings that are not built
+  // ==========================================================================
+
+  // ---- served targets and hits on one load return ----
+  // 64 lines of four targets each at 256 cycles of latency, and once the
+  // beats stream in, one hit to a resident line every four cycles, so each
+  // filled line meets one hit at the response port.
+  task automatic shared_return(int unsigned split);
+    int unsigned base = 7000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 64;
+    int saved_rvalid = p_rvalid;
+    int saved_ready = p_rsp_ready;
+    int hits_before;
+    int accepted;
+    send_q.push_back(load_req(resident));
+    drain("line for the hits");
+    r_stall = 0;
+    r_beats = 0;
+    lat_min = 256;
+    lat_max = 256;
+    p_arready = 100;
+    p_rvalid = 100;
+    p_rsp_ready = 100;
+    hits_before = n_hits;
+    for (int k = 0; k < 4; k++) begin
+      for (int line = 0; line < OC_MSHRS; line++) begin
+        send_q.push_back(load_req(longint'(base) * 64 + line));
+      end
+    end
+    while (r_beats == 0) @(posedge clk);
+    for (int n = 0; n < OC_MSHRS; n++) begin
+      send_q.push_back(load_req(resident));
+      wait_cycles(4);
+    end
+    drain("hits beside four targets per line");
+    accepted = 1000 * r_beats / (r_beats + r_stall);
+    $display(
+        "split %0d: SR11 R acceptance %0d.%0d%% with one hit per line (%0d hits, rready low in %0d beat cycles)",
+        split, accepted / 10, accepted % 10, n_hits - hits_before, r_stall);
+    lat_min = 2;
+    lat_max = 40;
+    p_arready = 80;
+    p_rvalid = saved_rvalid;
+    p_rsp_ready = saved_ready;
+  endtask
+
+  // ---- fifth load to a missing line ----
+  // Four loads fill the MSHR's targets, the fifth waits in m2, and a
+  // conflict-free shared read behind it waits in m1 until the fifth leaves.
+  task automatic fifth_target(int unsigned split);
+    longint unsigned line = longint'(8000 + split * 100) * 64;
+    int saved_rvalid = p_rvalid;
+    int saved_ready = p_rsp_ready;
+    int unsigned fifth_id;
+    int unsigned behind_id;
+    lat_min = 256;
+    lat_max = 256;
+    p_arready = 100;
+    p_rvalid = 100;
+    p_rsp_ready = 100;
+    for (int k = 0; k < 5; k++) send_q.push_back(load_req(line));
+    fifth_id = send_q[$].lanes;
+    send_q.push_back(smem_req(1'b0, split));
+    send_q[$].bank_en = '1;
+    behind_id = send_q[$].lanes;
+    drain("request behind a fifth target");
+    $display(
+        "split %0d: SR12 request behind a fifth target held %0d cycles, answered %0d cycles after acceptance",
+        split, int'(accepted_at[behind_id] - accepted_at[fifth_id]) - 1,
+        int'(answered_at[behind_id] - accepted_at[behind_id]));
+    lat_min = 2;
+    lat_max = 40;
+    p_arready = 80;
+    p_rvalid = saved_rvalid;
+    p_rsp_ready = saved_ready;
+  endtask
+
+  // ---- shared reads during a fill stream into their macro ----
+  // In split 1 slice 0 takes the quarter after the shared rows, which on the
+  // 64 KB array is the second half of macro 0. Lines whose upper bits are a
+  // multiple of 3 stream in back to back while full shared reads arrive
+  // every eight cycles. Their answer times are compared with an idle read.
+  task automatic slice_stream(int unsigned split);
+    int unsigned upper = 9003;
+    int saved_rvalid = p_rvalid;
+    int saved_ready = p_rsp_ready;
+    int unsigned ids[$];
+    int unsigned idle_id;
+    int idle_wait;
+    int worst = 0;
+    int total = 0;
+    int beats_before;
+    p_arready = 100;
+    p_rvalid = 100;
+    p_rsp_ready = 100;
+    send_q.push_back(smem_req(1'b0, split));
+    send_q[$].bank_en = '1;
+    idle_id = send_q[$].lanes;
+    drain("idle shared read");
+    idle_wait = int'(answered_at[idle_id] - accepted_at[idle_id]);
+    lat_min = 20;
+    lat_max = 20;
+    beats_before = r_beats;
+    for (int line = 0; line < 32; line++) begin
+      send_q.push_back(load_req(longint'(upper) * SETS_Q + line));
+    end
+    while (r_beats == beats_before) @(posedge clk);
+    for (int n = 0; n < 12; n++) begin
+      send_q.push_back(smem_req(1'b0, split));
+      send_q[$].bank_en = '1;
+      ids.push_back(send_q[$].lanes);
+      wait_cycles(8);
+    end
+    drain("shared reads during a slice fill stream");
+    foreach (ids[i]) begin
+      int answer = int'(answered_at[ids[i]] - accepted_at[ids[i]]);
+      total += answer;
+      if (answer > worst) worst = answer;
+    end
+    $display(
+        "split %0d: SR14 shared read answered in %0d cycles idle, %0d.%0d on average and %0d at most during a slice fill stream",
+        split, idle_wait, 10 * total / ids.size() / 10, 10 * total / ids.size() % 10, worst);
+    lat_min = 2;
+    lat_max = 40;
+    p_arready = 80;
+    p_rvalid = saved_rvalid;
+    p_rsp_ready = saved_ready;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1017,6 +1152,15 @@ module oc_l1_tb;
 
     reset_in_traffic(3);
     $display("reset in traffic done: %0d loads, %0d stores", n_loads, n_stores);
+
+    // The rate run leaves these out, so its figures stay as they were.
+    if (!rate_check) begin
+      set_split(1);
+      zero_rows(0, QUARTER_ROWS);
+      shared_return(1);
+      fifth_target(1);
+      slice_stream(1);
+    end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
     else $display("FAIL oc_l1_tb ARRAY_KB=%0d seed=%0d: %0d errors", ARRAY_KB, seed, errors);
