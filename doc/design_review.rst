@@ -120,13 +120,13 @@ SR10  high     Every R beat writes 8 of the 32 banks with   The serve read takes
                line buffer waits until rready drops, and R  free. After a reader has lost two cycles in  counted; the pnr array misses the figure
                acceptance falls to about 80% against the    a row to fills, rready is held low for one   in one split, known issue K5); top-vadd
                stated figure of about 98%.                  cycle.
-SR11  medium   Four targets per line at full R use the      Not built. Served targets and hits still     none yet (known issue K14)
-               single load return in every cycle. Each hit  share one return.
-               takes a cycle from the serve, so one hit per
-               line lowers R acceptance to 80%.
-SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR still takes four targets. none yet (known issue K14)
-               targets and waits in m2, holding every later
-               request of every sub-core for up to about
+SR11  medium   Four targets per line at full R use the      Not built. Served targets and hits still     test-l1 (cost only: one hit per line
+               single load return in every cycle. Each hit  share one return.                            beside 64 lines of four targets gives R
+               takes a cycle from the serve, so one hit per                                              acceptance of 98.0% to 98.8%, known issue
+               line lowers R acceptance to 80%.                                                          K14)
+SR12  medium   A fifth load to a missing line finds four    Not built. An MSHR still takes four targets. test-l1 (cost only: the request behind
+               targets and waits in m2, holding every later                                              a fifth target is held 259 cycles, known
+               request of every sub-core for up to about                                                 issue K14)
                260 cycles.
 SR13  medium   A killed and a live CTA share an MSHR. The   Each MSHR target keeps its CTA. Once its     test-l1 (killed target answered 3 cycles
                line waits in the serve queue behind many    line has its last beat, a killed CTA's       after the last R beat behind 255 queued
@@ -135,10 +135,10 @@ SR13  medium   A killed and a live CTA share an MSHR. The   Each MSHR target kee
                last beat.                                   killed CTA's hits take the response port
                                                             ahead of served targets.
 SR14  medium   In the pnr array with split 1, macro 0 of    Partly built. The yield of SR10 bounds the   test-l1 (hits and full shared passes
-               each bank holds the shared rows and one L1   wait of m3 to two cycles lost in a row. Per- during a one-slice fill stream); the L1
-               slice. A stream of fills to that slice       quarter grants were not built.               checker's bound
-               blocks a conflict-free LDS, and every
-               request behind it, for the whole stream.
+               each bank holds the shared rows and one L1   wait of m3 to two cycles lost in a row. Per- during a one-slice fill stream; a full
+               slice. A stream of fills to that slice       quarter grants were not built.               shared read answered in 14 cycles at
+               blocks a conflict-free LDS, and every                                                     most against 4 idle, known issue K14);
+               request behind it, for the whole stream.                                                  the L1 checker's bound
 SR15  high     Warps G and S both stream MUFU instructions, The starvation count restarts when a warp    test-issue (starvation bound); no case
                and G is older. When the SFU collector unit  issues, not when it is picked or loses its   with two warps streaming SFU
                frees, G wins, S loses its ready bit with    ready bit.                                   instructions

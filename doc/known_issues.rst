@@ -40,6 +40,8 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
                                                about 98%. The misses are the cycles in which rready is held low so
                                                that a serve read refused by fills can proceed. The 64 KB array has
                                                two quarters per macro, so more serve reads are refused.
+                                               Hits beside the fill stream cost up to 0.8 points more (known issue
+                                               K14).
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
@@ -66,10 +68,22 @@ K9    CI misses its time aims.                 A clean-clone bash .ci/run pinned
                                                both runs, so the times are upper bounds. Most of the time is the C++
                                                compile of the three top-level testbenches and the unit testbenches
                                                (doc/verification_plan.rst).
-K14   Two L1 review findings are not built.    SR11 (served targets and hits share one load return) and SR12 (a fifth
-                                               target to a missing line waits in m2 and holds the pipeline) of
-                                               doc/design_review.rst. SR11 needs a second L1 response port and a load
-                                               return that takes two responses a cycle.
+K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
+      or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
+                                               per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs
+                                               a second L1 response port and a load return that takes two responses a
+                                               cycle. Their costs were measured by test-l1 in split 1 with seeds 1
+                                               and 2. With one hit to a resident line for each of 64 filled lines of
+                                               four targets at 256 cycles of latency, R acceptance is 98.8% and 98.4%
+                                               on the 128 KB array and 98.0% on the 64 KB array, against 98.8% to
+                                               99.2% and 98.0% to 98.8% in the same run without hits. The hits cost
+                                               at most 0.8 points here, because the serve queue holds all 64 lines
+                                               and falls behind instead. A request behind a fifth load to a missing line is
+                                               held 259 cycles at 256 cycles of latency. On the 64 KB array a full
+                                               shared read during a fill stream into the slice that shares macro 0
+                                               with the shared rows is answered in 7.3 cycles on average and 14 at
+                                               most, against 4 cycles when idle. On the 128 KB array, where that
+                                               slice has a macro of its own, it takes 5 cycles at most.
 K17   Some killed memory instructions still    A killed CTA's memory instruction in a load-store collector unit waits
       wait behind other work.                  behind an older live instruction of the same sub-core, because the two
                                                units dispatch in issue order. An unstarted killed load in the

@@ -493,6 +493,22 @@ so after m3 or a serve read that the targets wait for has lost banks to a
 fill in two cycles in a row, ``rready`` is held low for one cycle. This is
 the only time ``rready`` drops.
 
+The L1 is built from the modules in the following table. The top module
+``oc_l1`` holds the request port, the m2, m3 and m4 registers, the set and row
+mapping, the read address arbiter and the status outputs.
+
+=================  ============================================================
+Module             Job
+=================  ============================================================
+oc_l1_tags         tag, valid and reserved bits and pseudo-LRU state of every set
+oc_l1_lookup       m2 tag compare and the decision for each request kind
+oc_l1_fill         MSHRs (``oc_l1_mshr``) and serve queue (``oc_l1_serve``)
+oc_l1_wr           store buffer, write tracker and AXI write channels
+oc_l1_excl         exclusive line read of a global atomic
+oc_l1_bank         bank arbitration, fill yield and the array (``oc_smem_array``)
+oc_l1_rsp          two-entry response queue and response port select
+=================  ============================================================
+
 The L1 pipeline has four stages: request and tag read (m1), lookup and
 decision (m2), array access (m3) and response (m4). A request that waits reads
 its tags again every cycle. The decisions for a load are, in order: a hit is
