@@ -77,8 +77,9 @@ K14   Three L1 review findings are not built,  SR11 (served targets and hits sha
                                                four targets at 256 cycles of latency, R acceptance is 98.8% and 98.4%
                                                on the 128 KB array and 98.0% on the 64 KB array, against 98.8% to
                                                99.2% and 98.0% to 98.8% in the same run without hits. The hits cost
-                                               at most 0.8 points here, because the serve queue holds all 64 lines
-                                               and falls behind instead. A request behind a fifth load to a missing line is
+                                               at most 0.8 points here, because the serve queue has an entry for
+                                               every MSHR and never refuses a last beat, so the hits delay served
+                                               targets rather than R beats. A request behind a fifth load to a missing line is
                                                held 259 cycles at 256 cycles of latency. On the 64 KB array a full
                                                shared read during a fill stream into the slice that shares macro 0
                                                with the shared rows is answered in 7.3 cycles on average and 14 at
