@@ -82,9 +82,9 @@ K14   Three L1 review findings are not built,  SR11 (served targets and hits sha
                                                targets rather than R beats. A request behind a fifth load to a missing line is
                                                held 259 cycles at 256 cycles of latency. On the 64 KB array a full
                                                shared read during a fill stream into the slice that shares macro 0
-                                               with the shared rows is answered in 7.3 cycles on average and 14 at
-                                               most, against 4 cycles when idle. On the 128 KB array, where that
-                                               slice has a macro of its own, it takes 5 cycles at most.
+                                               with the shared rows is answered in 7.3 to 7.4 cycles on average and
+                                               in 14 at most, against 4 cycles when idle. On the 128 KB array, where
+                                               that slice has a macro of its own, it takes 5 cycles at most.
 K17   Some killed memory instructions still    A killed CTA's memory instruction in a load-store collector unit waits
       wait behind other work.                  behind an older live instruction of the same sub-core, because the two
                                                units dispatch in issue order. An unstarted killed load in the
