@@ -36,3 +36,27 @@ bind oc_lsu oc_lsu_chk #(
     .at_ret_valid_m4           (at_ret_valid_m4),
     .at_ret_m4                 (at_ret_m4)
 );
+
+bind oc_lsu oc_lsu_kill_chk #(
+    .NUM_SUBCORES(NUM_SUBCORES),
+    .SOURCES     (DROP_SOURCES)
+) u_lsu_kill_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lc_all_kill_l      (lc_all_kill_l),
+    .rec_l              (rec_l),
+    .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
+    .sc_lsu_req_c       (sc_lsu_req_c),
+    .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
+    .ret_ok_m5          (ret_ok_m5),
+    .src_dr_valid       (src_dr_valid),
+    .src_dr             (src_dr),
+    .src_dr_stall       (src_dr_stall),
+    .dr_src_fire        (dr_src_fire),
+    .dr_ev_valid        (dr_ev_valid),
+    .dr_ev              (dr_ev),
+    .co_dr_valid_m3     (co_dr_valid_m3),
+    .co_l1q_m3          (co_l1q_m3),
+    .co_l1q_valid_m3    (co_l1q_valid_m3),
+    .l1q_co_ready_m3    (l1q_co_ready_m3)
+);

@@ -1,2 +1,3 @@
 oc_lsu_chk.sv
+oc_lsu_kill_chk.sv
 oc_lsu_bind.sv

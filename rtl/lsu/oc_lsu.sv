@@ -138,7 +138,7 @@ module oc_lsu
   // verilator lint_on UNUSEDSIGNAL
 
   // ---- kill drop ----
-  localparam int unsigned DROP_SOURCES = 4;
+  localparam int unsigned DROP_SOURCES = 5;
 
   oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] rec_l;
   logic                             l1q_ret_own_m5;
@@ -150,6 +150,10 @@ module oc_lsu
   oc_lsu_drop_t                     agu_dr_m2;
   logic                             agu_dr_stall_m2;
   logic                             dr_agu_fire_m2;
+  logic                             co_dr_valid_m3;
+  oc_lsu_drop_t                     co_dr_m3;
+  logic                             co_dr_stall_m3;
+  logic                             dr_co_fire_m3;
   logic          [DROP_SOURCES-1:0] src_dr_valid;
   oc_lsu_drop_t  [DROP_SOURCES-1:0] src_dr;
   logic          [DROP_SOURCES-1:0] src_dr_stall;
@@ -240,21 +244,25 @@ module oc_lsu
   // Killed instructions that wait before the coalescer
   // ==========================================================================
 
-  // Sources oldest first: AGU, arbiter main, skid, port drop register
+  // Sources oldest first: coalescer, AGU, arbiter main, skid, port drop register
   always_comb begin
-    src_dr_valid[0] = agu_dr_valid_m2;
-    src_dr[0]       = agu_dr_m2;
-    src_dr_stall[0] = agu_dr_stall_m2;
-    for (int src = 1; src < DROP_SOURCES; src++) begin
+    src_dr_valid[0] = co_dr_valid_m3;
+    src_dr[0]       = co_dr_m3;
+    src_dr_stall[0] = co_dr_stall_m3;
+    src_dr_valid[1] = agu_dr_valid_m2;
+    src_dr[1]       = agu_dr_m2;
+    src_dr_stall[1] = agu_dr_stall_m2;
+    for (int src = 2; src < DROP_SOURCES; src++) begin
       src_dr_valid[src] = arb_dr_valid_m1[DROP_SOURCES-1-src];
       src_dr[src]       = arb_dr_m1[DROP_SOURCES-1-src];
       src_dr_stall[src] = arb_dr_stall_m1[DROP_SOURCES-1-src];
     end
   end
 
-  assign dr_agu_fire_m2 = dr_src_fire[0];
+  assign dr_co_fire_m3  = dr_src_fire[0];
+  assign dr_agu_fire_m2 = dr_src_fire[1];
 
-  for (genvar src = 1; src < DROP_SOURCES; src++) begin : g_drop_fire
+  for (genvar src = 2; src < DROP_SOURCES; src++) begin : g_drop_fire
     assign dr_arb_fire_m1[DROP_SOURCES-1-src] = dr_src_fire[src];
   end
 
@@ -304,6 +312,10 @@ module oc_lsu
       .co_l1q_valid_m3      (co_l1q_valid_m3),
       .co_l1q_m3            (co_l1q_m3),
       .l1q_co_ready_m3      (l1q_co_ready_m3),
+      .co_dr_valid_m3       (co_dr_valid_m3),
+      .co_dr_m3             (co_dr_m3),
+      .co_dr_stall_m3       (co_dr_stall_m3),
+      .dr_co_fire_m3        (dr_co_fire_m3),
       .co_at_valid_m3       (co_at_valid_m3),
       .co_at_m3             (co_at_m3),
       .at_co_ready_m3       (at_co_ready_m3),

@@ -155,18 +155,17 @@ module oc_lsu_agu
   // error included, could still replace the record.
   logic killed_m2;
 
-  assign killed_m2 = lc_all_kill_l[acc_m2_q.cta] && !oc_lsu_kill_checks(
-      lc_all_rec_l[acc_m2_q.cta], acc_m2_q.sc, acc_m2_q.wslot, acc_m2_q.seq
+  assign killed_m2 = oc_lsu_dead(
+      lc_all_kill_l[acc_m2_q.cta],
+      lc_all_rec_l[acc_m2_q.cta],
+      acc_m2_q.sc,
+      acc_m2_q.wslot,
+      acc_m2_q.seq
   );
 
   assign agu_dr_valid_m2 = valid_m2_q && killed_m2;
   assign agu_dr_stall_m2 = !co_agu_ready_m2;
-  assign agu_dr_m2.sc = acc_m2_q.sc;
-  assign agu_dr_m2.wslot = acc_m2_q.wslot;
-  assign agu_dr_m2.load = agu_co_m2.load;
-  assign agu_dr_m2.store = agu_co_m2.store;
-  assign agu_dr_m2.to_stack = agu_co_m2.to_stack;
-  assign agu_dr_m2.tag = acc_m2_q.tag;
+  assign agu_dr_m2 = oc_lsu_drop_of(acc_m2_q.sc, acc_m2_q.wslot, acc_m2_q.op, acc_m2_q.tag);
 
   // ---- checked instruction ----
   always_comb begin

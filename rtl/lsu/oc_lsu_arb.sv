@@ -29,21 +29,8 @@ module oc_lsu_arb
   localparam int unsigned DROP_SKID = 1;
   localparam int unsigned DROP_MAIN = 2;
 
-  function automatic oc_lsu_drop_t drop_of(oc_sc_t sc, oc_wslot_t wslot, oc_mem_op_e op,
-                                           oc_wb_tag_t tag);
-    oc_lsu_drop_t rec;
-    rec.sc       = sc;
-    rec.wslot    = wslot;
-    rec.load     = op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    rec.store    = op inside {OC_MEM_STORE, OC_MEM_SPILL};
-    rec.to_stack = op == OC_MEM_FILL;
-    rec.tag      = tag;
-    return rec;
-  endfunction
-
-  // A killed CTA's instruction without a check left to make
   function automatic logic dead(oc_cta_t cta, oc_sc_t sc, oc_wslot_t wslot, oc_seq_t seq);
-    return lc_all_kill_l[cta] && !oc_lsu_kill_checks(lc_all_rec_l[cta], sc, wslot, seq);
+    return oc_lsu_dead(lc_all_kill_l[cta], lc_all_rec_l[cta], sc, wslot, seq);
   endfunction
 
   // ==========================================================================
@@ -100,8 +87,8 @@ module oc_lsu_arb
     port_load_m0 = port_take_m0 != '0;
     port_in_m0   = '0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-      port_in_m0 |= port_take_m0[sc] ? drop_of(oc_sc_t'(sc), sc_lsu_req_c[sc].wslot,
-                                               sc_lsu_req_c[sc].op, sc_lsu_req_c[sc].tag) : '0;
+      port_in_m0 |= port_take_m0[sc] ? oc_lsu_drop_of(
+          oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].op, sc_lsu_req_c[sc].tag) : '0;
     end
   end
 
@@ -192,12 +179,12 @@ module oc_lsu_arb
   assign arb_dr_valid_m1[DROP_SKID] = skid_valid_q && dead(
       skid_q.cta, skid_q.sc, skid_q.wslot, skid_q.seq
   );
-  assign arb_dr_m1[DROP_SKID] = drop_of(skid_q.sc, skid_q.wslot, skid_q.op, skid_q.tag);
+  assign arb_dr_m1[DROP_SKID] = oc_lsu_drop_of(skid_q.sc, skid_q.wslot, skid_q.op, skid_q.tag);
   assign arb_dr_stall_m1[DROP_SKID] = !main_free;
   assign arb_dr_valid_m1[DROP_MAIN] = main_valid_q && dead(
       main_q.cta, main_q.sc, main_q.wslot, main_q.seq
   );
   assign arb_dr_stall_m1[DROP_MAIN] = !agu_arb_ready_m1;
-  assign arb_dr_m1[DROP_MAIN] = drop_of(main_q.sc, main_q.wslot, main_q.op, main_q.tag);
+  assign arb_dr_m1[DROP_MAIN] = oc_lsu_drop_of(main_q.sc, main_q.wslot, main_q.op, main_q.tag);
 
 endmodule

@@ -25,6 +25,11 @@ module oc_lsu_coalesce
     output logic                             co_l1q_valid_m3,
     output oc_lsu_beat_t                     co_l1q_m3,
     input  logic                             l1q_co_ready_m3,
+    // beat without access of a killed instruction, retired by the drop unit
+    output logic                             co_dr_valid_m3,
+    output oc_lsu_drop_t                     co_dr_m3,
+    output logic                             co_dr_stall_m3,
+    input  logic                             dr_co_fire_m3,
     // global atomic to the exclusive sequencer
     output logic                             co_at_valid_m3,
     output oc_lsu_gatom_t                    co_at_m3,
@@ -67,6 +72,9 @@ module oc_lsu_coalesce
   logic                         done_m3;
   logic                         load_m3;
   logic                         beat_m3;
+  logic                         step_m3;
+  logic                         lanes_m3;
+  logic                         ends_m3;
   logic                         beat_valid_m3;
   logic                         abort_m3;
   logic                         gatom_drop_m3;
@@ -85,15 +93,23 @@ module oc_lsu_coalesce
   // load sends that beat without access. An atomic finishes a pass pair it
   // has started. A killed shared store ends with one beat without access,
   // which sends its done event.
+  logic dead_m3;
   logic killed_m3;
   logic cut_load_m3;
   logic cut_store_m3;
+  logic skip_m3;
+
+  assign dead_m3 = valid_m3_q && oc_lsu_dead(
+      lc_all_kill_l[instr_m3_q.id.cta],
+      lc_all_rec_l[instr_m3_q.id.cta],
+      instr_m3_q.id.sc,
+      instr_m3_q.id.wslot,
+      instr_m3_q.id.seq
+  );
 
   // A global access whose bus error could still replace the record goes on.
-  assign killed_m3 = valid_m3_q && lc_all_kill_l[instr_m3_q.id.cta] &&
-                     ((instr_m3_q.path != LSU_PATH_GLOBAL) || !oc_lsu_kill_checks(
-      lc_all_rec_l[instr_m3_q.id.cta], instr_m3_q.id.sc, instr_m3_q.id.wslot, instr_m3_q.id.seq
-  ));
+  assign killed_m3 = dead_m3 || (valid_m3_q && lc_all_kill_l[instr_m3_q.id.cta] &&
+                                 (instr_m3_q.path != LSU_PATH_GLOBAL));
   assign cut_load_m3  = killed_m3 && instr_m3_q.load && !instr_m3_q.gatom &&
                         (instr_m3_q.path != LSU_PATH_NONE) &&
                         (!instr_m3_q.atomic || (atom_state_q == ATOM_READ));
@@ -112,14 +128,39 @@ module oc_lsu_coalesce
                           !(instr_m3_q.gatom && !at_co_ready_m3 && !gatom_drop_m3);
   assign beat_m3 = beat_valid_m3 && l1q_co_ready_m3;
 
+  // ---- beats without access that skip the stream ----
+  // While the next stage holds, a killed instruction's beat without access
+  // goes to the drop unit, which sends the same events. A beat that leaves
+  // this way ends the instruction at the clock edge, so the AGU ready never
+  // waits on the drop unit. A started shared store keeps its last beat in
+  // the stream: its done event must follow its passes into the array, or the
+  // CTA's rows could be freed and given to another CTA under a late pass.
+  assign skip_m3 = cut_load_m3 || (cut_store_m3 && first_m3_q) || gatom_drop_m3 ||
+                   (dead_m3 && (instr_m3_q.path == LSU_PATH_NONE));
+  assign co_dr_valid_m3 = valid_m3_q && skip_m3 && !abort_m3;
+  assign co_dr_stall_m3 = !l1q_co_ready_m3;
+  assign step_m3 = beat_m3 || dr_co_fire_m3;
+
+  always_comb begin
+    co_dr_m3          = '0;
+    co_dr_m3.sc       = instr_m3_q.id.sc;
+    co_dr_m3.wslot    = instr_m3_q.id.wslot;
+    co_dr_m3.entered  = co_l1q_m3.first;
+    co_dr_m3.load     = co_l1q_m3.load;
+    co_dr_m3.store    = co_l1q_m3.last && co_l1q_m3.store && !co_l1q_m3.atomic;
+    co_dr_m3.to_stack = co_l1q_m3.to_stack;
+    co_dr_m3.tag      = co_l1q_m3.tag;
+  end
+
   // A beat that removes lanes: every beat except an atomic read pass and the
   // entered beat of a killed load or global atomic
-  assign consume_m3 = beat_m3 && !(instr_m3_q.atomic && (atom_state_q == ATOM_READ)) &&
-                      !cut_load_m3 && !gatom_drop_m3;
+  assign lanes_m3 = !(instr_m3_q.atomic && (atom_state_q == ATOM_READ)) && !cut_load_m3 &&
+                    !gatom_drop_m3;
+  assign ends_m3 = lanes_m3 &&
+                   ((instr_m3_q.path == LSU_PATH_NONE) || cut_store_m3 || (remain_next_m3 == '0));
+  assign consume_m3 = step_m3 && lanes_m3;
   assign remain_next_m3 = remain_m3_q & ~served_m3;
-  assign done_m3        = (consume_m3 && ((instr_m3_q.path == LSU_PATH_NONE) || cut_store_m3 ||
-                                          (remain_next_m3 == '0))) ||
-                          (abort_m3 && ret_co_abort_ready_m3);
+  assign done_m3 = (beat_m3 && ends_m3) || (abort_m3 && ret_co_abort_ready_m3);
 
   assign co_agu_ready_m2 = (!valid_m3_q || done_m3) && resources_m2;
   assign load_m3 = agu_co_valid_m2 && co_agu_ready_m2;
@@ -133,7 +174,7 @@ module oc_lsu_coalesce
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m3_q <= 1'b0;
-    end else if (load_m3 || done_m3) begin
+    end else if (load_m3 || done_m3 || (dr_co_fire_m3 && ends_m3)) begin
       valid_m3_q <= load_m3;
     end
   end
@@ -145,7 +186,7 @@ module oc_lsu_coalesce
     end else if (load_m3) begin
       remain_m3_q <= agu_co_m2.mask;
       first_m3_q  <= 1'b1;
-    end else if (beat_m3) begin
+    end else if (step_m3) begin
       if (consume_m3) remain_m3_q <= remain_next_m3;
       first_m3_q <= 1'b0;
     end

@@ -55,7 +55,7 @@ module oc_lsu_drop
 
   always_comb begin
     dr_ev            = '0;
-    dr_ev.entered    = 1'b1;
+    dr_ev.entered    = picked.entered;
     dr_ev.store_done = picked.store;
     dr_ev.wslot      = picked.wslot;
   end

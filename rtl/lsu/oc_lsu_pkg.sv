@@ -54,6 +54,7 @@ package oc_lsu_pkg;
   typedef struct packed {
     oc_sc_t     sc;
     oc_wslot_t  wslot;
+    logic       entered;   // clear once a beat of it has entered
     logic       load;
     logic       store;
     logic       to_stack;
@@ -239,6 +240,26 @@ package oc_lsu_pkg;
     distance = rec.seq - seq;
     if ({sc, wslot} != rec.warp) return 1'b0;
     return rec.by_any || (rec.by_seq && (distance != '0) && !distance[OC_SEQ_W-1]);
+  endfunction
+
+  // Killed, and no fault of it can replace the record
+  function automatic logic oc_lsu_dead(logic killed, oc_lsu_rec_t rec, oc_sc_t sc, oc_wslot_t wslot,
+                                       oc_seq_t seq);
+    return killed && !oc_lsu_kill_checks(rec, sc, wslot, seq);
+  endfunction
+
+  // Drop record of an instruction that has sent nothing
+  function automatic oc_lsu_drop_t oc_lsu_drop_of(oc_sc_t sc, oc_wslot_t wslot, oc_mem_op_e op,
+                                                  oc_wb_tag_t tag);
+    oc_lsu_drop_t rec;
+    rec.sc       = sc;
+    rec.wslot    = wslot;
+    rec.entered  = 1'b1;
+    rec.load     = op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
+    rec.store    = op inside {OC_MEM_STORE, OC_MEM_SPILL};
+    rec.to_stack = op == OC_MEM_FILL;
+    rec.tag      = tag;
+    return rec;
   endfunction
 
   // Highest set bit as a one-hot vector

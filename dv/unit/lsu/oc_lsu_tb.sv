@@ -1405,6 +1405,85 @@ module oc_lsu_tb;
     @(posedge clk);
   endtask
 
+  // A killed CTA's instruction that waits in the coalescer behind two live
+  // loads, which the L1 holds at its port, must retire without access while
+  // the port is still held. A second killed instruction waits behind it.
+  task automatic directed_kill_held(string name, oc_mem_op_e op, oc_space_e space, int first_addr);
+    oc_lsu_req_t req;
+    int live_ids[2];
+    int waited;
+    int left;
+
+    p_l1_ready = 0;
+
+    // live CTA 0, warp 1: two one-line loads
+    for (int i = 0; i < 2; i++) begin
+      req       = '0;
+      req.op    = OC_MEM_LOAD;
+      req.space = OC_SPACE_G0;
+      req.cta   = 0;
+      req.wslot = 1;
+      req.mask  = '1;
+      req.seq   = seq_q[0][1]++;
+      for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(512 + 128 * i + 4 * lane);
+      live_ids[i] = next_id++;
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_ids[i]);
+      req.tag.wslot = 1;
+      directed_q.push_back(req);
+    end
+
+    // killed CTA 2, warp 5: the instruction under test, then a global store
+    for (int i = 0; i < 2; i++) begin
+      int id = next_id++;
+      req       = '0;
+      req.op    = (i == 0) ? op : OC_MEM_STORE;
+      req.space = (i == 0) ? space : OC_SPACE_G0;
+      req.cta   = 2;
+      req.wslot = 5;
+      req.mask  = '1;
+      req.seq   = seq_q[0][5]++;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        req.addr[lane] = 32'(((i == 0) ? first_addr : 1024) + 4 * lane);
+        req.data[lane] = 32'hDEAD_0000 + 32'(lane);
+      end
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+      req.tag.wslot = 5;
+      drop_ids[id] = 1'b1;
+      directed_q.push_back(req);
+    end
+
+    // kill once the first killed instruction waits in the coalescer
+    waited = 0;
+    while (!(u_dut.u_coalesce.valid_m3_q && (u_dut.u_coalesce.instr_m3_q.id.cta == 2)) &&
+           waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200)
+      fail($sformatf("%s: the killed instruction never reached the coalescer", name));
+    repeat (4) @(posedge clk);
+    lc_all_rec_warp_l[2] <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_kill_l[2]     <= 1'b1;
+
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5];
+    end while ((directed_q.size() != 0 || left != 0) && waited < 40);
+    if (left != 0 || directed_q.size() != 0)
+      fail($sformatf("%s: %0d events missing after %0d cycles", name, left, waited));
+    else
+      $display("directed %s: killed instructions retired %0d cycles after the kill", name, waited);
+    if (l1_order.size() != 2 || l1_order[0].id != live_ids[0] || l1_order[1].id != live_ids[1])
+      fail($sformatf("%s: the L1 port did not hold exactly the two live loads", name));
+
+    p_l1_ready = 100;
+    wait_drain(name);
+    lc_all_kill_l <= '0;
+    @(posedge clk);
+  endtask
+
   // A shared atomic from port 0 on one word or on distinct banks, optionally
   // killed after a few passes.
   task automatic directed_atomic(string name, oc_atom_e op, int stride_words, int kill_after,
@@ -1922,6 +2001,12 @@ module oc_lsu_tb;
     directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
     directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
     directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
+    directed_kill_held("killed global load held", OC_MEM_LOAD, OC_SPACE_G0, 2048);
+    directed_kill_held("killed shared load held", OC_MEM_LOAD, OC_SPACE_SHARED, 1024);
+    directed_kill_held("killed shared store held", OC_MEM_STORE, OC_SPACE_SHARED, 1024);
+    directed_kill_held("killed shared atomic held", OC_MEM_ATOM, OC_SPACE_SHARED, 1024);
+    directed_kill_held("killed global atomic held", OC_MEM_ATOM, OC_SPACE_G0, 2048);
+    directed_kill_held("killed misaligned load held", OC_MEM_LOAD, OC_SPACE_G0, 2050);
 
     // ---- global atomics: exclusive sequences ----
     directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
