@@ -30,6 +30,9 @@ bind oc_bank_arb oc_opcoll_arb_chk #(
 bind oc_opcoll oc_opcoll_chk u_opcoll_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .lc_all_kill_l      (lc_all_kill_l),
+    .cu_ready_c         (cu_ready_c),
+    .cu_issue_q         (cu_issue_q),
     .is_co_issue_valid_i(is_co_issue_valid_i),
     .is_co_issue_i      (is_co_issue_i),
     .alloc_valid_i      (alloc_valid_i),

@@ -4,30 +4,31 @@
 
 module oc_opcoll_chk
   import oc_pkg::*;
+  import oc_collect_pkg::*;
 (
     // The checker watches whole packets and checks only some fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic        clk,
-    input logic        rst_n,
-    input logic        is_co_issue_valid_i,
-    input oc_issue_t   is_co_issue_i,
-    input logic        alloc_valid_i,
-    input logic        co_alu_req_valid_c,
-    input oc_alu_req_t co_alu_req_c,
-    input logic        co_sfu_req_valid_c,
-    input oc_sfu_req_t co_sfu_req_c,
-    input logic        sfu_co_req_ready_c,
-    input logic        co_var_req_valid_c,
-    input oc_var_req_t co_var_req_c,
-    input logic        var_co_req_ready_c,
-    input logic        co_lsu_req_valid_c,
-    input oc_lsu_req_t co_lsu_req_c,
-    input logic        lsu_co_req_ready_c
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic        [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input logic        [    CU_UNITS-1:0] cu_ready_c,
+    input oc_issue_t   [    CU_UNITS-1:0] cu_issue_q,
+    input logic                           is_co_issue_valid_i,
+    input oc_issue_t                      is_co_issue_i,
+    input logic                           alloc_valid_i,
+    input logic                           co_alu_req_valid_c,
+    input oc_alu_req_t                    co_alu_req_c,
+    input logic                           co_sfu_req_valid_c,
+    input oc_sfu_req_t                    co_sfu_req_c,
+    input logic                           sfu_co_req_ready_c,
+    input logic                           co_var_req_valid_c,
+    input oc_var_req_t                    co_var_req_c,
+    input logic                           var_co_req_ready_c,
+    input logic                           co_lsu_req_valid_c,
+    input oc_lsu_req_t                    co_lsu_req_c,
+    input logic                           lsu_co_req_ready_c
     /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
 
   logic issue_lsu;
   logic lsu_fire;
@@ -69,45 +70,102 @@ module oc_opcoll_chk
       co_var_req_valid_c && !var_co_req_ready_c |=> co_var_req_valid_c && $stable(
       co_var_req_c
   ));
+  // A killed CTA's instruction may take the place of a waiting live one.
   a_lsu_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      co_lsu_req_valid_c && !lsu_co_req_ready_c |=> co_lsu_req_valid_c && $stable(
+      co_lsu_req_valid_c && !lsu_co_req_ready_c |=> co_lsu_req_valid_c &&
+                                                     ($stable(
       co_lsu_req_c
-  ));
+  ) || lc_all_kill_l[co_lsu_req_c.cta]));
 
   // ---- load-store requests leave in issue order ----
-  oc_seq_t   [ORDER_DEPTH-1:0] order_seq_q;
-  oc_wslot_t [ORDER_DEPTH-1:0] order_wslot_q;
-  logic      [    ORDER_W-1:0] order_head_q;
-  logic      [    ORDER_W-1:0] order_tail_q;
-  logic      [      ORDER_W:0] order_count_q;
+  // Entry 0 is the older of the two instructions in the load-store units.
+  // Only a killed CTA's instruction leaves ahead of a live one.
+  oc_seq_t   [1:0] order_seq_q;
+  oc_wslot_t [1:0] order_wslot_q;
+  oc_cta_t   [1:0] order_cta_q;
+  logic      [1:0] order_valid_q;
+  logic      [1:0] order_match;
+  logic            fire_head;
+  logic            fire_pass;
+  logic      [1:0] left_valid;
+  oc_seq_t   [1:0] left_seq;
+  oc_wslot_t [1:0] left_wslot;
+  oc_cta_t   [1:0] left_cta;
 
   assign issue_lsu = is_co_issue_valid_i && (is_co_issue_i.instr.unit_class == OC_CLASS_LSU);
   assign lsu_fire  = co_lsu_req_valid_c && lsu_co_req_ready_c;
 
+  for (genvar entry = 0; entry < 2; entry++) begin : g_match
+    assign order_match[entry] = order_valid_q[entry] &&
+                                (co_lsu_req_c.seq == order_seq_q[entry]) &&
+                                (co_lsu_req_c.wslot == order_wslot_q[entry]);
+  end
+
+  assign fire_head = lsu_fire && order_match[0];
+  assign fire_pass = lsu_fire && !order_match[0] && order_match[1];
+
+  // ---- entries after the fire, then the issue ----
+  always_comb begin
+    left_valid = order_valid_q;
+    left_seq   = order_seq_q;
+    left_wslot = order_wslot_q;
+    left_cta   = order_cta_q;
+    if (fire_head) begin
+      left_valid = {1'b0, order_valid_q[1]};
+      left_seq[0] = order_seq_q[1];
+      left_wslot[0] = order_wslot_q[1];
+      left_cta[0] = order_cta_q[1];
+    end else if (fire_pass) begin
+      left_valid[1] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      order_valid_q <= '0;
       order_seq_q   <= '0;
       order_wslot_q <= '0;
-      order_head_q  <= '0;
-      order_tail_q  <= '0;
-      order_count_q <= '0;
+      order_cta_q   <= '0;
     end else begin
+      order_valid_q <= left_valid;
+      order_seq_q   <= left_seq;
+      order_wslot_q <= left_wslot;
+      order_cta_q   <= left_cta;
       if (issue_lsu) begin
-        order_seq_q[order_tail_q]   <= is_co_issue_i.seq;
-        order_wslot_q[order_tail_q] <= is_co_issue_i.wslot;
-        order_tail_q                <= order_tail_q + 1'b1;
+        order_valid_q[left_valid[0]] <= 1'b1;
+        order_seq_q[left_valid[0]]   <= is_co_issue_i.seq;
+        order_wslot_q[left_valid[0]] <= is_co_issue_i.wslot;
+        order_cta_q[left_valid[0]]   <= is_co_issue_i.cta;
       end
-      if (lsu_fire) order_head_q <= order_head_q + 1'b1;
-      order_count_q <= order_count_q + (ORDER_W + 1)'(issue_lsu) - (ORDER_W + 1)'(lsu_fire);
     end
   end
 
   a_lsu_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_fire |-> fire_head || fire_pass);
+  a_lsu_pass_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_fire |-> (order_count_q != '0) && (co_lsu_req_c.seq == order_seq_q[order_head_q]) &&
-                   (co_lsu_req_c.wslot == order_wslot_q[order_head_q]));
+      fire_pass |-> lc_all_kill_l[order_cta_q[1]] && !lc_all_kill_l[order_cta_q[0]] &&
+                    (order_wslot_q[1] != order_wslot_q[0]));
   a_lsu_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= (ORDER_W + 1)'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_lsu && (left_valid == 2'b11)));
+
+  // ---- a killed instruction never waits for a live one ----
+  // A ready younger instruction of a killed CTA is offered at once when the
+  // older one is live.
+  logic younger_ready;
+
+  always_comb begin
+    younger_ready = 1'b0;
+    for (int unit = CU_LSU_BASE; unit < CU_LSU_BASE + 2; unit++) begin
+      younger_ready |= cu_ready_c[unit] && (cu_issue_q[unit].seq == order_seq_q[1]) &&
+                       (cu_issue_q[unit].wslot == order_wslot_q[1]);
+    end
+  end
+
+  a_lsu_killed_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_valid_q[1] && lc_all_kill_l[order_cta_q[1]] && !lc_all_kill_l[order_cta_q[0]] &&
+      younger_ready |-> co_lsu_req_valid_c && order_match[1]);
 
 endmodule

@@ -6,8 +6,9 @@ module oc_dispatch
   import oc_pkg::*;
   import oc_collect_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [OC_CTA_SLOTS-1:0] lc_all_kill_l,
 
     // allocation order
     input logic                 alloc_valid_i,
@@ -242,12 +243,25 @@ module oc_dispatch
 
   logic      lsu_first_older_q;  // unit CU_LSU_BASE was allocated before CU_LSU_BASE + 1
   logic      lsu_head_c;
+  logic      lsu_pass_c;
+  logic      lsu_sel_c;
   logic      lsu_fire_c;
   oc_issue_t lsu_issue_c;
 
   assign lsu_head_c = !(cu_busy_q[CU_LSU_BASE] && (!cu_busy_q[CU_LSU_BASE+1] || lsu_first_older_q));
-  assign lsu_issue_c = cu_issue_q[CU_LSU_BASE+32'(lsu_head_c)];
-  assign co_lsu_req_valid_c = cu_ready_c[CU_LSU_BASE+32'(lsu_head_c)];
+
+  // ---- killed instruction passes a live one ----
+  // The younger unit goes first when only its CTA is killed. A killed CTA's
+  // instruction then never waits for a live one that the load-store unit
+  // holds, and the load-store unit can drop it while its stream is full.
+  // Two instructions of one warp belong to one CTA, so a warp keeps its order.
+  assign lsu_pass_c = cu_ready_c[CU_LSU_BASE+32'(!lsu_head_c)] &&
+                      lc_all_kill_l[cu_issue_q[CU_LSU_BASE+32'(!lsu_head_c)].cta] &&
+                      !lc_all_kill_l[cu_issue_q[CU_LSU_BASE+32'(lsu_head_c)].cta];
+  assign lsu_sel_c = lsu_pass_c ? !lsu_head_c : lsu_head_c;
+
+  assign lsu_issue_c = cu_issue_q[CU_LSU_BASE+32'(lsu_sel_c)];
+  assign co_lsu_req_valid_c = cu_ready_c[CU_LSU_BASE+32'(lsu_sel_c)];
   assign lsu_fire_c = co_lsu_req_valid_c && lsu_co_req_ready_c;
 
   always_comb begin
@@ -264,9 +278,9 @@ module oc_dispatch
     co_lsu_req_c.pc = lsu_issue_c.instr.pc;
     co_lsu_req_c.mask = lsu_issue_c.exec_mask;
     co_lsu_req_c.offset = lsu_issue_c.instr.imm;
-    co_lsu_req_c.addr = cu_operand_q[CU_LSU_BASE+32'(lsu_head_c)][SLOT_A];
-    co_lsu_req_c.data = cu_operand_q[CU_LSU_BASE+32'(lsu_head_c)][SLOT_B];
-    co_lsu_req_c.cmp = cu_operand_q[CU_LSU_BASE+32'(lsu_head_c)][SLOT_C];
+    co_lsu_req_c.addr = cu_operand_q[CU_LSU_BASE+32'(lsu_sel_c)][SLOT_A];
+    co_lsu_req_c.data = cu_operand_q[CU_LSU_BASE+32'(lsu_sel_c)][SLOT_B];
+    co_lsu_req_c.cmp = cu_operand_q[CU_LSU_BASE+32'(lsu_sel_c)][SLOT_C];
     co_lsu_req_c.tag = oc_cu_tag(lsu_issue_c);
   end
 
@@ -285,7 +299,7 @@ module oc_dispatch
     cu_finish_c[CU_ALU_BASE+32'(alu_sel_q)] = alu_second_q;
     cu_finish_c[CU_SFU_UNIT] = sfu_fire_c && sfu_last_c;
     cu_finish_c[CU_VAR_UNIT] = var_fire_c && var_last_c;
-    cu_finish_c[CU_LSU_BASE+32'(lsu_head_c)] = lsu_fire_c;
+    cu_finish_c[CU_LSU_BASE+32'(lsu_sel_c)] = lsu_fire_c;
   end
 
 endmodule

@@ -13,6 +13,7 @@ module oc_opcoll
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
+    input  logic           [ OC_CTA_SLOTS-1:0]                    lc_all_kill_l,
     input  logic                                                  is_co_issue_valid_i,
     input  oc_issue_t                                             is_co_issue_i,
     output logic           [OC_CU_CLASSES-1:0][OC_CU_COUNT_W-1:0] co_is_freed_c,
@@ -206,6 +207,7 @@ module oc_opcoll
   oc_dispatch u_dispatch (
       .clk               (clk),
       .rst_n             (rst_n),
+      .lc_all_kill_l     (lc_all_kill_l),
       .alloc_valid_i     (alloc_valid_i),
       .alloc_unit_i      (alloc_unit_i),
       .cu_busy_q         (cu_busy_q),

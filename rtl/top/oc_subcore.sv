@@ -212,6 +212,7 @@ module oc_subcore
   ) u_opcoll (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .lc_all_kill_l           (lc_all_kill_l),
       .is_co_issue_valid_i     (is_co_issue_valid_i),
       .is_co_issue_i           (is_co_issue_i),
       .co_is_freed_c           (co_is_freed_c),

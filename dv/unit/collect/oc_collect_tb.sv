@@ -28,8 +28,15 @@ module oc_collect_tb;
   int unsigned seed;
   int unsigned run_cycles;
   // 0: random traffic, 1: dependent FMA chains, 2: every read in one bank,
-  // 3: random traffic with a reset in the middle
+  // 3: random traffic with a reset in the middle, 4: killed CTAs beside live
+  // ones while the load-store unit takes only killed instructions
   int unsigned mode;
+
+  // A killed CTA's load-store instruction is sent at most this long after
+  // its issue or its kill, whichever is later: its own reads and those of
+  // an older killed instruction.
+  localparam int unsigned KILL_SEND_BOUND = 2 * READS_DONE_BOUND;
+  localparam int unsigned KILL_CTAS = 4;
 
   // ==========================================================================
   // Design under test
@@ -37,6 +44,7 @@ module oc_collect_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic [OC_CTA_SLOTS-1:0] lc_all_kill_l;
 
   logic is_co_issue_valid_i;
   oc_issue_t is_co_issue_i;
@@ -89,6 +97,7 @@ module oc_collect_tb;
   ) u_opcoll (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .lc_all_kill_l           (lc_all_kill_l),
       .is_co_issue_valid_i     (is_co_issue_valid_i),
       .is_co_issue_i           (is_co_issue_i),
       .co_is_freed_c           (co_is_freed_c),
@@ -175,6 +184,9 @@ module oc_collect_tb;
   bit inst_ret_done[IDS];  // last result handed to write-back
 
   int lsu_order[$];
+  int kill_at[OC_CTA_SLOTS];
+  int passed_live;  // killed instructions sent ahead of an older live one
+  int max_kill_send;
   int cycle;
   int errors;
   int issued;
@@ -319,6 +331,7 @@ module oc_collect_tb;
     if (rd < 0 || ra < 0 || rb < 0 || rc < 0) return 0;
 
     pkt.wslot            = oc_wslot_t'(w);
+    pkt.cta              = (mode == 4) ? oc_cta_t'(w % KILL_CTAS) : '0;
     pkt.epoch            = warp_epoch[w];
     pkt.seq              = oc_seq_t'($urandom);
     pkt.sb_idx           = 3'(sb);
@@ -645,9 +658,24 @@ module oc_collect_tb;
       fail($sformatf("load-store request for unknown id %0d", id));
       return;
     end
-    if (lsu_order.size() == 0 || lsu_order[0] != id) fail("load-store request out of issue order");
-    else void'(lsu_order.pop_front());
     pkt = inst_pkt[id];
+    if (lsu_order.size() != 0 && lsu_order[0] == id) begin
+      void'(lsu_order.pop_front());
+    end else if (lsu_order.size() > 1 && lsu_order[1] == id && lc_all_kill_l[pkt.cta] &&
+                 !lc_all_kill_l[inst_pkt[lsu_order[0]].cta] &&
+                 (inst_pkt[lsu_order[0]].wslot != pkt.wslot)) begin
+      lsu_order.delete(1);
+      passed_live++;
+    end else begin
+      fail("load-store request out of issue order");
+    end
+    if (lc_all_kill_l[pkt.cta]) begin
+      int from;
+      from = (inst_issue_at[id] > kill_at[pkt.cta]) ? inst_issue_at[id] : kill_at[pkt.cta];
+      if (cycle - from > max_kill_send) max_kill_send = cycle - from;
+      if (cycle - from > KILL_SEND_BOUND)
+        fail($sformatf("killed id %0d sent %0d cycles after its issue or kill", id, cycle - from));
+    end
     inst_sent[id]++;
     check_tag(id, co_lsu_req_c.tag, "LSU");
     op = (pkt.instr.opcode == OC_OP_ST) ? OC_MEM_STORE : (pkt.instr.opcode == OC_OP_ATOM) ? OC_MEM_ATOM : OC_MEM_LOAD;
@@ -983,6 +1011,35 @@ module oc_collect_tb;
     end
   endtask
 
+  // Kills come and go. A kill is lifted only once its CTA has no load-store
+  // instruction left in the collector, as the drain would wait for it.
+  task automatic kill_traffic();
+    if (mode != 4 || cycle >= run_cycles) return;
+    for (int c = 0; c < KILL_CTAS; c++) begin
+      if (!lc_all_kill_l[c] && $urandom_range(999) < 3) begin
+        lc_all_kill_l[c] = 1'b1;
+        kill_at[c]       = cycle;
+      end else if (lc_all_kill_l[c] && $urandom_range(99) < 2) begin
+        bit waiting;
+        waiting = 1'b0;
+        foreach (inst_valid[i]) begin
+          waiting |= inst_valid[i] && (inst_pkt[i].instr.unit_class == OC_CLASS_LSU) &&
+                     (inst_pkt[i].cta == oc_cta_t'(c)) && (inst_sent[i] == 0);
+        end
+        if (!waiting) lc_all_kill_l[c] = 1'b0;
+      end
+    end
+  endtask
+
+  // The load-store unit holds its port for live instructions and takes a
+  // killed CTA's instruction nearly at once, as its drop register does.
+  task automatic lsu_ready_for_kills();
+    if (mode != 4) return;
+    if (co_lsu_req_valid_c && lc_all_kill_l[co_lsu_req_c.cta])
+      lsu_co_req_ready_c = $urandom_range(99) < 90;
+    else lsu_co_req_ready_c = $urandom_range(99) < 4;
+  endtask
+
   // Reset in mid-traffic: everything in flight is lost, launch zeroes the
   // registers again and sets the warps up anew.
   task automatic queue_launch();
@@ -1097,12 +1154,19 @@ module oc_collect_tb;
     sfu_co_req_ready_c      = 1'b0;
     var_co_req_ready_c      = 1'b0;
     lsu_co_req_ready_c      = 1'b0;
+    lc_all_kill_l           = '0;
+    passed_live             = 0;
+    max_kill_send           = 0;
+    foreach (kill_at[c]) kill_at[c] = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
     forever begin
+      kill_traffic();
       drive_inputs();
+      #1;
+      lsu_ready_for_kills();
       #1;
       sample_outputs();
       side_traffic();
@@ -1151,6 +1215,12 @@ module oc_collect_tb;
              (100 * alu_busy_cycles) / (window_cycles == 0 ? 1 : window_cycles));
     if (mode == 1 && 100 * alu_busy_cycles < 90 * window_cycles) fail("ALU lanes busy below 90%");
     if (mode == 3 && resets == 0) fail("no reset in mid-traffic");
+    if (mode == 4) begin
+      $display(
+          "killed instructions sent ahead of a live one %0d, longest wait of a killed one %0d cycles",
+          passed_live, max_kill_send);
+      if (passed_live < 20) fail("too few killed instructions passed a live one");
+    end
     if (errors == 0 && issued > 0 && retired + flushed == issued) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

@@ -40,6 +40,10 @@ test-collect:
 	  +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,test-collect/fma) \
 	  | tee $(COLLECT_BUILD)/fma.log
 	grep -q '^PASS' $(COLLECT_BUILD)/fma.log
+	$(COLLECT_BUILD)/obj/Voc_collect_tb +seed=9 +cycles=20000 +mode=4 \
+	  +verilator+seed+9 +verilator+rand+reset+2 $(call coverage_file,test-collect/kill) \
+	  | tee $(COLLECT_BUILD)/kill.log
+	grep -q '^PASS' $(COLLECT_BUILD)/kill.log
 	$(VERILATOR) $(COLLECT_VLT) +define+OC_BUILD_INFERENCE --top-module oc_collect_tb \
 	  -Mdir $(COLLECT_BUILD)/obj_inference $(COLLECT_RTL) $(COLLECT_DV)/oc_collect_tb.sv
 	$(COLLECT_BUILD)/obj_inference/Voc_collect_tb +seed=4 +cycles=10000 +mode=0 \
