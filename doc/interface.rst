@@ -255,15 +255,38 @@ writes no register, and no longer counts as in flight for the drain. An
 instruction of the recorded warp that is older in program order than the
 recorded fault is not dropped, because its fault can still replace the
 record. It is checked against its window, and a global access also makes
-its AXI accesses, so that a bus error on them is reported. An instruction
-whose lines or passes have started towards the L1 is cut short as follows.
+its AXI accesses, so that a bus error on them is reported.
+
+A dropped instruction never waits for a live CTA's instruction. Wherever it
+waits before the L1, in a load-store collector unit, at the load-store
+unit's port or in its request stream, it leaves within a few cycles, even
+while the instructions ahead of it are held. A dropped load only needs room
+for its empty last return on its sub-core's load-return port. A killed CTA's
+instruction can therefore leave the collector ahead of an older live
+instruction of another CTA. Instructions of one warp always leave in
+program order, and a live CTA's instructions keep their order and the
+barrier and fence rules, because only a killed CTA's instructions pass and
+they make no access. The rule does not cover the following, which keep their
+place in the stream and can wait for the instructions ahead of them.
+
+* An instruction of the recorded warp that is older than the recorded fault.
+  A global load or store of it that misses has its own AXI responses, and the
+  release bound then counts from them.
+* A global store that has reached the coalescer, described below.
+* A line or pass that has left the coalescer towards the L1, and a shared
+  atomic that waits for the data of its started read pass.
+
+An instruction whose lines or passes have started towards the L1 is cut
+short as follows.
 
 * A load, fill or shared atomic sends at most the lines or passes already on
   their way and returns no further lanes. A shared atomic first completes a
   read and write pass pair that it has started.
 * A shared store writes at most the passes already on their way.
-* A global store may still send every line, each with its AXI write, and
-  the CTA then waits for each write response.
+* A global store that has reached the coalescer, started or not, still sends
+  every line, each with its AXI write, and the CTA then waits for each write
+  response. Its lines can first wait behind other CTAs' requests, and the
+  release bound is then counted from the last of these write responses.
 * A global atomic sends no further exclusive read or write. An exclusive
   access that was already sent is answered, and the line it names is then
   either fully written or unchanged.

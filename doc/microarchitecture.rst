@@ -275,7 +275,11 @@ for load-store, one for the SFU and one for the variant unit. A unit holds one
 instruction and its operands. Each bank has a round-robin arbiter over the
 units' pending reads, so every operand is read exactly once within a bound.
 The two load-store units dispatch in issue order, so a warp's memory
-instructions reach the load-store unit in program order.
+instructions reach the load-store unit in program order. The one exception is
+a killed CTA's instruction in the younger unit while the older one belongs to
+a live CTA. It is offered first as soon as its operands are in, so it never
+waits for a live instruction that the load-store unit holds (section 6.1).
+Two instructions of one warp belong to one CTA and never pass each other.
 
 A unit is allocated in the cycle in which the issue stage presents its
 instruction. Its reads are granted from the next cycle, the data lands in
@@ -387,22 +391,39 @@ killed instruction that does not move on in that cycle, and while the skid
 is full a one-entry drop register takes a killed instruction from a
 sub-core port, so the collector unit that holds it is freed. A drop unit
 (``oc_lsu_drop``) retires one dropped instruction per cycle, oldest register
-first. It sends the entered event, a done event for a store and an empty
-last return for a load, on the same ports as an instruction without access,
-in a cycle in which the stream does not use them. A killed instruction that
-moves into the coalescer becomes an instruction without access. The
-instruction in the coalescer, if it has started, drops the remaining lanes
-of a load or shared atomic through the load table as an aborted atomic does,
-and a shared store ends with one beat without access. An unstarted load in
-the coalescer first sends one beat without access for its entered event. A
-global store keeps sending its lines, each of which has an AXI response,
-because its store credit is returned only by the write tracker. Lines and
-passes already past the coalescer enter the L1.
+first. It sends the entered event unless a beat of the instruction has
+already entered, a done event for a store and an empty last return for a
+load, on the same ports as an instruction without access, in a cycle in
+which the stream does not use them. A killed instruction that moves into the
+coalescer becomes an instruction without access.
 
-A killed instruction still waits in its collector unit until the sub-core
-port offers it. The two load-store collector units of a sub-core dispatch in
-issue order, so a killed instruction behind a live one of another CTA waits
-until the live one is accepted.
+The instruction in the coalescer, if it has started, drops the remaining
+lanes of a load or shared atomic through the load table as an aborted atomic
+does, and a shared store ends with one beat without access. An unstarted
+load, shared atomic or global atomic first sends one beat without access for
+its entered event. Each of these beats without access, and the single beat
+of an unstarted shared store or of a killed instruction without access, is
+offered to the stream and, while the next stage does not take it, to the
+drop unit as its oldest source, so it leaves by whichever path is free
+first. The last beat of a started shared store stays in the stream, because
+its done event must follow its passes into the array. Otherwise the drain
+could end and the CTA's rows be given to another CTA while a pass still
+waits at the L1 port. A beat that
+leaves through the drop unit ends the instruction at the clock edge, so the
+AGU ready never depends on the drop unit. With the stream held at the L1
+port, a killed instruction therefore leaves the coalescer in a few cycles.
+A global store keeps sending its lines, each of which has an AXI response,
+because its store credit is returned only by the write tracker. Lines and
+passes already past the coalescer enter the L1, and the request offered at
+the L1 port is never withdrawn.
+
+The rule is stated in ``oc_lsu_kill_chk``. Every drop source that is held
+leaves within 12 cycles in which the load return path has room for an empty
+return, and a sub-core port that offers a dropped instruction is taken
+within 24 such cycles. The return path is excluded because a sub-core that
+holds its load-return ready stalls every return. ``oc_opcoll_chk`` states
+the collector's part: a ready killed instruction behind a live one is offered
+at once, and nothing else leaves out of issue order.
 
 The recorded warp, its sequence number and the mode in which the record can
 be replaced come from the containment unit with the kill level. An
@@ -410,7 +431,9 @@ instruction of the recorded warp that is older than the recorded fault is
 not dropped, because its check fault or a bus error on its global lines can
 replace the record. It goes on in stream order as for a live CTA, except
 that a shared access is cut in the coalescer, where its check is already
-done and no bus error can follow.
+done and no bus error can follow. Such an instruction can still wait behind
+live work in the stream before its checks. In the collector it passes a live
+instruction as every killed CTA's instruction does.
 
 6.1.1 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
