@@ -405,17 +405,19 @@ its entered event. Each of these beats without access, and the single beat
 of an unstarted shared store or of a killed instruction without access, is
 offered to the stream and, while the next stage does not take it, to the
 drop unit as its oldest source, so it leaves by whichever path is free
-first. The last beat of a started shared store stays in the stream, because
-its done event must follow its passes into the array. Otherwise the drain
-could end and the CTA's rows be given to another CTA while a pass still
-waits at the L1 port. A beat that
-leaves through the drop unit ends the instruction at the clock edge, so the
-AGU ready never depends on the drop unit. With the stream held at the L1
-port, a killed instruction therefore leaves the coalescer in a few cycles.
-A global store keeps sending its lines, each of which has an AXI response,
-because its store credit is returned only by the write tracker. Lines and
-passes already past the coalescer enter the L1, and the request offered at
-the L1 port is never withdrawn.
+first. A beat that leaves through the drop unit ends the instruction at the
+clock edge, so the AGU ready never depends on the drop unit. The last beat
+of a started shared store stays in the stream, because its done event must
+follow its passes into the array. Otherwise the drain could end and the
+CTA's rows be given to another CTA while a pass still waits at the L1 port.
+
+With the stream held at the L1 port, a killed instruction therefore leaves
+the coalescer in a few cycles, unless it is a started shared store, a shared
+atomic within a pass pair or a global store. A global store keeps sending
+its lines, each of which has an AXI response, because its store credit is
+returned only by the write tracker. Lines and passes already past the
+coalescer enter the L1, and the request offered at the L1 port is never
+withdrawn.
 
 The rule is stated in ``oc_lsu_kill_chk``. Every drop source that is held
 leaves within 12 cycles in which the load return path has room for an empty
