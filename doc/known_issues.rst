@@ -70,17 +70,23 @@ K14   Two L1 review findings are not built.    SR11 (served targets and hits sha
                                                target to a missing line waits in m2 and holds the pipeline) of
                                                doc/design_review.rst. SR11 needs a second L1 response port and a load
                                                return that takes two responses a cycle.
-K17   Some killed memory instructions still    A killed CTA's memory instruction in a load-store collector unit waits
-      wait behind other work.                  behind an older live instruction of the same sub-core, because the two
-                                               units dispatch in issue order. An unstarted killed load in the
-                                               coalescer waits for the next stage to take its beat without access,
-                                               which an L1 hold delays. A killed global store that has reached the
-                                               coalescer still sends its lines, because only the write tracker
-                                               returns its store credit, and each line then has its AXI response. An
-                                               instruction of the recorded warp that is older than the recorded fault
-                                               is not dropped and keeps its place in the stream, because its fault
-                                               can still replace the record. No case of make test shows a drain over
-                                               64 cycles from these.
+K17   Some killed memory instructions still    A killed CTA's instruction that has made no access leaves the
+      wait behind other work.                  collector and the load-store unit without waiting for live work (make
+                                               test-collect, kill run; make test-lsu, the six "held" cases;
+                                               assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases keep
+                                               their place and can still wait. An instruction of the recorded warp
+                                               that is older than the recorded fault goes on in stream order, because
+                                               its fault can still replace the record, so a shared access or a global
+                                               hit of it can wait behind a live request that the L1 holds. A line or
+                                               pass that has left the coalescer is offered at the L1 port, which
+                                               never withdraws a request, so up to two of them wait for the L1 to
+                                               take the request ahead of them, about 260 cycles behind a fifth load
+                                               to a missing line (SR12 of the design review), and a line that then
+                                               hits has no AXI response of its own. A shared atomic that has sent its
+                                               read pass waits for its data and sends its write pass. A killed global
+                                               store sends its lines, each with its write response, which the bound
+                                               allows. No top-level case yet holds the L1 port behind a live request
+                                               at a kill, so the first two cases are known by reasoning only.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
