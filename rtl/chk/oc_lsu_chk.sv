@@ -47,11 +47,14 @@ module oc_lsu_chk
   ));
 
   // ---- L1 request holds until accepted ----
+  // A killed CTA's request may be withdrawn.
   a_l1_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 |=> lsu_l1_req_valid_m1 && $stable(
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 |=> (lsu_l1_req_valid_m1 && $stable(
       lsu_l1_req_m1
-  ));
+  )) || lc_all_kill_l[$past(
+      lsu_l1_req_m1.cta
+  )]);
 
   a_l1_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -154,6 +154,14 @@ module oc_lsu
   oc_lsu_drop_t                     co_dr_m3;
   logic                             co_dr_stall_m3;
   logic                             dr_co_fire_m3;
+  logic                             l1q_ret_abort_m5;
+  logic          [    OC_LDT_W-1:0] l1q_ret_idx_m5;
+  oc_lane_mask_t                    l1q_ret_lanes_m5;
+  logic                             ret_l1q_ready_m5;
+  logic                             abort_valid_m3;
+  logic          [    OC_LDT_W-1:0] abort_idx_m3;
+  oc_lane_mask_t                    abort_lanes_m3;
+  logic                             abort_ready_m3;
   logic          [DROP_SOURCES-1:0] src_dr_valid;
   oc_lsu_drop_t  [DROP_SOURCES-1:0] src_dr;
   logic          [DROP_SOURCES-1:0] src_dr_stall;
@@ -361,7 +369,13 @@ module oc_lsu
       .l1q_ret_m5         (l1q_ret_m5),
       .l1q_ev_valid_m5    (l1q_ev_valid_m5),
       .l1q_ev_sc_m5       (l1q_ev_sc_m5),
-      .l1q_ev_m5          (l1q_ev_m5)
+      .l1q_ev_m5          (l1q_ev_m5),
+      .lc_all_kill_l      (lc_all_kill_l),
+      .lc_all_rec_l       (rec_l),
+      .l1q_ret_abort_m5   (l1q_ret_abort_m5),
+      .l1q_ret_idx_m5     (l1q_ret_idx_m5),
+      .l1q_ret_lanes_m5   (l1q_ret_lanes_m5),
+      .ret_l1q_ready_m5   (ret_l1q_ready_m5)
   );
 
   // ==========================================================================
@@ -427,6 +441,13 @@ module oc_lsu
       .ldt_busy_q          (ldt_busy_q)
   );
 
+  // ---- lane aborts: a withdrawn port request goes ahead of the coalescer ----
+  assign abort_valid_m3        = l1q_ret_abort_m5 || co_ret_abort_valid_m3;
+  assign abort_idx_m3          = l1q_ret_abort_m5 ? l1q_ret_idx_m5 : co_ret_abort_idx_m3;
+  assign abort_lanes_m3        = l1q_ret_abort_m5 ? l1q_ret_lanes_m5 : co_ret_abort_lanes_m3;
+  assign ret_l1q_ready_m5      = abort_ready_m3;
+  assign ret_co_abort_ready_m3 = abort_ready_m3 && !l1q_ret_abort_m5;
+
   oc_lsu_return #(
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_return (
@@ -450,10 +471,10 @@ module oc_lsu
       .ret_co_valid_m5       (ret_co_valid_m5),
       .ret_co_idx_m5         (ret_co_idx_m5),
       .ret_co_old_m5         (ret_co_old_m5),
-      .co_ret_abort_valid_m3 (co_ret_abort_valid_m3),
-      .co_ret_abort_idx_m3   (co_ret_abort_idx_m3),
-      .co_ret_abort_lanes_m3 (co_ret_abort_lanes_m3),
-      .ret_co_abort_ready_m3 (ret_co_abort_ready_m3),
+      .co_ret_abort_valid_m3 (abort_valid_m3),
+      .co_ret_abort_idx_m3   (abort_idx_m3),
+      .co_ret_abort_lanes_m3 (abort_lanes_m3),
+      .ret_co_abort_ready_m3 (abort_ready_m3),
       .at_ret_valid_m4       (at_ret_valid_m4),
       .at_ret_m4             (at_ret_m4),
       .ret_at_ready_m4       (ret_at_ready_m4),

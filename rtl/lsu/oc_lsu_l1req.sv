@@ -6,41 +6,48 @@ module oc_lsu_l1req
   import oc_pkg::*;
   import oc_lsu_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] lc_all_rec_l,
     // lines and passes
-    input  logic          co_l1q_valid_m3,
-    input  oc_lsu_beat_t  co_l1q_m3,
-    output logic          l1q_co_ready_m3,
+    input  logic                             co_l1q_valid_m3,
+    input  oc_lsu_beat_t                     co_l1q_m3,
+    output logic                             l1q_co_ready_m3,
     // write tracker
-    input  logic          wt_l1q_ready_m4,
-    output logic          l1q_wt_push_m4,
-    output oc_lsu_wr_t    l1q_wt_m4,
+    input  logic                             wt_l1q_ready_m4,
+    output logic                             l1q_wt_push_m4,
+    output oc_lsu_wr_t                       l1q_wt_m4,
     // L1 request port
-    output logic          lsu_l1_req_valid_m1,
-    output oc_l1_req_t    lsu_l1_req_m1,
-    input  logic          l1_lsu_req_ready_m1,
-    output logic          lsu_lc_smem_pass_m,
+    output logic                             lsu_l1_req_valid_m1,
+    output oc_l1_req_t                       lsu_l1_req_m1,
+    input  logic                             l1_lsu_req_ready_m1,
+    output logic                             lsu_lc_smem_pass_m,
     // global atomic sequencer
-    output logic          l1q_at_enter_m5,
-    output oc_line_addr_t l1q_at_line_m5,
-    input  logic          at_l1q_hazard_m5,
-    input  logic          at_l1q_req_valid,
-    input  oc_l1_req_t    at_l1q_req,
-    output logic          l1q_at_req_ready,
+    output logic                             l1q_at_enter_m5,
+    output oc_line_addr_t                    l1q_at_line_m5,
+    input  logic                             at_l1q_hazard_m5,
+    input  logic                             at_l1q_req_valid,
+    input  oc_l1_req_t                       at_l1q_req,
+    output logic                             l1q_at_req_ready,
     // instructions that perform no access
-    input  logic          fault_ok_m5,
-    input  logic          ret_ok_m5,
-    output logic          l1q_fault_fire_m5,
-    output oc_fault_t     l1q_fault_m5,
-    output logic          l1q_ret_own_m5,
-    output logic          l1q_ret_fire_m5,
-    output oc_sc_t        l1q_ret_sc_m5,
-    output oc_ld_rsp_t    l1q_ret_m5,
+    input  logic                             fault_ok_m5,
+    input  logic                             ret_ok_m5,
+    output logic                             l1q_fault_fire_m5,
+    output oc_fault_t                        l1q_fault_m5,
+    output logic                             l1q_ret_own_m5,
+    // lanes of a killed CTA's line withdrawn from the port
+    output logic                             l1q_ret_abort_m5,
+    output logic          [    OC_LDT_W-1:0] l1q_ret_idx_m5,
+    output oc_lane_mask_t                    l1q_ret_lanes_m5,
+    input  logic                             ret_l1q_ready_m5,
+    output logic                             l1q_ret_fire_m5,
+    output oc_sc_t                           l1q_ret_sc_m5,
+    output oc_ld_rsp_t                       l1q_ret_m5,
     // entered and shared-store events
-    output logic          l1q_ev_valid_m5,
-    output oc_sc_t        l1q_ev_sc_m5,
-    output oc_mem_event_t l1q_ev_m5
+    output logic                             l1q_ev_valid_m5,
+    output oc_sc_t                           l1q_ev_sc_m5,
+    output oc_mem_event_t                    l1q_ev_m5
 );
 
   // ==========================================================================
@@ -130,8 +137,12 @@ module oc_lsu_l1req
   logic        noacc_go_m5;
   logic        line_kind_m5;
   logic        stream_go_m5;
+  logic        taken_m5;
   logic        pick_at;
   logic        hold_stream_q;
+  logic        dead_m5;
+  logic        withdraw_ok_m5;
+  logic        withdraw_m5;
 
   assign access_m5 = out_m5_q.path != LSU_PATH_NONE;
   assign noacc_go_m5 = (fault_ok_m5 || (out_m5_q.cause == OC_CAUSE_NONE)) && (ret_ok_m5 || !out_m5_q.load);
@@ -141,7 +152,8 @@ module oc_lsu_l1req
   // offered stays until it is taken. A global line of the stream that meets
   // an atomic line without a result waits.
   assign line_kind_m5 = out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_STORE};
-  assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && at_l1q_hazard_m5);
+  assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && at_l1q_hazard_m5) &&
+                        !withdraw_ok_m5;
   assign pick_at = at_l1q_req_valid && !hold_stream_q;
   assign l1q_at_req_ready = pick_at && l1_lsu_req_ready_m1;
   assign l1q_at_line_m5 = out_m5_q.req.line;
@@ -151,8 +163,28 @@ module oc_lsu_l1req
     else hold_stream_q <= !pick_at && stream_go_m5 && !l1_lsu_req_ready_m1;
   end
 
-  assign retire_m5 = valid_m5_q && (access_m5 ? (stream_go_m5 && !pick_at && l1_lsu_req_ready_m1) :
-                                                noacc_go_m5);
+  // ---- killed CTA's request withdrawn ----
+  // A load line or shared pass of a killed CTA that the L1 has not taken is
+  // withdrawn from the port and retires as a beat without access, its lanes
+  // dropped through the load table. The L1 ready never depends on the
+  // request, so a withdrawn request leaves the L1 unchanged. Atomic passes
+  // and global store lines stay, as the coalescer keeps them.
+  assign dead_m5 = valid_m5_q && oc_lsu_dead(
+      lc_all_kill_l[out_m5_q.id.cta],
+      lc_all_rec_l[out_m5_q.id.cta],
+      out_m5_q.id.sc,
+      out_m5_q.id.wslot,
+      out_m5_q.id.seq
+  );
+  assign withdraw_ok_m5 = dead_m5 && access_m5 && !out_m5_q.atomic && !out_m5_q.gatom &&
+                          (out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+  assign withdraw_m5 = withdraw_ok_m5 && (!out_m5_q.load || ret_l1q_ready_m5);
+  assign l1q_ret_abort_m5 = withdraw_ok_m5 && out_m5_q.load;
+  assign l1q_ret_idx_m5 = out_m5_q.req.ldt_idx;
+  assign l1q_ret_lanes_m5 = out_m5_q.req.lanes;
+
+  assign taken_m5 = stream_go_m5 && !pick_at && l1_lsu_req_ready_m1;
+  assign retire_m5 = valid_m5_q && (access_m5 ? (taken_m5 || withdraw_m5) : noacc_go_m5);
   assign ready_m5 = !valid_m5_q || retire_m5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,7 +215,7 @@ module oc_lsu_l1req
   // so the sequencer can still drop it at a kill without breaking the handshake.
   assign lsu_l1_req_valid_m1 = pick_at ? l1_lsu_req_ready_m1 : stream_go_m5;
   assign lsu_l1_req_m1 = pick_at ? at_l1q_req : out_m5_q.req;
-  assign lsu_lc_smem_pass_m = retire_m5 && access_m5 && (out_m5_q.path == LSU_PATH_SHARED);
+  assign lsu_lc_smem_pass_m = taken_m5 && (out_m5_q.path == LSU_PATH_SHARED);
 
   // ==========================================================================
   // m5: retirement side effects

@@ -1484,6 +1484,67 @@ module oc_lsu_tb;
     @(posedge clk);
   endtask
 
+  // A killed CTA's load or shared store whose first lines wait at the L1
+  // port, which the L1 holds, is withdrawn from the port. It must retire
+  // while the port is still held and never reach the L1 afterwards.
+  task automatic directed_kill_port(string name, oc_mem_op_e op, oc_space_e space, int stride);
+    oc_lsu_req_t req;
+    int id;
+    int waited;
+    int left;
+    int lines_before;
+    int passes_before;
+
+    p_l1_ready    = 0;
+    lines_before  = n_lines_seen;
+    passes_before = n_passes_seen;
+
+    req           = '0;
+    req.op        = op;
+    req.space     = space;
+    req.cta       = 2;
+    req.wslot     = 5;
+    req.mask      = '1;
+    req.seq       = seq_q[0][5]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(stride * lane);
+      req.data[lane] = 32'hFEED_0000 + 32'(lane);
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = 5;
+    drop_ids[id] = 1'b1;
+    directed_q.push_back(req);
+
+    waited = 0;
+    while (!(u_dut.u_l1req.valid_m5_q && (u_dut.u_l1req.out_m5_q.id.cta == 2)) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200)
+      fail($sformatf("%s: no line of the killed instruction reached the port", name));
+    repeat (4) @(posedge clk);
+    lc_all_rec_warp_l[2] <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_kill_l[2]     <= 1'b1;
+
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5];
+    end while ((directed_q.size() != 0 || left != 0) && waited < 40);
+    if (left != 0 || directed_q.size() != 0)
+      fail($sformatf("%s: %0d events missing after %0d cycles", name, left, waited));
+    else $display("directed %s: withdrawn and retired %0d cycles after the kill", name, waited);
+
+    p_l1_ready = 100;
+    wait_drain(name);
+    if (n_lines_seen != lines_before || n_passes_seen != passes_before)
+      fail($sformatf("%s: a withdrawn request reached the L1", name));
+    lc_all_kill_l <= '0;
+    @(posedge clk);
+  endtask
+
   // A shared atomic from port 0 on one word or on distinct banks, optionally
   // killed after a few passes.
   task automatic directed_atomic(string name, oc_atom_e op, int stride_words, int kill_after,
@@ -2007,6 +2068,9 @@ module oc_lsu_tb;
     directed_kill_held("killed shared atomic held", OC_MEM_ATOM, OC_SPACE_SHARED, 1024);
     directed_kill_held("killed global atomic held", OC_MEM_ATOM, OC_SPACE_G0, 2048);
     directed_kill_held("killed misaligned load held", OC_MEM_LOAD, OC_SPACE_G0, 2050);
+    directed_kill_port("killed global load at the port", OC_MEM_LOAD, OC_SPACE_G0, 128);
+    directed_kill_port("killed shared load at the port", OC_MEM_LOAD, OC_SPACE_SHARED, 128);
+    directed_kill_port("killed shared store at the port", OC_MEM_STORE, OC_SPACE_SHARED, 128);
 
     // ---- global atomics: exclusive sequences ----
     directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
