@@ -273,8 +273,14 @@ place in the stream and can wait for the instructions ahead of them.
   A global load or store of it that misses has its own AXI responses, and the
   release bound then counts from them.
 * A global store that has reached the coalescer, described below.
-* A line or pass that has left the coalescer towards the L1, and a shared
-  atomic that waits for the data of its started read pass.
+* A shared atomic that waits for the data of its started read pass, and its
+  write pass.
+* A load line or shared pass that waits one stage before the L1 request port
+  behind a live CTA's request that the L1 has not taken.
+
+A load line or shared pass of a dropped instruction that waits at the L1
+request port is withdrawn from it. The request valid may therefore fall
+without a handshake, but only for a killed CTA's request.
 
 An instruction whose lines or passes have started towards the L1 is cut
 short as follows.

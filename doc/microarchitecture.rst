@@ -415,9 +415,17 @@ With the stream held at the L1 port, a killed instruction therefore leaves
 the coalescer in a few cycles, unless it is a started shared store, a shared
 atomic within a pass pair or a global store. A global store keeps sending
 its lines, each of which has an AXI response, because its store credit is
-returned only by the write tracker. Lines and passes already past the
-coalescer enter the L1, and the request offered at the L1 port is never
-withdrawn.
+returned only by the write tracker.
+
+A load line or shared pass of a dropped instruction that waits in the port
+register is withdrawn from the L1 port. It retires there as a beat without
+access, with its entered event if it is the first beat and the done event if
+it is the last pass of a shared store, and the lanes of a load are dropped
+through the load table, ahead of the coalescer's abort. The L1 ready depends
+only on the L1's own state, so a withdrawn request leaves the L1 unchanged.
+Atomic passes and global store lines are never withdrawn. A line in the stage
+before the port register moves only when the port register empties, so it
+still waits for a live request that the L1 holds there.
 
 The rule is stated in ``oc_lsu_kill_chk``. Every drop source that is held
 leaves within 12 cycles in which the load return path has room for an empty
