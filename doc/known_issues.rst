@@ -71,22 +71,21 @@ K14   Two L1 review findings are not built.    SR11 (served targets and hits sha
                                                doc/design_review.rst. SR11 needs a second L1 response port and a load
                                                return that takes two responses a cycle.
 K17   Some killed memory instructions still    A killed CTA's instruction that has made no access leaves the
-      wait behind other work.                  collector and the load-store unit without waiting for live work (make
-                                               test-collect, kill run; make test-lsu, the six "held" cases;
-                                               assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases keep
-                                               their place and can still wait. An instruction of the recorded warp
-                                               that is older than the recorded fault goes on in stream order, because
-                                               its fault can still replace the record, so a shared access or a global
-                                               hit of it can wait behind a live request that the L1 holds. A line or
-                                               pass that has left the coalescer is offered at the L1 port, which
-                                               never withdraws a request, so up to two of them wait for the L1 to
-                                               take the request ahead of them, about 260 cycles behind a fifth load
-                                               to a missing line (SR12 of the design review), and a line that then
-                                               hits has no AXI response of its own. A shared atomic that has sent its
-                                               read pass waits for its data and sends its write pass. A killed global
-                                               store sends its lines, each with its write response, which the bound
-                                               allows. No top-level case yet holds the L1 port behind a live request
-                                               at a kill, so the first two cases are known by reasoning only.
+      wait behind other work.                  collector and the load-store unit without waiting for live work, and a
+                                               load line or shared pass of it at the L1 port is withdrawn (make
+                                               test-collect, kill run; make test-lsu, the "held" and "at the port"
+                                               cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases
+                                               keep their place and can still wait, which is known by reasoning and
+                                               not by a test. An instruction of the recorded warp that is older than
+                                               the recorded fault goes on in stream order, because its fault can
+                                               still replace the record, so a shared access or a global hit of it can
+                                               wait behind a live request that the L1 holds. A load line or shared
+                                               pass in the stage before the L1 port waits while the port register
+                                               holds a live request that the L1 does not take, up to about 260 cycles
+                                               behind a fifth load to a missing line (SR12 of the design review). A
+                                               shared atomic that has sent its read pass waits for its data and sends
+                                               its write pass. A killed global store sends its lines, each with its
+                                               write response, which the bound allows.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
