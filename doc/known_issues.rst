@@ -90,20 +90,22 @@ K14   Three L1 review findings are not built,  SR11 (served targets and hits sha
                                                with the shared rows is answered in 7.3 to 7.4 cycles on average and
                                                in 14 at most, against 4 cycles when idle. On the 128 KB array, where
                                                that slice has a macro of its own, it takes 5 cycles at most.
-K17   Some killed memory instructions still    A killed CTA's memory instruction in a load-store collector unit waits
-      wait behind other work.                  behind an older live instruction of the same sub-core, because the two
-                                               units dispatch in issue order. An unstarted killed load in the
-                                               coalescer waits for the next stage to take its beat without access,
-                                               which an L1 hold delays. A killed global store that has reached the
-                                               coalescer still sends its lines, because only the write tracker
-                                               returns its store credit, and each line then has its AXI response. An
-                                               instruction of the recorded warp that is older than the recorded fault
-                                               is not dropped and keeps its place in the stream, because its fault
-                                               can still replace the record. top-kill_m2_fifth and top-
-                                               kill_coalesce_hold fail on it: a one-warp CTA killed while its load
-                                               waits behind a fifth target that holds the L1's lookup stage is
-                                               released 212 and 214 cycles after the kill, with no AXI response
-                                               outstanding, because its load reaches the L1 only after the fill.
+K17   Some killed memory instructions still    A killed CTA's instruction that has made no access leaves the
+      wait behind other work.                  collector and the load-store unit without waiting for live work, and a
+                                               load line or shared pass of it at the L1 port is withdrawn (make
+                                               test-collect, kill run; make test-lsu, the "held" and "at the port"
+                                               cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases
+                                               keep their place and can still wait, which is known by reasoning and
+                                               not by a test. An instruction of the recorded warp that is older than
+                                               the recorded fault goes on in stream order, because its fault can
+                                               still replace the record, so a shared access or a global hit of it can
+                                               wait behind a live request that the L1 holds. A load line or shared
+                                               pass in the stage before the L1 port waits while the port register
+                                               holds a live request that the L1 does not take, up to about 260 cycles
+                                               behind a fifth load to a missing line (SR12 of the design review). A
+                                               shared atomic that has sent its read pass waits for its data and sends
+                                               its write pass. A killed global store sends its lines, each with its
+                                               write response, which the bound allows.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
