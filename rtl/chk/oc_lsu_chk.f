@@ -1,2 +1,4 @@
 oc_lsu_chk.sv
+oc_lsu_return_chk.sv
 oc_lsu_bind.sv
+oc_lsu_return_bind.sv

@@ -29,6 +29,10 @@ module oc_lsu_chk
     input logic              [OC_LDT_ENTRIES-1:0] ldt_busy_q,
     input logic                                   wt_head_valid_a,
     input logic              [  NUM_SUBCORES-1:0] wt_done_lost_a,
+    input logic                                   agu_co_valid_m2,
+    input logic                                   agu_co_load_m2,
+    input oc_lsu_path_e                           agu_co_path_m2,
+    input logic                                   ldt_co_free_m2,
     input logic                                   co_ldt_alloc_m2,
     input logic              [      OC_LDT_W-1:0] ldt_co_free_idx_m2,
     input logic                                   l1q_wt_push_m4,
@@ -71,6 +75,12 @@ module oc_lsu_chk
   a_rsp_busy_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4 |-> ldt_busy_q[l1_lsu_rsp_m4.ldt_idx]);
+
+  // Each sub-core holds at most its share of the table in credits, so a load
+  // that reaches the coalescer always finds a free entry.
+  a_ldt_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_co_valid_m2 && agu_co_load_m2 && (agu_co_path_m2 != LSU_PATH_NONE) |-> ldt_co_free_m2);
 
   a_ldt_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) co_ldt_alloc_m2 |-> !ldt_busy_q[ldt_co_free_idx_m2]);

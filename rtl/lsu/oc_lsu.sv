@@ -107,8 +107,8 @@ module oc_lsu
   oc_wslot_t         [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
   logic              [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
 
-  logic                                   ret_ldt_free_m5;
-  logic              [      OC_LDT_W-1:0] ret_ldt_free_idx_m5;
+  logic              [OC_LDT_ENTRIES-1:0] ret_ldt_free_m6;
+  oc_lsu_ldt_info_t  [OC_LDT_ENTRIES-1:0] ldt_ret_info_q;
   logic                                   ret_co_valid_m5;
   logic              [      OC_LDT_W-1:0] ret_co_idx_m5;
   oc_warp_data_t                          ret_co_old_m5;
@@ -132,6 +132,10 @@ module oc_lsu
   logic                                   at_fault_valid;
   oc_fault_t                              at_fault;
   logic                                   at_fault_ok;
+  logic              [  NUM_SUBCORES-1:0] arb_req_valid_c;
+  logic              [  NUM_SUBCORES-1:0] arb_ret_credit_take_m0;
+  logic              [  NUM_SUBCORES-1:0] ret_arb_credit_ok_m0;
+  logic              [  NUM_SUBCORES-1:0] ret_arb_kill_ok_m0;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic                                   at_busy;
@@ -180,6 +184,22 @@ module oc_lsu
     end
   end
 
+  // A load, fill or atomic waits at its port until its sub-core has a return
+  // credit, so it never holds up the in-order stream for want of one. A
+  // killed one that will be dropped uses the credits kept for killed work.
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit_gate
+    logic returns;
+    logic dead;
+
+    assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
+    assign dead = lc_all_kill_l[sc_lsu_req_c[sc].cta] && !oc_lsu_kill_checks(
+        rec_l[sc_lsu_req_c[sc].cta], oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].seq
+    );
+    assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] &&
+        (!returns || (dead ? ret_arb_kill_ok_m0[sc] : ret_arb_credit_ok_m0[sc]));
+    assign arb_ret_credit_take_m0[sc] = arb_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;
+  end
+
   oc_lsu_arb #(
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_arb (
@@ -187,7 +207,7 @@ module oc_lsu
       .rst_n              (rst_n),
       .lc_all_kill_l      (lc_all_kill_l),
       .lc_all_rec_l       (rec_l),
-      .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
+      .sc_lsu_req_valid_c (arb_req_valid_c),
       .sc_lsu_req_c       (sc_lsu_req_c),
       .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
       .arb_agu_valid_m1   (arb_agu_valid_m1),
@@ -391,7 +411,9 @@ module oc_lsu
   assign co_ldt_info_m2.to_stack = agu_co_m2.to_stack;
   assign co_ldt_info_m2.tag      = agu_co_m2.tag;
 
-  oc_lsu_ldtable u_ldtable (
+  oc_lsu_ldtable #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_ldtable (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ldt_co_free_m2      (ldt_co_free_m2),
@@ -410,8 +432,8 @@ module oc_lsu
       .ldt_ret_err_lanes_m4(ldt_ret_err_lanes_m4),
       .ldt_ret_decerr_m4   (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
-      .ret_ldt_free_m5     (ret_ldt_free_m5),
-      .ret_ldt_free_idx_m5 (ret_ldt_free_idx_m5),
+      .ret_ldt_free_m6     (ret_ldt_free_m6),
+      .ldt_ret_info_q      (ldt_ret_info_q),
       .ldt_busy_q          (ldt_busy_q)
   );
 
@@ -433,8 +455,9 @@ module oc_lsu
       .ldt_ret_err_lanes_m4  (ldt_ret_err_lanes_m4),
       .ldt_ret_decerr_m4     (ldt_ret_decerr_m4),
       .ldt_ret_wofs_m5       (ldt_ret_wofs_m5),
-      .ret_ldt_free_m5       (ret_ldt_free_m5),
-      .ret_ldt_free_idx_m5   (ret_ldt_free_idx_m5),
+      .ret_ldt_free_m6       (ret_ldt_free_m6),
+      .ldt_ret_info_q        (ldt_ret_info_q),
+      .lc_all_kill_l         (lc_all_kill_l),
       .ret_co_valid_m5       (ret_co_valid_m5),
       .ret_co_idx_m5         (ret_co_idx_m5),
       .ret_co_old_m5         (ret_co_old_m5),
@@ -452,6 +475,9 @@ module oc_lsu
       .fault_busy_m5         (wt_fault_fire_a),
       .ret_fault_fire_m5     (ret_fault_fire_m5),
       .ret_fault_m5          (ret_fault_m5),
+      .arb_ret_credit_take_m0(arb_ret_credit_take_m0),
+      .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
+      .ret_arb_kill_ok_m0    (ret_arb_kill_ok_m0),
       .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
       .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
       .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),

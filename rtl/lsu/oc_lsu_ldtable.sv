@@ -5,7 +5,9 @@
 module oc_lsu_ldtable
   import oc_pkg::*;
   import oc_lsu_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SUBCORES = 4
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     // allocation
@@ -26,14 +28,16 @@ module oc_lsu_ldtable
     output oc_lane_mask_t                         ldt_ret_err_lanes_m4,
     output logic                                  ldt_ret_decerr_m4,
     output oc_lsu_wofs_t                          ldt_ret_wofs_m5,
-    input  logic                                  ret_ldt_free_m5,
-    input  logic             [      OC_LDT_W-1:0] ret_ldt_free_idx_m5,
+    input  logic             [OC_LDT_ENTRIES-1:0] ret_ldt_free_m6,
+    output oc_lsu_ldt_info_t [OC_LDT_ENTRIES-1:0] ldt_ret_info_q,
     // occupancy for the checker
     output logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q
 );
 
   localparam int unsigned WOFS_BITS = OC_LANES * LSU_WOFS_W;
   localparam int unsigned RAM_DEPTH = OC_LDT_ENTRIES;
+  localparam int unsigned SLICE = OC_LDT_ENTRIES / NUM_SUBCORES;
+  localparam int unsigned SLICE_W = $clog2(SLICE);
 
   // ==========================================================================
   // Entry state
@@ -45,21 +49,40 @@ module oc_lsu_ldtable
   oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] remain_q;
   oc_lsu_ldt_info_t [OC_LDT_ENTRIES-1:0] info_q;
 
-  logic             [OC_LDT_ENTRIES-1:0] free_onehot_m2;
   oc_lane_mask_t                         remain_next_m4;
 
-  assign ldt_busy_q = busy_q;
+  assign ldt_busy_q     = busy_q;
+  assign ldt_ret_info_q = info_q;
 
-  // ---- lowest free entry ----
-  // lowest clear bit of busy_q as a one-hot
-  assign free_onehot_m2 = ~busy_q & (busy_q + 1'b1);
-  assign ldt_co_free_m2 = busy_q != '1;
+  // ---- lowest free entry of the sub-core's slice ----
+  // Each sub-core owns one slice of entries, as many as its return credits,
+  // so a load that holds a credit always finds a free entry.
+  logic [SLICE-1:0] slice_busy_m2;
+  logic [SLICE-1:0] slice_free_m2;
 
   always_comb begin
-    ldt_co_free_idx_m2 = '0;
-    for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
-      ldt_co_free_idx_m2 |= free_onehot_m2[entry] ? OC_LDT_W'(entry) : '0;
+    slice_busy_m2 = '1;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      if (co_ldt_info_m2.id.sc == oc_sc_t'(sc)) slice_busy_m2 = busy_q[sc*SLICE+:SLICE];
     end
+  end
+
+  assign slice_free_m2  = ~slice_busy_m2 & (slice_busy_m2 + 1'b1);
+  assign ldt_co_free_m2 = slice_busy_m2 != '1;
+
+  logic [SLICE_W-1:0] slice_idx_m2;
+
+  always_comb begin
+    slice_idx_m2 = '0;
+    for (int entry = 0; entry < SLICE; entry++) begin
+      slice_idx_m2 |= slice_free_m2[entry] ? SLICE_W'(entry) : '0;
+    end
+  end
+
+  if (NUM_SUBCORES > 1) begin : g_slice_idx
+    assign ldt_co_free_idx_m2 = {co_ldt_info_m2.id.sc[OC_LDT_W-SLICE_W-1:0], slice_idx_m2};
+  end else begin : g_one_slice
+    assign ldt_co_free_idx_m2 = slice_idx_m2;
   end
 
   // ---- response lookup ----
@@ -72,10 +95,14 @@ module oc_lsu_ldtable
   assign ldt_ret_decerr_m4 = decerr_q[ret_ldt_idx_m4] || (ret_ldt_err_m4 && ret_ldt_decerr_m4);
 
   // ---- state update ----
+  logic [OC_LDT_ENTRIES-1:0] alloc_onehot_m2;
+
+  assign alloc_onehot_m2 = co_ldt_alloc_m2 ? (OC_LDT_ENTRIES'(1) << ldt_co_free_idx_m2) : '0;
+
   // Allocation takes a free entry and a response names a busy one, so the
   // two never touch the same entry in a cycle. An entry is freed only when
-  // its last response leaves m5, so a reused index never meets an older
-  // response of the same index in the return stage.
+  // its return is picked, after its last response, so a reused index never
+  // meets an older response of the same index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q      <= '0;
@@ -84,7 +111,6 @@ module oc_lsu_ldtable
       remain_q    <= '0;
     end else begin
       if (co_ldt_alloc_m2) begin
-        busy_q[ldt_co_free_idx_m2]      <= 1'b1;
         err_lanes_q[ldt_co_free_idx_m2] <= '0;
         decerr_q[ldt_co_free_idx_m2]    <= 1'b0;
         remain_q[ldt_co_free_idx_m2]    <= co_ldt_mask_m2;
@@ -94,7 +120,7 @@ module oc_lsu_ldtable
         err_lanes_q[ret_ldt_idx_m4] <= ldt_ret_err_lanes_m4;
         decerr_q[ret_ldt_idx_m4]    <= ldt_ret_decerr_m4;
       end
-      if (ret_ldt_free_m5) busy_q[ret_ldt_free_idx_m5] <= 1'b0;
+      busy_q <= (busy_q & ~ret_ldt_free_m6) | alloc_onehot_m2;
     end
   end
 

@@ -8,103 +8,104 @@ module oc_lsu_return
 #(
     parameter int unsigned NUM_SUBCORES = 4
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // L1 line and pass data
-    input  logic                                 l1_lsu_rsp_valid_m4,
+    input  logic                                   l1_lsu_rsp_valid_m4,
     // Shared and line data are both placed by the load-table entry.
     // verilator lint_off UNUSEDSIGNAL
-    input  oc_l1_rsp_t                           l1_lsu_rsp_m4,
+    input  oc_l1_rsp_t                             l1_lsu_rsp_m4,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                 lsu_l1_rsp_ready_m4,
+    output logic                                   lsu_l1_rsp_ready_m4,
     // load table
-    output logic                                 ret_ldt_valid_m4,
-    output logic              [    OC_LDT_W-1:0] ret_ldt_idx_m4,
-    output oc_lane_mask_t                        ret_ldt_lanes_m4,
-    output logic                                 ret_ldt_err_m4,
-    output logic                                 ret_ldt_decerr_m4,
-    input  oc_lsu_ldt_info_t                     ldt_ret_info_m4,
-    input  logic                                 ldt_ret_last_m4,
-    input  oc_lane_mask_t                        ldt_ret_err_lanes_m4,
-    input  logic                                 ldt_ret_decerr_m4,
-    input  oc_lsu_wofs_t                         ldt_ret_wofs_m5,
-    output logic                                 ret_ldt_free_m5,
-    output logic              [    OC_LDT_W-1:0] ret_ldt_free_idx_m5,
+    output logic                                   ret_ldt_valid_m4,
+    output logic              [      OC_LDT_W-1:0] ret_ldt_idx_m4,
+    output oc_lane_mask_t                          ret_ldt_lanes_m4,
+    output logic                                   ret_ldt_err_m4,
+    output logic                                   ret_ldt_decerr_m4,
+    input  oc_lsu_ldt_info_t                       ldt_ret_info_m4,
+    input  logic                                   ldt_ret_last_m4,
+    input  oc_lane_mask_t                          ldt_ret_err_lanes_m4,
+    input  logic                                   ldt_ret_decerr_m4,
+    input  oc_lsu_wofs_t                           ldt_ret_wofs_m5,
+    output logic              [OC_LDT_ENTRIES-1:0] ret_ldt_free_m6,
+    // Only the CTA, tag and stack flag of a completed load are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  oc_lsu_ldt_info_t  [OC_LDT_ENTRIES-1:0] ldt_ret_info_q,
+    // verilator lint_on UNUSEDSIGNAL
+    // kill level of every CTA slot
+    input  logic              [  OC_CTA_SLOTS-1:0] lc_all_kill_l,
     // atomic read data and abort
-    output logic                                 ret_co_valid_m5,
-    output logic              [    OC_LDT_W-1:0] ret_co_idx_m5,
-    output oc_warp_data_t                        ret_co_old_m5,
-    input  logic                                 co_ret_abort_valid_m3,
-    input  logic              [    OC_LDT_W-1:0] co_ret_abort_idx_m3,
-    input  oc_lane_mask_t                        co_ret_abort_lanes_m3,
-    output logic                                 ret_co_abort_ready_m3,
+    output logic                                   ret_co_valid_m5,
+    output logic              [      OC_LDT_W-1:0] ret_co_idx_m5,
+    output oc_warp_data_t                          ret_co_old_m5,
+    input  logic                                   co_ret_abort_valid_m3,
+    input  logic              [      OC_LDT_W-1:0] co_ret_abort_idx_m3,
+    input  oc_lane_mask_t                          co_ret_abort_lanes_m3,
+    output logic                                   ret_co_abort_ready_m3,
     // global atomic lane results
-    input  logic                                 at_ret_valid_m4,
-    input  oc_lsu_gatom_ret_t                    at_ret_m4,
-    output logic                                 ret_at_ready_m4,
+    input  logic                                   at_ret_valid_m4,
+    input  oc_lsu_gatom_ret_t                      at_ret_m4,
+    output logic                                   ret_at_ready_m4,
     // empty returns of instructions without access
-    output logic                                 ret_ok_m5,
-    input  logic                                 l1q_ret_fire_m5,
-    input  oc_sc_t                               l1q_ret_sc_m5,
-    input  oc_ld_rsp_t                           l1q_ret_m5,
+    output logic                                   ret_ok_m5,
+    input  logic                                   l1q_ret_fire_m5,
+    input  oc_sc_t                                 l1q_ret_sc_m5,
+    // An empty return carries only its tag.
+    // verilator lint_off UNUSEDSIGNAL
+    input  oc_ld_rsp_t                             l1q_ret_m5,
+    // verilator lint_on UNUSEDSIGNAL
     // bus-error faults
-    input  logic                                 fault_busy_m5,
-    output logic                                 ret_fault_fire_m5,
-    output oc_fault_t                            ret_fault_m5,
+    input  logic                                   fault_busy_m5,
+    output logic                                   ret_fault_fire_m5,
+    output oc_fault_t                              ret_fault_m5,
+    // return credits of the sub-core ports
+    input  logic              [  NUM_SUBCORES-1:0] arb_ret_credit_take_m0,
+    output logic              [  NUM_SUBCORES-1:0] ret_arb_credit_ok_m0,
+    output logic              [  NUM_SUBCORES-1:0] ret_arb_kill_ok_m0,
     // sub-core returns
-    output logic              [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
-    output oc_ld_rsp_t        [NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
-    input  logic              [NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
+    output logic              [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
+    output oc_ld_rsp_t        [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
+    input  logic              [  NUM_SUBCORES-1:0] sc_lsu_ld_rsp_ready_w,
     // load-done events
-    output logic              [NUM_SUBCORES-1:0] ret_ev_valid_m7,
-    output oc_wslot_t         [NUM_SUBCORES-1:0] ret_ev_wslot_m7,
-    input  logic              [NUM_SUBCORES-1:0] ev_ret_pop_m7
+    output logic              [  NUM_SUBCORES-1:0] ret_ev_valid_m7,
+    output oc_wslot_t         [  NUM_SUBCORES-1:0] ret_ev_wslot_m7,
+    input  logic              [  NUM_SUBCORES-1:0] ev_ret_pop_m7
 );
 
   // ==========================================================================
   // m5 response register
   // ==========================================================================
 
-  logic                                valid_m5_q;
-  oc_lsu_ldt_info_t                    info_m5_q;
-  oc_lane_mask_t                       lanes_m5_q;
-  logic                                err_m5_q;
-  oc_lane_mask_t                       err_lanes_m5_q;
-  logic                                decerr_m5_q;
-  logic                                last_m5_q;
-  logic                                abort_m5_q;
-  logic                                direct_m5_q;
-  logic             [    OC_LDT_W-1:0] idx_m5_q;
-  logic             [   OC_LINE_W-1:0] data_m5_q;
+  logic                             valid_m5_q;
+  // The tag of a load is read from the table when its return is picked.
+  // verilator lint_off UNUSEDSIGNAL
+  oc_lsu_ldt_info_t                 info_m5_q;
+  // verilator lint_on UNUSEDSIGNAL
+  oc_lane_mask_t                    lanes_m5_q;
+  logic                             err_m5_q;
+  oc_lane_mask_t                    err_lanes_m5_q;
+  logic                             decerr_m5_q;
+  logic                             last_m5_q;
+  logic                             abort_m5_q;
+  logic                             direct_m5_q;
+  logic             [ OC_LDT_W-1:0] idx_m5_q;
+  logic             [OC_LINE_W-1:0] data_m5_q;
 
-  logic                                stage_ready_m4;
-  logic             [    OC_LDT_W-1:0] idx_m4;
-  oc_lane_mask_t                       lanes_m4;
-  logic                                err_m4;
+  logic                             stage_ready_m4;
+  logic             [ OC_LDT_W-1:0] idx_m4;
+  oc_lane_mask_t                    lanes_m4;
+  logic                             err_m4;
 
-  logic                                advance_m5;
-  logic                                accept_m4;
-  logic             [NUM_SUBCORES-1:0] fifo_in_ready;
-  logic             [NUM_SUBCORES-1:0] fifo_push;
-  oc_ld_rsp_t       [NUM_SUBCORES-1:0] fifo_in;
+  logic                             advance_m5;
+  logic                             accept_m4;
+  logic                             fault_m5;
 
-  logic                                line_room_m5;
-  logic                                empty_room_m5;
-  logic                                fault_m5;
-
-  // Queue room for the line data and for an empty return
-  always_comb begin
-    line_room_m5  = 1'b0;
-    empty_room_m5 = 1'b0;
-    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-      line_room_m5 |= fifo_in_ready[sc] && (info_m5_q.id.sc == oc_sc_t'(sc));
-      empty_room_m5 |= fifo_in_ready[sc] && (l1q_ret_sc_m5 == oc_sc_t'(sc));
-    end
-  end
-
-  // A load with bus errors faults once, with its last line.
+  // Every load holds a return credit of its sub-core and a row of the
+  // buffer, so line data never waits for a sub-core and the L1 port stalls
+  // only on a fault collision.
   assign fault_m5   = last_m5_q && (err_lanes_m5_q != '0);
-  assign advance_m5 = valid_m5_q && line_room_m5 && (!fault_m5 || !fault_busy_m5);
+  assign advance_m5 = valid_m5_q && (!fault_m5 || !fault_busy_m5);
 
   // ---- out of reset ----
   logic live_q;
@@ -165,32 +166,28 @@ module oc_lsu_return
   // m5: lane extraction
   // ==========================================================================
 
-  logic       [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] words_m5;
-  oc_ld_rsp_t                                    rsp_m5;
+  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] words_m5;
+  oc_warp_data_t                                    lane_data_m5;
+  oc_lane_mask_t                                    lane_mask_m5;
 
   assign words_m5 = data_m5_q;
 
   always_comb begin
     for (int lane = 0; lane < OC_LANES; lane++) begin
-      rsp_m5.data[lane] = direct_m5_q ? words_m5[lane] : words_m5[ldt_ret_wofs_m5[lane]];
+      lane_data_m5[lane] = direct_m5_q ? words_m5[lane] : words_m5[ldt_ret_wofs_m5[lane]];
     end
-    // A line with a bus error writes no lane but still counts its lanes.
-    rsp_m5.mask     = (err_m5_q || abort_m5_q) ? '0 : lanes_m5_q;
-    rsp_m5.last     = last_m5_q;
-    rsp_m5.to_stack = info_m5_q.to_stack;
-    rsp_m5.tag      = info_m5_q.tag;
   end
 
-  assign ret_ldt_free_m5     = advance_m5 && last_m5_q;
-  assign ret_ldt_free_idx_m5 = idx_m5_q;
+  // A line with a bus error writes no lane but still counts its lanes.
+  assign lane_mask_m5      = (err_m5_q || abort_m5_q) ? '0 : lanes_m5_q;
 
   // ---- old words of an atomic pass ----
-  assign ret_co_valid_m5     = advance_m5 && !abort_m5_q && !direct_m5_q;
-  assign ret_co_idx_m5       = idx_m5_q;
-  assign ret_co_old_m5       = rsp_m5.data;
+  assign ret_co_valid_m5   = advance_m5 && !abort_m5_q && !direct_m5_q;
+  assign ret_co_idx_m5     = idx_m5_q;
+  assign ret_co_old_m5     = lane_data_m5;
 
   // ---- bus-error fault ----
-  assign ret_fault_fire_m5   = advance_m5 && fault_m5;
+  assign ret_fault_fire_m5 = advance_m5 && fault_m5;
 
   always_comb begin
     ret_fault_m5.cta   = info_m5_q.id.cta;
@@ -203,24 +200,310 @@ module oc_lsu_return
   end
 
   // ==========================================================================
+  // m5: line data into the return buffer
+  // ==========================================================================
+
+  localparam int unsigned DATA_W = OC_LANES * OC_WORD_W;
+  localparam int unsigned CREDITS = OC_LDT_ENTRIES / NUM_SUBCORES;
+  localparam int unsigned SLICE_W = $clog2(CREDITS);
+  localparam int unsigned HELD_MAX = CREDITS + LSU_KILL_CREDITS;
+  localparam int unsigned CREDIT_W = $clog2(HELD_MAX + 1);
+  localparam int unsigned OUT_CNT_W = $clog2(LSU_RET_DEPTH + 1);
+
+  typedef struct packed {
+    logic       to_stack;
+    oc_wb_tag_t tag;
+  } empty_t;
+
+  oc_lane_mask_t [OC_LDT_ENTRIES-1:0] have_q;
+  logic          [OC_LDT_ENTRIES-1:0] done_q;
+  logic          [OC_LDT_ENTRIES-1:0] done_set_m5;
+  logic          [        DATA_W-1:0] write_mask_m5;
+  logic                               write_m5;
+  logic                               read_m6;
+  logic          [      OC_LDT_W-1:0] read_idx_m6;
+  logic          [        DATA_W-1:0] read_data_m7;
+
+  always_comb begin
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      write_mask_m5[lane*OC_WORD_W+:OC_WORD_W] = {OC_WORD_W{lane_mask_m5[lane]}};
+    end
+  end
+
+  assign write_m5    = advance_m5 && (lane_mask_m5 != '0);
+  assign done_set_m5 = (advance_m5 && last_m5_q) ? (OC_LDT_ENTRIES'(1) << idx_m5_q) : '0;
+
+  oc_ram_1r1w #(
+      .DEPTH(OC_LDT_ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (read_m6),
+      .rd_addr(read_idx_m6),
+      .rd_data(read_data_m7),
+      .wr_en  (write_m5),
+      .wr_addr(idx_m5_q),
+      .wr_data(lane_data_m5),
+      .wr_mask(write_mask_m5)
+  );
+
+  // A row is freed only after its last line, so a free and a merge never
+  // name one entry in a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_q <= '0;
+      done_q <= '0;
+    end else begin
+      for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
+        if (ret_ldt_free_m6[entry]) have_q[entry] <= '0;
+        else if (write_m5 && (idx_m5_q == OC_LDT_W'(entry)))
+          have_q[entry] <= have_q[entry] | lane_mask_m5;
+      end
+      done_q <= (done_q & ~ret_ldt_free_m6) | done_set_m5;
+    end
+  end
+
+  // ---- completed loads of killed CTAs ----
+  // Their data would be dropped by write-back, so they return without it and
+  // never wait for the buffer read port.
+  logic [OC_LDT_ENTRIES-1:0] dead_q;
+
+  always_comb begin
+    for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
+      dead_q[entry] = done_q[entry] && lc_all_kill_l[ldt_ret_info_q[entry].id.cta];
+    end
+  end
+
+  // ==========================================================================
+  // Empty returns, one queue per sub-core
+  // ==========================================================================
+
+  // Every queued return holds a credit of its sub-core, so the queue is as
+  // deep as the credits and an empty return never waits for room.
+  logic   [NUM_SUBCORES-1:0]               empty_push;
+  logic   [NUM_SUBCORES-1:0]               empty_in_ready;
+  logic   [NUM_SUBCORES-1:0]               empty_valid;
+  empty_t [NUM_SUBCORES-1:0]               empty_head;
+  logic   [NUM_SUBCORES-1:0]               empty_pop;
+  empty_t                                  empty_in;
+  // Read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [NUM_SUBCORES-1:0][CREDIT_W-1:0] empty_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign empty_in.to_stack = l1q_ret_m5.to_stack;
+  assign empty_in.tag      = l1q_ret_m5.tag;
+
+  always_comb begin
+    ret_ok_m5 = 1'b0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      ret_ok_m5 |= empty_in_ready[sc] && (l1q_ret_sc_m5 == oc_sc_t'(sc));
+    end
+  end
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_empty
+    assign empty_push[sc] = l1q_ret_fire_m5 && (l1q_ret_sc_m5 == oc_sc_t'(sc));
+
+    oc_fifo #(
+        .T    (empty_t),
+        .DEPTH(HELD_MAX)
+    ) u_empty_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (empty_push[sc]),
+        .in_ready (empty_in_ready[sc]),
+        .in_data  (empty_in),
+        .out_valid(empty_valid[sc]),
+        .out_ready(empty_pop[sc]),
+        .out_data (empty_head[sc]),
+        .count    (empty_count[sc])
+    );
+  end
+
+  // ==========================================================================
+  // m6: one return per sub-core with room
+  // ==========================================================================
+
+  // Each sub-core picks, in this order, its oldest empty return, a completed
+  // load of a killed CTA, or a completed load whose row it must read. Only
+  // the last kind goes through the round robin of the read port.
+  logic       [NUM_SUBCORES-1:0]                read_req_m6;
+  logic       [NUM_SUBCORES-1:0]                read_grant_m6;
+  logic       [NUM_SUBCORES-1:0]                room_m6;
+  logic       [NUM_SUBCORES-1:0]                empty_go_m6;
+  logic       [NUM_SUBCORES-1:0]                kill_go_m6;
+  logic       [NUM_SUBCORES-1:0]                go_m6;
+  logic       [NUM_SUBCORES-1:0][  CREDITS-1:0] pick_m6;
+  logic       [NUM_SUBCORES-1:0][ OC_LDT_W-1:0] pick_idx_m6;
+  logic       [NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count;
+  logic       [NUM_SUBCORES-1:0]                out_pop;
+  logic       [NUM_SUBCORES-1:0]                valid_m7_q;
+  logic       [NUM_SUBCORES-1:0]                data_m7_q;
+  oc_ld_rsp_t [NUM_SUBCORES-1:0]                rsp_m7_q;
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_pick
+    logic [CREDITS-1:0] dead_slice;
+    logic [CREDITS-1:0] live_slice;
+    logic [CREDITS-1:0] kill_first;
+    logic [CREDITS-1:0] live_grant;
+    logic [SLICE_W-1:0] slice_idx;
+    logic [OUT_CNT_W:0] used;
+
+    // A return on its way to the queue counts against its room, and a
+    // return taken in this cycle frees one, so a port can take one a cycle.
+    assign used = (OUT_CNT_W + 1)'(out_count[sc]) + (OUT_CNT_W + 1)'(valid_m7_q[sc]) -
+                  (OUT_CNT_W + 1)'(out_pop[sc]);
+    assign room_m6[sc] = used < (OUT_CNT_W + 1)'(LSU_RET_DEPTH);
+
+    assign dead_slice = dead_q[sc*CREDITS+:CREDITS];
+    assign live_slice = done_q[sc*CREDITS+:CREDITS] & ~dead_slice;
+    assign kill_first = dead_slice & (~dead_slice + 1'b1);
+
+    assign empty_go_m6[sc] = room_m6[sc] && empty_valid[sc];
+    assign kill_go_m6[sc] = room_m6[sc] && !empty_valid[sc] && (dead_slice != '0);
+    assign read_req_m6[sc] = room_m6[sc] && !empty_valid[sc] && (dead_slice == '0) &&
+                             (live_slice != '0);
+    assign empty_pop[sc] = empty_go_m6[sc];
+    assign go_m6[sc] = empty_go_m6[sc] || kill_go_m6[sc] || read_grant_m6[sc];
+
+    // Completed loads of one sub-core take the read port in turn.
+    oc_rr_arb #(
+        .N(CREDITS)
+    ) u_live_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (live_slice),
+        .advance(read_grant_m6[sc]),
+        .grant  (live_grant)
+    );
+
+    assign pick_m6[sc] = kill_go_m6[sc] ? kill_first : read_grant_m6[sc] ? live_grant : '0;
+
+    always_comb begin
+      slice_idx = '0;
+      for (int entry = 0; entry < CREDITS; entry++) begin
+        slice_idx |= pick_m6[sc][entry] ? SLICE_W'(entry) : '0;
+      end
+    end
+
+    assign pick_idx_m6[sc] = OC_LDT_W'(sc * CREDITS) | OC_LDT_W'(slice_idx);
+    assign ret_ldt_free_m6[sc*CREDITS+:CREDITS] = pick_m6[sc];
+  end
+
+  if (NUM_SUBCORES > 1) begin : g_read_arb
+    oc_rr_arb #(
+        .N(NUM_SUBCORES)
+    ) u_read_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (read_req_m6),
+        .advance(read_req_m6 != '0),
+        .grant  (read_grant_m6)
+    );
+  end else begin : g_read_single
+    assign read_grant_m6 = read_req_m6;
+  end
+
+  always_comb begin
+    read_idx_m6 = '0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      read_idx_m6 |= read_grant_m6[sc] ? pick_idx_m6[sc] : '0;
+    end
+  end
+
+  assign read_m6 = read_grant_m6 != '0;
+
+  // ==========================================================================
+  // m7: one return register per sub-core
+  // ==========================================================================
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_m7
+    // verilator lint_off UNUSEDSIGNAL
+    oc_lsu_ldt_info_t pick_info;
+    // verilator lint_on UNUSEDSIGNAL
+    oc_ld_rsp_t       rsp_m6;
+
+    assign pick_info = ldt_ret_info_q[pick_idx_m6[sc]];
+
+    always_comb begin
+      rsp_m6      = '0;
+      rsp_m6.last = 1'b1;
+      if (empty_go_m6[sc]) begin
+        rsp_m6.to_stack = empty_head[sc].to_stack;
+        rsp_m6.tag      = empty_head[sc].tag;
+      end else begin
+        rsp_m6.to_stack = pick_info.to_stack;
+        rsp_m6.tag      = pick_info.tag;
+        rsp_m6.mask     = read_grant_m6[sc] ? have_q[pick_idx_m6[sc]] : '0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_m7_q[sc] <= 1'b0;
+        data_m7_q[sc]  <= 1'b0;
+      end else begin
+        valid_m7_q[sc] <= go_m6[sc];
+        data_m7_q[sc]  <= read_grant_m6[sc];
+      end
+    end
+
+    // Payload is read only while valid_m7_q is set.
+    always_ff @(posedge clk) begin
+      if (go_m6[sc]) rsp_m7_q[sc] <= rsp_m6;
+    end
+  end
+
+  // ==========================================================================
+  // Return credits
+  // ==========================================================================
+
+  // A load, fill or atomic takes a credit of its sub-core when the port
+  // accepts it and gives it back when its return is taken. A live one needs
+  // one of the first CREDITS, so the live loads of a sub-core never fill
+  // more than its slice of the load table. A killed one carries no data and
+  // may also use the LSU_KILL_CREDITS above them, which live work never
+  // holds, so it never waits at its port for a live load.
+  logic [NUM_SUBCORES-1:0][CREDIT_W-1:0] held_q;
+  logic [NUM_SUBCORES-1:0]               credit_give;
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit
+    assign credit_give[sc] = lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc];
+    assign ret_arb_credit_ok_m0[sc] = held_q[sc] < CREDIT_W'(CREDITS);
+    assign ret_arb_kill_ok_m0[sc] = held_q[sc] < CREDIT_W'(HELD_MAX);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_q[sc] <= '0;
+      else if (arb_ret_credit_take_m0[sc] != credit_give[sc])
+        held_q[sc] <= arb_ret_credit_take_m0[sc] ? held_q[sc] + 1'b1 : held_q[sc] - 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Return queues, one per sub-core
   // ==========================================================================
 
-  // Line data has priority; an empty return waits for a free cycle.
-  assign ret_ok_m5 = empty_room_m5 && !(advance_m5 && (info_m5_q.id.sc == l1q_ret_sc_m5));
+  logic [NUM_SUBCORES-1:0] out_push;
+  // Read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_SUBCORES-1:0] out_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Queue occupancy is not needed, only the handshakes.
-  // verilator lint_off PINCONNECTEMPTY
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_queue
+    oc_ld_rsp_t out_in;
     logic       out_valid;
     logic       out_ready;
     oc_ld_rsp_t out_data;
     logic       done_ready;
     logic       done_push;
 
-    assign fifo_push[sc] = (advance_m5 && (info_m5_q.id.sc == oc_sc_t'(sc))) ||
-                           (l1q_ret_fire_m5 && (l1q_ret_sc_m5 == oc_sc_t'(sc)));
-    assign fifo_in[sc] = (advance_m5 && (info_m5_q.id.sc == oc_sc_t'(sc))) ? rsp_m5 : l1q_ret_m5;
+    assign out_push[sc] = valid_m7_q[sc];
+
+    always_comb begin
+      out_in      = rsp_m7_q[sc];
+      out_in.data = data_m7_q[sc] ? read_data_m7 : '0;
+    end
 
     oc_fifo #(
         .T    (oc_ld_rsp_t),
@@ -228,22 +511,25 @@ module oc_lsu_return
     ) u_ret_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (fifo_push[sc]),
-        .in_ready (fifo_in_ready[sc]),
-        .in_data  (fifo_in[sc]),
+        .in_valid (out_push[sc]),
+        .in_ready (out_in_ready[sc]),
+        .in_data  (out_in),
         .out_valid(out_valid),
         .out_ready(out_ready),
         .out_data (out_data),
-        .count    ()
+        .count    (out_count[sc])
     );
 
-    // A last return is offered only with room for its load-done event, so
-    // the event never waits behind a return that was already taken.
-    assign lsu_sc_ld_rsp_valid_m7[sc] = out_valid && (!out_data.last || done_ready);
+    // A return is offered only with room for its load-done event, so the
+    // event never waits behind a return that was already taken.
+    assign lsu_sc_ld_rsp_valid_m7[sc] = out_valid && done_ready;
     assign lsu_sc_ld_rsp_m7[sc] = out_data;
-    assign out_ready = sc_lsu_ld_rsp_ready_w[sc] && (!out_data.last || done_ready);
-    assign done_push = lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc] && out_data.last;
+    assign out_ready = sc_lsu_ld_rsp_ready_w[sc] && done_ready;
+    assign out_pop[sc] = out_valid && out_ready;
+    assign done_push = out_pop[sc];
 
+    // Occupancy is not needed, only the handshakes.
+    // verilator lint_off PINCONNECTEMPTY
     oc_fifo #(
         .T    (oc_wslot_t),
         .DEPTH(LSU_RET_DEPTH)
@@ -258,7 +544,7 @@ module oc_lsu_return
         .out_data (ret_ev_wslot_m7[sc]),
         .count    ()
     );
+    // verilator lint_on PINCONNECTEMPTY
   end
-  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

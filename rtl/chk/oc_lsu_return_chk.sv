@@ -1,0 +1,142 @@
+// ============================================================================
+// oc_lsu_return_chk.sv : return buffer and credit assertions
+// ============================================================================
+
+module oc_lsu_return_chk
+  import oc_pkg::*;
+  import oc_lsu_pkg::*;
+#(
+    parameter int unsigned NUM_SUBCORES = 4,
+    parameter int unsigned CREDITS = 16,
+    parameter int unsigned HELD_MAX = 20,
+    parameter int unsigned CREDIT_W = 5,
+    parameter int unsigned OUT_CNT_W = 2
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic          [  NUM_SUBCORES-1:0]                arb_ret_credit_take_m0,
+    input logic          [  NUM_SUBCORES-1:0]                ret_arb_credit_ok_m0,
+    input logic          [  NUM_SUBCORES-1:0]                ret_arb_kill_ok_m0,
+    input logic          [  NUM_SUBCORES-1:0]                lsu_sc_ld_rsp_valid_m7,
+    input logic          [  NUM_SUBCORES-1:0]                sc_lsu_ld_rsp_ready_w,
+    input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] held_q,
+    input logic          [  NUM_SUBCORES-1:0]                empty_push,
+    input logic          [  NUM_SUBCORES-1:0]                empty_in_ready,
+    input logic          [  NUM_SUBCORES-1:0]                empty_valid,
+    input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] empty_count,
+    input logic          [  NUM_SUBCORES-1:0]                out_push,
+    input logic          [  NUM_SUBCORES-1:0]                out_in_ready,
+    input logic          [  NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count,
+    input logic          [  NUM_SUBCORES-1:0]                room_m6,
+    input logic          [  NUM_SUBCORES-1:0]                kill_go_m6,
+    input logic          [  NUM_SUBCORES-1:0]                read_req_m6,
+    input logic          [  NUM_SUBCORES-1:0]                read_grant_m6,
+    input logic          [  NUM_SUBCORES-1:0]                valid_m7_q,
+    input logic                                              read_m6,
+    input logic          [      OC_LDT_W-1:0]                read_idx_m6,
+    input logic          [OC_LDT_ENTRIES-1:0]                done_q,
+    input logic          [OC_LDT_ENTRIES-1:0]                dead_q,
+    input logic          [OC_LDT_ENTRIES-1:0]                done_set_m5,
+    input logic          [OC_LDT_ENTRIES-1:0]                ret_ldt_free_m6,
+    input logic                                              valid_m5_q,
+    input logic                                              fault_m5,
+    input logic                                              advance_m5,
+    input logic                                              write_m5,
+    input logic          [      OC_LDT_W-1:0]                idx_m5_q,
+    input oc_lane_mask_t                                     write_lanes_m5,
+    input oc_lane_mask_t [OC_LDT_ENTRIES-1:0]                have_q
+);
+
+  localparam int unsigned WAIT_W = $clog2(NUM_SUBCORES + 1);
+
+  // ---- line data never waits for a sub-core ----
+  a_m5_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m5_q && !fault_m5 |-> advance_m5);
+
+  // ---- a lane is merged once per load ----
+  a_lane_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_m5 |-> (have_q[idx_m5_q] & write_lanes_m5) == '0);
+
+  // ---- each load completes once and returns once ----
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_set_m5 & done_q) == '0);
+
+  a_free_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (ret_ldt_free_m6 & ~done_q) == '0);
+
+  a_free_set_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ret_ldt_free_m6 & done_set_m5) == '0);
+
+  // ---- killed CTAs' loads bypass the read port ----
+  a_read_live :
+  assert property (@(posedge clk) disable iff (!rst_n) read_m6 |-> !dead_q[read_idx_m6]);
+
+  a_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant_m6));
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
+    logic [CREDIT_W+1:0] queued;
+
+    assign queued = (CREDIT_W + 2)'(empty_count[sc]) + (CREDIT_W + 2)'($countones(
+        done_q[sc*CREDITS+:CREDITS]
+    )) + (CREDIT_W + 2)'(valid_m7_q[sc]) + (CREDIT_W + 2)'(out_count[sc]);
+
+    // ---- credits: no overflow, no underflow ----
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[sc] <= CREDIT_W'(HELD_MAX));
+
+    a_credit_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ret_credit_take_m0[sc] |-> ret_arb_kill_ok_m0[sc]);
+
+    a_credit_live_share :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ret_arb_credit_ok_m0[sc] |-> ret_arb_kill_ok_m0[sc]);
+
+    a_credit_give :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc] |-> held_q[sc] != '0);
+
+    a_credit_step :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> held_q[sc] == $past(
+        held_q[sc]
+    ) + CREDIT_W'($past(
+        arb_ret_credit_take_m0[sc]
+    )) - CREDIT_W'($past(
+        lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc]
+    )));
+
+    // ---- every queued return holds a credit ----
+    a_credit_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n) queued <= (CREDIT_W + 2)'(held_q[sc]));
+
+    // ---- a killed CTA's return leaves as soon as its port has room ----
+    a_kill_bypass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        room_m6[sc] && !empty_valid[sc] && (dead_q[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
+
+    a_kill_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_go_m6[sc] |-> !read_grant_m6[sc]);
+
+    // ---- a completed load with room is read within one round ----
+    logic [WAIT_W-1:0] read_wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) read_wait_q <= '0;
+      else if (read_req_m6[sc] && !read_grant_m6[sc]) read_wait_q <= read_wait_q + 1'b1;
+      else read_wait_q <= '0;
+    end
+
+    a_read_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) read_wait_q < WAIT_W'(NUM_SUBCORES));
+
+    // ---- queues never overflow ----
+    a_empty_room :
+    assert property (@(posedge clk) disable iff (!rst_n) empty_push[sc] |-> empty_in_ready[sc]);
+
+    a_out_room :
+    assert property (@(posedge clk) disable iff (!rst_n) out_push[sc] |-> out_in_ready[sc]);
+  end
+
+endmodule
