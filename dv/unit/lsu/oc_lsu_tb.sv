@@ -217,6 +217,29 @@ module oc_lsu_tb;
   int n_excl_writes = 0;
   int n_excl_fail = 0;
 
+  // ---- held return port ----
+  bit [NUM_SUBCORES-1:0] held_ports = '0;
+  bit hold_watch = 1'b0;
+  bit hold_track = 1'b0;
+  int loads_open[NUM_SUBCORES];
+  int hold_returns[NUM_SUBCORES];
+  int hold_accepts[NUM_SUBCORES];
+  int return_gap[NUM_SUBCORES];
+  int max_return_gap[NUM_SUBCORES];
+  int held_answered[$];  // port 0 loads in the order their last line was answered
+  // return latency of the streaming ports, from the last line's answer
+  int latency_answer_at[int];
+  int latency_ahead[int];
+  bit latency_counted[int];
+  int completed_open[NUM_SUBCORES];
+  int latency_checked = 0;
+  int latency_worst = 0;
+  int held_returned[$];  // port 0 loads in the order they returned
+  // acceptance and last return of every instruction, by id
+  longint accept_cycle[int];
+  longint last_return_cycle[int];
+  int min_delay = 1;
+
   // Atomic result as the instruction set defines it
   function automatic bit [31:0] model_atom(oc_atom_e op, bit is_unsigned, bit [31:0] old,
                                            bit [31:0] b, bit [31:0] c);
@@ -791,7 +814,7 @@ module oc_lsu_tb;
         for (int word = 0; word < OC_LINE_WORDS; word++) begin
           l.rsp.data[word*32+:32] = l.rsp.err ? 32'hDEAD_BEEF : l1_read((line << 5) + word);
         end
-        l.due = cycle + $urandom_range(1, max_delay);
+        l.due = cycle + $urandom_range(min_delay, max_delay);
         glob_pending.push_back(l);
       end
       if (r.lines.num() == 0) void'(l1_order.pop_front());
@@ -921,11 +944,13 @@ module oc_lsu_tb;
     r.returned |= rsp.mask;
     if (rsp.last) begin
       r.last_seen = 1'b1;
+      last_return_cycle[id] = cycle;
       last_returns[sc][r.req.wslot]++;
       if (r.killed) begin
         foreach (l1_order[i]) if (l1_order[i] == r) l1_order.delete(i);
         foreach (gatom_q[i]) if (gatom_q[i] == r) gatom_q.delete(i);
-      end else if (r.path != 0 && !r.stopped && ((r.returned | r.err_lanes) != r.req.mask)) begin
+      end else if (r.path != 0 && !r.stopped && !lc_all_kill_l[r.req.cta] &&
+                   ((r.returned | r.err_lanes) != r.req.mask)) begin
         fail($sformatf(
              "id %0d: last return with lanes %h missing",
              id,
@@ -990,6 +1015,19 @@ module oc_lsu_tb;
         if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) begin
           model_accept(sc, sc_lsu_req_c[sc]);
           accept_at = cycle;
+          accept_cycle[int'({sc_lsu_req_c[sc].tag.rd_loc, sc_lsu_req_c[sc].tag.rd_hi_loc})] = cycle;
+          if (sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM}) loads_open[sc]++;
+          if (hold_watch) hold_accepts[sc]++;
+
+          // An access-free load is counted as queued from its acceptance, which
+          // can only loosen the bound below.
+          if (hold_watch && !held_ports[sc]) begin
+            automatic int id = int'({sc_lsu_req_c[sc].tag.rd_loc, sc_lsu_req_c[sc].tag.rd_hi_loc});
+            if (recs.exists(id) && recs[id].returns && (recs[id].path == 0)) begin
+              latency_counted[id] = 1'b1;
+              completed_open[sc]++;
+            end
+          end
         end
       end
       if ($countones(sc_lsu_req_valid_c & lsu_sc_req_ready_m0) > 1)
@@ -1015,17 +1053,38 @@ module oc_lsu_tb;
       if (l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4) begin
         automatic instr_c r = rsp_hold.rec;
         if (rsp_hold.rsp.err) n_fill_err++;
-        if (r.path == 1)
+        if (r.path == 1) begin
           line_answered(r, rsp_hold.rsp.err, rsp_hold.rsp.decerr, rsp_hold.rsp.lanes);
+          if (hold_track && (r.sc == 0) && (r.answered == r.line_count))
+            held_answered.push_back(r.id);
+          if (hold_watch && !held_ports[r.sc] && r.returns && (r.answered == r.line_count)) begin
+            latency_answer_at[r.id] = int'(cycle);
+            latency_ahead[r.id] = completed_open[r.sc];
+            latency_counted[r.id] = 1'b1;
+            completed_open[r.sc]++;
+          end
+        end
         rsp_hold = null;
         rsp_at   = cycle;
       end
 
       // ---- returns, events, faults ----
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-        if (lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc]) begin
+        automatic bit taken = lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc];
+        if (taken) begin
           check_return(sc, lsu_sc_ld_rsp_m7[sc]);
           return_at = cycle;
+          if (lsu_sc_ld_rsp_m7[sc].last) loads_open[sc]--;
+          if (hold_track && (sc == 0) && lsu_sc_ld_rsp_m7[sc].last)
+            held_returned.push_back(
+                int'({lsu_sc_ld_rsp_m7[sc].tag.rd_loc, lsu_sc_ld_rsp_m7[sc].tag.rd_hi_loc}));
+          if (lsu_sc_ld_rsp_m7[sc].last) check_return_latency(sc, lsu_sc_ld_rsp_m7[sc]);
+        end
+        if (hold_watch && !held_ports[sc]) begin
+          if (taken) hold_returns[sc]++;
+          if (taken || (loads_open[sc] == 0)) return_gap[sc] = 0;
+          else return_gap[sc]++;
+          if (return_gap[sc] > max_return_gap[sc]) max_return_gap[sc] = return_gap[sc];
         end
       end
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
@@ -1056,7 +1115,7 @@ module oc_lsu_tb;
           sc_lsu_req_valid_c[sc] <= 1'b0;
         end
       end
-      sc_lsu_ld_rsp_ready_w[sc] <= ($urandom_range(0, 99) < p_sc_ready);
+      sc_lsu_ld_rsp_ready_w[sc] <= !held_ports[sc] && ($urandom_range(0, 99) < p_sc_ready);
     end
 
     // ---- L1 stand-in outputs ----
@@ -1193,6 +1252,36 @@ module oc_lsu_tb;
   endtask
 
   // Pass or line count of one known instruction.
+  // A port that takes every return gets a load four cycles after the answer
+  // of its last line, plus one read round for each other completed load of
+  // the same port that the port's turn passes to first. The turn passes
+  // every other row of the port's slice at most once.
+  function automatic void check_return_latency(int sc, oc_ld_rsp_t rsp);
+    localparam int unsigned CREDITS = OC_LDT_ENTRIES / NUM_SUBCORES;
+    int id = int'({rsp.tag.rd_loc, rsp.tag.rd_hi_loc});
+    if (latency_answer_at.exists(id)) begin
+      int latency = int'(cycle) - latency_answer_at[id];
+      int ahead = (latency_ahead[id] < int'(CREDITS) - 1) ? int'(CREDITS) - 1 : latency_ahead[id];
+      int bound = 4 + (NUM_SUBCORES - 1) + NUM_SUBCORES * ahead;
+      latency_checked++;
+      if (latency > latency_worst) latency_worst = latency;
+      if (latency > bound)
+        fail($sformatf(
+             "id %0d: returned %0d cycles after its last line, bound %0d with %0d ahead",
+             id,
+             latency,
+             bound,
+             latency_ahead[id]
+             ));
+      latency_answer_at.delete(id);
+      latency_ahead.delete(id);
+    end
+    if (latency_counted.exists(id)) begin
+      completed_open[sc]--;
+      latency_counted.delete(id);
+    end
+  endfunction
+
   task automatic directed_single(string name, oc_space_e space, int stride_words, int start,
                                  int exp_requests);
     oc_lsu_req_t req;
@@ -1776,6 +1865,188 @@ module oc_lsu_tb;
     mode = "random";
   endtask
 
+  // Port 0 takes no return for hold_cycles while ports 1 to 3 stream global
+  // lines. Port 0 may hold exactly its credits of loads and no more, the
+  // other ports must keep one return a cycle between them with no long gap,
+  // and port 0 must get every load after release, in the order in which
+  // their last lines were answered.
+  task automatic held_port_phase(int hold_cycles, int held_loads);
+    localparam int unsigned CREDITS = OC_LDT_ENTRIES / NUM_SUBCORES;
+    localparam int GAP_BOUND = 64;
+    oc_lsu_req_t req;
+    int free_returns;
+    int worst_gap;
+    mode        = "stream";
+    stream_kind = 1;
+    p_issue     = 100;
+    p_l1_ready  = 100;
+    p_sc_ready  = 100;
+    p_err       = 0;
+    max_delay   = 8;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      hold_returns[sc]   = 0;
+      hold_accepts[sc]   = 0;
+      return_gap[sc]     = 0;
+      max_return_gap[sc] = 0;
+    end
+    held_answered.delete();
+    held_returned.delete();
+
+    // ---- loads of one to eight lines for the held port ----
+    for (int i = 0; i < held_loads; i++) begin
+      int stride_words = 1 << $urandom_range(0, 3);
+      req       = '0;
+      req.op    = OC_MEM_LOAD;
+      req.space = OC_SPACE_G0;
+      req.cta   = 0;
+      req.wslot = 3;
+      req.mask  = '1;
+      req.seq   = seq_q[0][3]++;
+      for (int lane = 0; lane < OC_LANES; lane++)
+      req.addr[lane] = 32'(128 * $urandom_range(0, 7) + 4 * stride_words * lane);
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+      req.tag.wslot = 3;
+      directed_q.push_back(req);
+    end
+
+    active_ports = 4'b1110;
+    held_ports   = 4'b0001;
+    hold_track   = 1'b1;
+    stim_left    = 1 << 30;
+    stim_on      = 1'b1;
+    begin
+      int wait_cycles = 0;
+      while (loads_open[0] < CREDITS && wait_cycles < 2000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+    end
+    if (loads_open[0] != CREDITS)
+      fail($sformatf("held port: %0d loads accepted, expected %0d", loads_open[0], CREDITS));
+    repeat (100) @(posedge clk);
+    hold_watch = 1'b1;
+    repeat (hold_cycles) @(posedge clk);
+    hold_watch = 1'b0;
+    stim_on    = 1'b0;
+    stim_left  = 0;
+    held_ports = '0;
+    wait_drain("held port");
+    hold_track = 1'b0;
+
+    // ---- other ports: full rate, bounded wait ----
+    free_returns = 0;
+    worst_gap    = 0;
+    for (int sc = 1; sc < NUM_SUBCORES; sc++) begin
+      free_returns += hold_returns[sc];
+      if (max_return_gap[sc] > worst_gap) worst_gap = max_return_gap[sc];
+    end
+    $display("held port: %0d cycles, ports 1-3 took %0d returns (%0d %0d %0d), longest gap %0d",
+             hold_cycles, free_returns, hold_returns[1], hold_returns[2], hold_returns[3],
+             worst_gap);
+    if (free_returns < hold_cycles * 95 / 100)
+      fail($sformatf(
+           "held port: ports 1-3 took %0d returns in %0d cycles", free_returns, hold_cycles));
+    if (worst_gap > GAP_BOUND)
+      fail($sformatf("held port: a port with loads waited %0d cycles for a return", worst_gap));
+
+    // ---- held port: its credits, then every load once ----
+    if (hold_accepts[0] != 0)
+      fail($sformatf("held port: %0d loads accepted while its credits were used", hold_accepts[0]));
+    if (held_returned.size() != held_loads)
+      fail($sformatf("held port: %0d of %0d loads returned", held_returned.size(), held_loads));
+    if (held_answered.size() != held_loads)
+      fail($sformatf("held port: %0d of %0d loads answered", held_answered.size(), held_loads));
+    held_returned.sort();
+    held_answered.sort();
+    if (held_returned != held_answered)
+      fail("held port: the returned loads are not the answered ones");
+    $display("held port: %0d loads returned after release, %0d held at the port",
+             held_returned.size(), held_loads - CREDITS);
+    $display("held port: %0d returns of ports 1-3 timed from their last line, longest %0d cycles",
+             latency_checked, latency_worst);
+    if (latency_checked == 0) fail("held port: no return of ports 1-3 was timed");
+
+    mode         = "random";
+    active_ports = '1;
+  endtask
+
+  // Port 0's credits are all held by live loads in long misses while the
+  // port takes every return. A killed CTA's global atomic and load then come
+  // to the port. Each must be taken on the credits kept for killed work and
+  // return within the bound, long before the live loads are answered.
+  task automatic kill_no_credit_phase();
+    localparam int unsigned CREDITS = OC_LDT_ENTRIES / NUM_SUBCORES;
+    localparam int ACCEPT_BOUND = 4;
+    localparam int RETURN_BOUND = 8;
+    int dead_ids[2];
+    int live_ids[$];
+    int waited;
+    longint kill_at;
+    stim_on    = 1'b0;
+    p_l1_ready = 100;
+    p_sc_ready = 100;
+    p_err      = 0;
+    min_delay  = 300;
+    max_delay  = 400;
+
+    for (int i = 0; i < int'(CREDITS); i++) begin
+      int id;
+      directed_q.push_back(load_req(0, 3, 8192 + 128 * i, id));
+      live_ids.push_back(id);
+    end
+    waited = 0;
+    while (loads_open[0] < int'(CREDITS) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (loads_open[0] != int'(CREDITS))
+      fail($sformatf(
+           "kill without credit: %0d live loads accepted, expected %0d", loads_open[0], CREDITS));
+
+    // ---- kill, then the killed CTA's atomic and load ----
+    lc_all_kill_l[2] <= 1'b1;
+    @(posedge clk);
+    kill_at = cycle;
+    directed_q.push_back(gatom_req(2, 6, OC_ATOM_ADD, 12288, 1, dead_ids[0]));
+    directed_q.push_back(load_req(2, 6, 12288 + 128, dead_ids[1]));
+    foreach (dead_ids[i]) drop_ids[dead_ids[i]] = 1'b1;
+    waited = 0;
+    while (!(last_return_cycle.exists(
+        dead_ids[0]
+    ) && last_return_cycle.exists(
+        dead_ids[1]
+    )) && waited < 250) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    foreach (dead_ids[i]) begin
+      string kind = (i == 0) ? "atomic" : "load";
+      if (!accept_cycle.exists(dead_ids[i]) || !last_return_cycle.exists(dead_ids[i])) begin
+        fail($sformatf("kill without credit: the killed %s did not return", kind));
+        continue;
+      end
+      $display(
+          "kill without credit: killed %s taken %0d cycles after the kill, returned %0d cycles after it was taken",
+          kind, accept_cycle[dead_ids[i]] - kill_at,
+          last_return_cycle[dead_ids[i]] - accept_cycle[dead_ids[i]]);
+      if (accept_cycle[dead_ids[i]] - kill_at > longint'(ACCEPT_BOUND + 2 * i))
+        fail($sformatf("kill without credit: the killed %s waited at its port", kind));
+      if (last_return_cycle[dead_ids[i]] - accept_cycle[dead_ids[i]] > longint'(RETURN_BOUND))
+        fail($sformatf("kill without credit: the killed %s returned late", kind));
+    end
+    foreach (live_ids[i]) begin
+      if (last_return_cycle.exists(live_ids[i]))
+        fail("kill without credit: a live load returned before the killed instructions");
+    end
+
+    min_delay = 1;
+    wait_drain("kill without credit");
+    lc_all_kill_l <= '0;
+    repeat (5) @(posedge clk);
+    max_delay = 30;
+  endtask
+
   // Drop every expectation of the traffic that a reset cut off. The L1
   // stand-in keeps its memories, so the model continues from them.
   function automatic void clear_state();
@@ -1798,6 +2069,7 @@ module oc_lsu_tb;
         last_returns[sc][w]   = 0;
         load_dones[sc][w]     = 0;
       end
+      loads_open[sc] = 0;
     end
     gmem_ref.delete();
     foreach (gmem_l1[addr]) gmem_ref[addr] = gmem_l1[addr];
@@ -1965,6 +2237,12 @@ module oc_lsu_tb;
     stream_phase(0, 64);
     stream_phase(1, 64);
     stream_phase(2, 32);
+
+    // ---- one port takes no returns while the others stream ----
+    held_port_phase(20000, 40);
+
+    // ---- killed work on a port whose credits are all held ----
+    kill_no_credit_phase();
 
     // ---- random with backpressure and errors ----
     p_excl_fail = 20;
