@@ -19,7 +19,6 @@ bind oc_lsu_return oc_lsu_return_chk #(
     .held_q                (held_q),
     .empty_push            (empty_push),
     .empty_in_ready        (empty_in_ready),
-    .empty_valid           (empty_valid),
     .empty_count           (empty_count),
     .out_push              (out_push),
     .out_in_ready          (out_in_ready),

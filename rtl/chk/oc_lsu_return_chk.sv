@@ -22,7 +22,6 @@ module oc_lsu_return_chk
     input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] held_q,
     input logic          [  NUM_SUBCORES-1:0]                empty_push,
     input logic          [  NUM_SUBCORES-1:0]                empty_in_ready,
-    input logic          [  NUM_SUBCORES-1:0]                empty_valid,
     input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] empty_count,
     input logic          [  NUM_SUBCORES-1:0]                out_push,
     input logic          [  NUM_SUBCORES-1:0]                out_in_ready,
@@ -114,7 +113,7 @@ module oc_lsu_return_chk
     // ---- a killed CTA's return leaves as soon as its port has room ----
     a_kill_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
-        room_m6[sc] && !empty_valid[sc] && (dead_q[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
+        room_m6[sc] && (dead_q[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
 
     a_kill_no_read :
     assert property (@(posedge clk) disable iff (!rst_n) kill_go_m6[sc] |-> !read_grant_m6[sc]);

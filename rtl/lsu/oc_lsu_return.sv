@@ -325,9 +325,10 @@ module oc_lsu_return
   // m6: one return per sub-core with room
   // ==========================================================================
 
-  // Each sub-core picks, in this order, its oldest empty return, a completed
-  // load of a killed CTA, or a completed load whose row it must read. Only
-  // the last kind goes through the round robin of the read port.
+  // Each sub-core picks, in this order, a completed load of a killed CTA,
+  // its oldest empty return, or a completed load whose row it must read.
+  // Only the last kind goes through the round robin of the read port, and
+  // no empty return of a live instruction goes ahead of a killed CTA's load.
   logic       [NUM_SUBCORES-1:0]                read_req_m6;
   logic       [NUM_SUBCORES-1:0]                read_grant_m6;
   logic       [NUM_SUBCORES-1:0]                room_m6;
@@ -360,8 +361,8 @@ module oc_lsu_return
     assign live_slice = done_q[sc*CREDITS+:CREDITS] & ~dead_slice;
     assign kill_first = dead_slice & (~dead_slice + 1'b1);
 
-    assign empty_go_m6[sc] = room_m6[sc] && empty_valid[sc];
-    assign kill_go_m6[sc] = room_m6[sc] && !empty_valid[sc] && (dead_slice != '0);
+    assign kill_go_m6[sc] = room_m6[sc] && (dead_slice != '0);
+    assign empty_go_m6[sc] = room_m6[sc] && empty_valid[sc] && (dead_slice == '0);
     assign read_req_m6[sc] = room_m6[sc] && !empty_valid[sc] && (dead_slice == '0) &&
                              (live_slice != '0);
     assign empty_pop[sc] = empty_go_m6[sc];
