@@ -463,6 +463,12 @@ pending                            the line if it was installed
 fill answered SLVERR or DECERR     installs nothing; every target faults its CTA
 write answered SLVERR or DECERR    faults the storing CTA and invalidates the
                                    line in the L1
+loads of several sub-cores while   the other sub-cores' loads return as before;
+one sub-core takes no returns      that sub-core's loads wait at its port once
+                                   its return credits are in use
+dropped load, fill or atomic of a  is taken on a credit kept for killed
+killed CTA at a port whose return  instructions and returns without data
+credits are all held by live loads
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
 kill with the CTA's memory         every instruction that the L1 has not

@@ -43,17 +43,16 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
-K8    One sub-core that holds its load-return  The load-store unit has one return stage for all four sub-cores, and a
-      ready low stalls the load returns of     full return queue of one sub-core holds it and the L1 response port. A
-      every sub-core.                          return buffer per load-table entry with 16 return credits per sub-core
-                                               was built and passes its unit test with one port held for 20,000
-                                               cycles. Together with the kill drop it makes top-gatom_kill_queued
-                                               drain in 119 cycles, because the killed CTA's atomic waits at its sub-
-                                               core port for a return credit that the live CTA's loads hold through
-                                               their 400-cycle misses. A killed instruction needs a way past the
-                                               credit gate, and the load table then needs an entry for it, so the
-                                               return buffer was taken out again. Its read round robin over the sub-
-                                               cores could also add up to 67 cycles to a drain in the worst case.
+K8    In the pnr configuration the load-       Each sub-core has its own return credits and return queue, and a killed
+      return path's share of a drain has no    CTA's return never waits for the buffer read port (microarchitecture
+      bound below 64 cycles.                   specification, section 6.1.1). Such a return waits only for returns of
+                                               its own sub-core that are picked ahead of it, and each of those holds
+                                               one of the sub-core's credits. This gives at most 23 cycles in the full
+                                               configuration, with 16 live and 4 killed-instruction credits per sub-
+                                               core. In the pnr configuration the one sub-core holds all 64 live
+                                               credits, and the same count gives 71 cycles. The count needs a backlog
+                                               of completed loads that only a held return port builds, and no test
+                                               has shown it. Found by reasoning.
 K9    CI misses its time aims.                 A clean-clone bash .ci/run pinned to six cores (taskset -c 0-5) took
                                                2,066 s in all on the merged tree: lint 155 s, elab 727 s and formal
                                                1,143 s in one lane, make test 2,061 s beside them, the mutants done

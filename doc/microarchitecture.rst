@@ -367,10 +367,10 @@ so the scoreboard and the counters drain.
 
 Global accesses are coalesced into one request per 128-byte line, one line per
 cycle, with the window base added once per line. A load table holds every load
-in flight with its lanes' word offsets, and each line's data returns to the
-sub-core's write-back with a lane mask. A store becomes one AXI write per line
-with byte strobes, and a write tracker holds the warp, PC and lanes of every
-line until its response returns.
+in flight with its lanes' word offsets, and each load's data returns to the
+sub-core's write-back once, with a lane mask (section 6.1.1). A store becomes
+one AXI write per line with byte strobes, and a write tracker holds the warp,
+PC and lanes of every line until its response returns.
 
 Shared memory maps word offset a to bank a[6:2] and to row a[N:7] plus the
 CTA's base row. Each pass serves at most one row per bank, and lanes reading
@@ -412,7 +412,84 @@ replace the record. It goes on in stream order as for a live CTA, except
 that a shared access is cut in the coalescer, where its check is already
 done and no bus error can follow.
 
-6.1.1 Global atomics
+6.1.1 Load returns
+~~~~~~~~~~~~~~~~~~
+
+Each load, fill or atomic returns to its sub-core exactly once, with the last
+flag set. The data of its lines and passes is written by lane into the
+return-buffer row of its load-table entry. After its last line the entry is
+marked complete, and the row later goes to the sub-core with the mask of the
+lanes that received data. A line with a bus error and the lanes of an aborted
+or failed atomic write no lane. An instruction that performs no access returns
+once without data through the empty-return queue of its sub-core.
+
+A load, fill or atomic is accepted at its sub-core port only while that
+sub-core holds a free return credit. It takes the credit when the port
+accepts it and gives it back when the sub-core takes its return. The load
+table is split into one slice per sub-core, as large as the sub-core's
+credits, so a load that reaches the coalescer always finds a free entry and
+every L1 response has a row to go to. A sub-core that holds its return ready
+low therefore stops only its own returns and, once its credits are in use,
+its own loads, which wait at its port. Its stores and the other sub-cores'
+loads and stores go on at full rate. The L1 response port is never held for a
+sub-core. It waits only while an aborted shared atomic or a global atomic
+result takes the return stage, or in a cycle in which a load fault meets a
+write-response fault.
+
+An instruction of a killed CTA that the unit will drop (every one except an
+older instruction of the recorded warp, section 6.1) makes no access and
+needs no load-table entry. At the port it may take one of LSU_KILL_CREDITS
+further credits, which live instructions never use, so it never waits for a
+credit that a live load holds. A load whose CTA is killed by the time its
+return is picked returns without data, because write-back would drop the
+data, and it does not read the buffer.
+
+The return storage and credits have the sizes in the following table.
+
+=============================== ================================================
+Item                            Size
+=============================== ================================================
+return credits per sub-core     64 divided by the sub-cores (16 in the full
+                                configuration, 64 in the pnr configuration)
+killed-instruction credits      LSU_KILL_CREDITS, 4 per sub-core
+return buffer                   64 rows of 32 lanes by 32 bits, one per
+                                load-table entry, behind the RAM wrapper
+completion flags                one per load-table entry
+empty-return queue              one per sub-core, as deep as all its credits
+return queue                    one per sub-core, 2 entries
+=============================== ================================================
+
+Every sub-core with room in its return queue picks one return per cycle, in
+this order: a completed load of a killed CTA (lowest entry first), the head
+of its empty-return queue, and a completed load of a live CTA. Only the last
+kind reads the buffer. The single read port serves the sub-cores that want it
+by round robin, and each sub-core takes its completed loads by round robin
+over its slice, so a live load is read within one round per other completed
+load of its sub-core. At most one line enters the buffer per cycle, so one
+read per cycle keeps up. Returns of one sub-core are not in the order of their
+last lines. With one port held for 20,000 cycles, the other three ports took
+19,997 to 19,999 returns of single-line loads in that time with seeds 1 to 3
+of make test-lsu, which requires at least 95%.
+
+The return path's share of the drain bound of the interface specification
+(section 5.2) runs from the later of the kill and the L1 answer of a load's
+last line, or its last atomic result, to its return at the sub-core port. A
+killed CTA's return never waits for the read port, so the round robin adds no
+cycle to a drain, and the return checker asserts that a sub-core with room
+and a completed load of a killed CTA picks it in that cycle. While the
+sub-core takes a return every cycle, the share is four cycles plus one cycle
+for each return of the same sub-core picked ahead of it. Those can only be
+other completed loads of killed CTAs, the two returns already in the return
+queue and, for an empty return, the empty returns queued before it. A live
+load waiting for the read port is never among them. Every one of them holds a
+credit of the sub-core, so at most 19 are ahead in the full configuration and
+the share is at most 23 cycles. In the pnr configuration one sub-core holds
+all 68 credits, and the same count gives 71 cycles, which is listed as a
+known issue. The unit test (make test-lsu) measures a killed atomic and a
+killed load that arrive at a port whose credits are all held by live loads in
+300-cycle misses. Each is taken within two cycles of the kill and returns eight cycles after it is taken.
+
+6.1.2 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
 
 A global atomic leaves the coalescer as one request without access, which
@@ -434,8 +511,8 @@ exclusive write (OC_L1_ATOM_WRITE) with strobes on the words it changed.
 Lanes on one word are applied one per cycle in lane order, every word of the
 line in parallel, and each lane keeps the word it saw. A line whose write is
 answered OKAY is read again and recomputed, up to ATOM_RETRY retries. After
-a line's EXOKAY the lanes' old words go to the sub-core through the load
-return path, and the last line releases the load-table entry.
+a line's EXOKAY the lanes' old words go into the return buffer, and the
+instruction returns after its last line.
 
 While the sequencer or the queue holds an instruction whose marker has
 entered, a later global load or store whose line is the line of one of its
