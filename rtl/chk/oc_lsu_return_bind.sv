@@ -31,7 +31,7 @@ bind oc_lsu_return oc_lsu_return_chk #(
     .read_m6               (read_m6),
     .read_idx_m6           (read_idx_m6),
     .done_q                (done_q),
-    .dead_q                (dead_q),
+    .dead_m6               (dead_m6),
     .done_set_m5           (done_set_m5),
     .ret_ldt_free_m6       (ret_ldt_free_m6),
     .valid_m5_q            (valid_m5_q),

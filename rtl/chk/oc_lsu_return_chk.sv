@@ -34,7 +34,7 @@ module oc_lsu_return_chk
     input logic                                              read_m6,
     input logic          [      OC_LDT_W-1:0]                read_idx_m6,
     input logic          [OC_LDT_ENTRIES-1:0]                done_q,
-    input logic          [OC_LDT_ENTRIES-1:0]                dead_q,
+    input logic          [OC_LDT_ENTRIES-1:0]                dead_m6,
     input logic          [OC_LDT_ENTRIES-1:0]                done_set_m5,
     input logic          [OC_LDT_ENTRIES-1:0]                ret_ldt_free_m6,
     input logic                                              valid_m5_q,
@@ -69,7 +69,7 @@ module oc_lsu_return_chk
 
   // ---- killed CTAs' loads bypass the read port ----
   a_read_live :
-  assert property (@(posedge clk) disable iff (!rst_n) read_m6 |-> !dead_q[read_idx_m6]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_m6 |-> !dead_m6[read_idx_m6]);
 
   a_read_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant_m6));
@@ -113,7 +113,7 @@ module oc_lsu_return_chk
     // ---- a killed CTA's return leaves as soon as its port has room ----
     a_kill_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
-        room_m6[sc] && (dead_q[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
+        room_m6[sc] && (dead_m6[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
 
     a_kill_no_read :
     assert property (@(posedge clk) disable iff (!rst_n) kill_go_m6[sc] |-> !read_grant_m6[sc]);

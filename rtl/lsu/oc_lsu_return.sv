@@ -267,11 +267,11 @@ module oc_lsu_return
   // ---- completed loads of killed CTAs ----
   // Their data would be dropped by write-back, so they return without it and
   // never wait for the buffer read port.
-  logic [OC_LDT_ENTRIES-1:0] dead_q;
+  logic [OC_LDT_ENTRIES-1:0] dead_m6;
 
   always_comb begin
     for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
-      dead_q[entry] = done_q[entry] && lc_all_kill_l[ldt_ret_info_q[entry].id.cta];
+      dead_m6[entry] = done_q[entry] && lc_all_kill_l[ldt_ret_info_q[entry].id.cta];
     end
   end
 
@@ -357,7 +357,7 @@ module oc_lsu_return
                   (OUT_CNT_W + 1)'(out_pop[sc]);
     assign room_m6[sc] = used < (OUT_CNT_W + 1)'(LSU_RET_DEPTH);
 
-    assign dead_slice = dead_q[sc*CREDITS+:CREDITS];
+    assign dead_slice = dead_m6[sc*CREDITS+:CREDITS];
     assign live_slice = done_q[sc*CREDITS+:CREDITS] & ~dead_slice;
     assign kill_first = dead_slice & (~dead_slice + 1'b1);
 
