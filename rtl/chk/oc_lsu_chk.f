@@ -1,3 +1,5 @@
 oc_lsu_chk.sv
 oc_lsu_kill_chk.sv
+oc_lsu_return_chk.sv
 oc_lsu_bind.sv
+oc_lsu_return_bind.sv
