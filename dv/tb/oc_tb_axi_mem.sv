@@ -63,6 +63,19 @@ module oc_tb_axi_mem #(
   longint unsigned slow_hi = 0;
   int unsigned slow_lat = 0;
 
+  // Long tail: long_pct of the transactions take lat_max to long_max cycles
+  int unsigned long_pct = 0;
+  int unsigned long_max = 0;
+
+  // Stalls: each cycle starts, with stall_permille chance, a stall of up to
+  // stall_max cycles in which no ready is given and no response is offered
+  int unsigned stall_permille = 0;
+  int unsigned stall_max = 0;
+  int unsigned stall_left = 0;
+
+  // Write responses of different IDs may overtake each other
+  bit b_reorder = 1'b0;
+
   // Error ranges: reads and writes answered SLVERR (2) or DECERR (3)
   typedef struct {
     longint unsigned lo;
@@ -118,6 +131,15 @@ module oc_tb_axi_mem #(
     end
     return 1'b0;
   endfunction
+
+  // Timing options of this model alone
+  initial begin
+    void'($value$plusargs("long_pct=%d", long_pct));
+    void'($value$plusargs("long_max=%d", long_max));
+    void'($value$plusargs("stall_permille=%d", stall_permille));
+    void'($value$plusargs("stall_max=%d", stall_max));
+    b_reorder = $test$plusargs("b_reorder");
+  end
 
   // Lines of "ADDR COUNT" from +excl_fail=FILE
   initial begin
@@ -187,6 +209,7 @@ module oc_tb_axi_mem #(
     longint unsigned ready_at;
   } bresp_t;
   bresp_t b_queue[$];
+  int cur_bresp;  // index of the response on the B channel, -1 none
 
   function automatic bit coin(int unsigned pct);
     return ($urandom_range(99) < pct);
@@ -194,7 +217,27 @@ module oc_tb_axi_mem #(
 
   function automatic longint unsigned latency(longint unsigned addr);
     if (addr >= slow_lo && addr < slow_hi) return longint'(slow_lat);
+    if (long_pct != 0 && coin(long_pct)) return longint'($urandom_range(long_max, lat_max));
     return longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  // The oldest outstanding read of each ID, so one ID's reads return in order
+  function automatic bit oldest_of_id(int index);
+    for (int i = 0; i < index; i++) if (reads[i].id == reads[index].id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Index of the write response to offer, -1 none
+  function automatic int pick_bresp();
+    int ready_idx[$];
+    if (!b_reorder) return (b_queue.size() > 0 && b_queue[0].ready_at <= cycle) ? 0 : -1;
+    foreach (b_queue[i]) begin
+      automatic bit oldest = 1'b1;
+      for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) oldest = 1'b0;
+      if (oldest && b_queue[i].ready_at <= cycle) ready_idx.push_back(i);
+    end
+    if (ready_idx.size() == 0) return -1;
+    return ready_idx[$urandom_range(ready_idx.size()-1)];
   endfunction
 
   // Outputs change at the falling edge, half a cycle after the decision, so
@@ -230,9 +273,16 @@ module oc_tb_axi_mem #(
       excl_addr.delete();
       reads_outstanding = 0;
       cur_read          = -1;
+      cur_bresp         = -1;
+      stall_left        = 0;
       cycle             = 0;
     end else begin
       cycle = cycle + 1;
+
+      // stall window
+      if (stall_left > 0) stall_left--;
+      else if (stall_permille != 0 && $urandom_range(999) < stall_permille)
+        stall_left = $urandom_range(stall_max, 1);
 
       // AR
       if (arvalid && arready) begin
@@ -251,7 +301,7 @@ module oc_tb_axi_mem #(
         reads_total++;
         if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
       end
-      arready_n <= coin(ready_pct) && (reads.size() < max_reads);
+      arready_n <= coin(ready_pct) && (reads.size() < max_reads) && stall_left == 0;
 
       // R: finish the beat on the channel, then maybe offer another
       if (rvalid && !rready) r_stall_cycles++;
@@ -267,9 +317,10 @@ module oc_tb_axi_mem #(
         cur_read = -1;
         rvalid_n <= 1'b0;
       end
-      if (!(rvalid && !rready) && cur_read < 0 && coin(resp_pct)) begin
+      if (!(rvalid && !rready) && cur_read < 0 && stall_left == 0 && coin(resp_pct)) begin
         automatic int ready_idx[$];
-        foreach (reads[i]) if (reads[i].ready_at <= cycle) ready_idx.push_back(i);
+        foreach (reads[i])
+        if (reads[i].ready_at <= cycle && oldest_of_id(i)) ready_idx.push_back(i);
         if (ready_idx.size() > 0) begin
           automatic int pick = ready_idx[$urandom_range(ready_idx.size()-1)];
           logic [DATA_W-1:0] data;
@@ -313,7 +364,7 @@ module oc_tb_axi_mem #(
         if (debug) $display("AXI %0d: AW id %02x addr %012x len %0d", cycle, awid, awaddr, awlen);
         writes_total++;
       end
-      awready_n <= coin(ready_pct) && (aw_queue.size() < 16);
+      awready_n <= coin(ready_pct) && (aw_queue.size() < 16) && stall_left == 0;
 
       // W, in AW order
       if (wvalid && wready) begin
@@ -341,18 +392,21 @@ module oc_tb_axi_mem #(
           end
         end
       end
-      wready_n <= coin(ready_pct) && (aw_queue.size() > 0);
+      wready_n <= coin(ready_pct) && (aw_queue.size() > 0) && stall_left == 0;
 
-      // B, in order
+      // B, in order within an ID
       if (bvalid && bready) begin
-        void'(b_queue.pop_front());
+        b_queue.delete(cur_bresp);
+        cur_bresp = -1;
         bvalid_n <= 1'b0;
-      end else if (!bvalid && b_queue.size() > 0 && b_queue[0].ready_at <= cycle && coin(
-              resp_pct
-          )) begin
-        bvalid_n <= 1'b1;
-        bid_n    <= b_queue[0].id;
-        bresp_n  <= b_queue[0].resp;
+      end else if (!bvalid && stall_left == 0) begin
+        automatic int pick = pick_bresp();
+        if (pick >= 0 && coin(resp_pct)) begin
+          cur_bresp = pick;
+          bvalid_n <= 1'b1;
+          bid_n    <= b_queue[pick].id;
+          bresp_n  <= b_queue[pick].resp;
+        end
       end
     end
   end
