@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import collections
 import os
 import random
 
@@ -24,6 +25,12 @@ CONDITIONS = ["EQ", "NE", "LT", "LE", "GT", "GE"]
 ATOM_OPS = ["ADD", "MIN", "MIN.U", "MAX", "MAX.U", "AND", "OR", "XOR", "EXCH", "CAS"]
 FAULTS = ["illegal", "reg_range", "misaligned", "addr_range", "permission", "pc_range",
           "bus_error"]
+# Causes that need a whole statement at the top level, placed after the barrier phases
+LATE_FAULTS = ["bar_mismatch", "bar_timeout", "stack_ovf", "atomic", "stack_bus"]
+REJECTS = {"length": "length=13", "field": "g2=0x100040,64,r", "capacity": "smem=98305"}
+KILL_MODES = ["spill", "fill", "atomic", "barrier"]
+ATOM_RETRY = 16    # ATOM_RETRY after reset
+BAR_WATCHDOG = 30000
 
 # ---- register plan ----
 # R0 thread, R1 lane, R2 one, R3 global scratch base, R4 shared slot base,
@@ -34,14 +41,17 @@ SLOTS = 4          # scratch words per thread, shared and global
 ATOM_WORDS = 32    # atomic words per warp, shared and global
 
 # ---- memory plan, per CTA ----
-REGION = 0x40000
-INPUT, OUTPUT, SCRATCH, ATOMICS, STACK = 0x0, 0x10000, 0x20000, 0x30000, 0x38000
+Plan = collections.namedtuple("Plan", "region input output scratch atomics stack")
+PLAN = Plan(0x40000, 0x0, 0x10000, 0x20000, 0x30000, 0x38000)
+# A scratch window at stride 33 reaches 0x1a000 bytes, so the long runs keep
+# it clear of the atomic words and the stack region
+LONG_PLAN = Plan(0x80000, 0x0, 0x10000, 0x20000, 0x60000, 0x70000)
 
 
 class Kernel:
     """One CTA's entry point, registers, windows and random body."""
 
-    def __init__(self, rng, index, cfg, options, data_base):
+    def __init__(self, rng, index, cfg, options, data_base, kill=None):
         self.rng = rng
         self.index = index
         self.cfg = cfg
@@ -60,8 +70,23 @@ class Kernel:
         self.exchange = self.threads % 64 == 0
         self.base = data_base
         self.faulting = options.faults and rng.random() < 0.35
-        self.fault_kind = rng.choice(FAULTS) if self.faulting else None
+        kinds = FAULTS + LATE_FAULTS if options.causes else FAULTS
+        self.fault_kind = rng.choice(kinds) if self.faulting else None
+        if self.fault_kind == "bar_mismatch" and self.warps < 2:
+            self.fault_kind = "bar_timeout"
         self.fault_placed = False
+        self.fault_late = self.fault_kind in LATE_FAULTS
+
+        # A CTA killed through KILL_TAG raises no fault of its own
+        self.kill = kill
+        if kill:
+            self.faulting, self.fault_kind, self.fault_late = False, None, False
+        if kill == "barrier" and self.warps < 2:
+            self.threads = 64
+            self.warps = 2
+            self.exchange = True
+        self.has_stack = options.spill or kill in ("spill", "fill") or self.fault_kind == "stack_bus"
+        self.stack_bytes = 32 if self.fault_kind == "stack_ovf" else 32 * 32
         self.depth_limit = 20 if options.spill else 8
         self.depth_max = 1
         self.lines = []
@@ -198,7 +223,7 @@ class Kernel:
     def statement(self, depth, loops, final, budget):
         rng = self.rng
         pick = rng.random()
-        if self.faulting and not self.fault_placed and rng.random() < 0.03:
+        if self.faulting and not self.fault_placed and not self.fault_late and rng.random() < 0.03:
             self.emit(self.fault())
             return 1
         if self.options.spill and pick < 0.02 and depth + 6 <= self.depth_limit:
@@ -238,9 +263,10 @@ class Kernel:
         self.emit_label(join)
         return used
 
-    def ladder(self, depth, final):
+    def ladder(self, depth, final, levels=None, marker=False):
         """Nested one-lane-range ifs, two stack entries a level"""
-        levels = min(9, (self.depth_limit - depth) // 2)
+        if levels is None:
+            levels = min(9, (self.depth_limit - depth) // 2)
         joins = []
         used = 0
         for level in range(levels):
@@ -256,6 +282,8 @@ class Kernel:
             used += 6
             depth += 2
             self.depth_max = max(self.depth_max, depth)
+        if marker:
+            self.emit("ST.G1 [R10+0], R2")
         for join in reversed(joins):
             self.emit(self.alu())
             self.emit_label(join)
@@ -294,6 +322,49 @@ class Kernel:
             self.emit("LD.S  %s, [R4+%d]" % (self.reg(), self.shared_offset(slot)))
         self.emit("BAR   %d, %d" % ((barrier + 1) % 8, count))
 
+    def late_fault(self):
+        """A fault that needs every warp at the top level"""
+        kind = self.fault_kind
+        self.fault_placed = True
+        if kind == "bar_mismatch":
+            # warp 0 arrives with another count than the other warps
+            first, join = self.label("b"), self.label("j")
+            self.emit("S2R   R7, SR_WARPID")
+            self.emit("ISETP.EQ P3, R7, R10")
+            self.emit("@P3 BRA %s, %s" % (first, join))
+            self.emit("BAR   5, %d" % (32 * self.warps + 32))
+            self.emit("BRA   %s, %s" % (join, join))
+            self.emit_label(first)
+            self.emit("BAR   5, %d" % (32 * self.warps))
+            self.emit_label(join)
+        elif kind == "bar_timeout":
+            self.emit("BAR   5, %d" % (32 * self.warps + 32))
+        elif kind in ("stack_ovf", "stack_bus"):
+            self.ladder(1, False, levels=9)
+        elif kind == "atomic":
+            self.emit("ATOM.G3.ADD %s, [R5+0], R2" % self.reg())
+
+    def kill_point(self):
+        """The statements that the kill is timed into"""
+        if self.kill in ("spill", "fill"):
+            self.ladder(1, False, levels=9, marker=self.kill == "fill")
+        elif self.kill == "atomic":
+            for _ in range(4):
+                self.emit("ATOM.G3.%s %s, [R5+%d], R1" % (self.rng.choice(ATOM_OPS[:-1]), self.reg(),
+                                                          32 * self.rng.randrange(ATOM_WORDS // 8)))
+
+    def slow_offset(self):
+        """A G0 line past the input words that only the barrier kill reads"""
+        return (4 * self.work * self.threads + 127) // 128 * 128
+
+    def barrier_kill_point(self):
+        # Warp 0 waits for a slow line while the others wait at the barrier
+        self.emit("ST.G1 [R10+0], R2")
+        self.emit("S2R   R7, SR_WARPID")
+        self.emit("ISETP.NE P3, R7, R10")
+        self.emit("@!P3 LD.G0 R7, [R10+%d]" % self.slow_offset())
+        self.emit("IADD  R7, R7, R10")
+
     # ---- whole kernel ----
     def generate(self, length):
         rng = self.rng
@@ -329,9 +400,14 @@ class Kernel:
         # barrier phase, then a final phase that may exit in divergent code
         phases = rng.randint(1, 3)
         per_phase = max(8, length // (phases + 1))
-        for _ in range(phases):
+        for phase in range(phases):
             self.block_to(per_phase, final=False)
+            if phase == 0 and self.kill == "barrier":
+                self.barrier_kill_point()
             self.barrier_exchange()
+        if self.fault_late:
+            self.late_fault()
+        self.kill_point()
         if self.options.spill:
             self.ladder(1, True)
         self.block_to(per_phase, final=True)
@@ -357,34 +433,94 @@ class Kernel:
             used += self.statement(1, 0, final, count - used)
 
 
+def stress_timing(extra):
+    """AXI latency of 1 to 600 cycles with a long tail, stalls, reordering and held streams"""
+    lat_min = extra.choice([1, 2, 4, 20])
+    lat_max = extra.choice([40, 120, 300, 600])
+    args = ["+lat_min=%d" % lat_min, "+lat_max=%d" % lat_max,
+            "+ready_pct=%d" % extra.choice([30, 50, 80, 100]),
+            "+resp_pct=%d" % extra.choice([30, 60, 100]),
+            "+gap_pct=%d" % extra.choice([0, 20, 60, 90]),
+            "+done_ready_pct=%d" % extra.choice([10, 30, 70, 100])]
+    if lat_max < 600 and extra.random() < 0.6:
+        args += ["+long_pct=%d" % extra.choice([2, 5, 10]), "+long_max=600"]
+    if extra.random() < 0.5:
+        args += ["+stall_permille=%d" % extra.choice([1, 3, 10]), "+stall_max=%d" % extra.choice([20, 100, 400])]
+    if extra.random() < 0.7:
+        args.append("+b_reorder")
+    if extra.random() < 0.5:
+        start = extra.randint(0, 6000)
+        args += ["+done_hold_from=%d" % start, "+done_hold_to=%d" % (start + extra.randint(2000, 20000))]
+    return args
+
+
+def kill_timing(kernel, plan, extra):
+    """Trigger range of the KILL_TAG write and the slow range that keeps the target in flight"""
+    base = kernel.base
+    stack_span = kernel.stack_bytes * kernel.warps
+    if kernel.kill == "spill":
+        trigger = slow = (base + plan.stack, base + plan.stack + stack_span)
+    elif kernel.kill == "fill":
+        trigger = (base + plan.output, base + plan.output + 128)
+        slow = (base + plan.stack, base + plan.stack + stack_span)
+    elif kernel.kill == "atomic":
+        trigger = slow = (base + plan.atomics, base + plan.atomics + 128 * kernel.warps)
+    else:
+        trigger = (base + plan.output, base + plan.output + 128)
+        slow = (base + plan.input + kernel.slow_offset(), base + plan.input + kernel.slow_offset() + 128)
+    return ["+kill_lo=%x" % trigger[0], "+kill_hi=%x" % trigger[1], "+slow_lo=%x" % slow[0],
+            "+slow_hi=%x" % slow[1], "+slow_lat=%d" % extra.choice([100, 300, 600])]
+
+
 def generate(seed, config, options, name):
     rng = random.Random(seed * 7919 + sum(map(ord, config)))
+    # Choices that the default options never make come from their own stream
+    extra = random.Random(seed * 104729 + sum(map(ord, config)) + 1)
     cfg = CONFIGS[config]
+    plan = LONG_PLAN if options.causes or options.axi or options.kill != "none" else PLAN
     ctas = rng.randint(3, 5) if cfg["warps"] > 8 else rng.randint(2, 3)
+    kill_mode = options.kill
+    if kill_mode == "any":
+        kill_mode = extra.choice(KILL_MODES + [None])
+    kill_mode = None if kill_mode == "none" else kill_mode
+    victim = extra.randrange(ctas) if kill_mode else -1
     source = ["; random kernels, %s, seed %d" % (config, seed)]
     run = ["# random kernels, seed %d, generated by dv/model/oc_rand_kernel.py" % seed,
            "# options: %s" % options_text(options),
            "config %s" % config,
            "kernel %s.s 0x10000" % name]
-    if options.spill:
-        run.append("set stack_entries 8")
     axi = "tb +lat_min=%d +lat_max=%d +ready_pct=%d +resp_pct=%d +gap_pct=%d +done_ready_pct=%d" % (
         rng.choice([1, 4, 20]), rng.choice([40, 120, 300]), rng.choice([50, 80, 100]),
         rng.choice([40, 80, 100]), rng.choice([0, 20, 60]), rng.choice([30, 70, 100]))
+    if options.axi:
+        axi = "tb " + " ".join(stress_timing(extra))
+    settings = len(run)
     run.append(axi)
 
     kernels = []
     for index in range(ctas):
-        base = 0x1000000 + index * REGION
-        kernel = Kernel(rng, index, cfg, options, base)
+        base = 0x1000000 + index * plan.region
+        kernel = Kernel(rng, index, cfg, options, base, kill_mode if index == victim else None)
         kernel.smem = kernel.smem_bytes()
         kernel.entry = sum(1 for line in source if line.startswith("        "))
         kernel.generate(rng.randint(40, 120))
         source += kernel.lines
         kernels.append(kernel)
 
+    if any(k.has_stack for k in kernels):
+        run.insert(settings, "set stack_entries 8")
+    if any(k.fault_kind == "bar_timeout" for k in kernels):
+        run.insert(settings, "set bar_watchdog %d" % BAR_WATCHDOG)
+
+    # One rejected descriptor goes somewhere in the stream
     code_bytes = 8 * sum(1 for line in source if line.startswith("        "))
+    reject = None
+    if options.causes and options.faults and extra.random() < 0.5:
+        reject = (extra.randrange(ctas + 1), extra.choice(sorted(REJECTS)))
     for kernel in kernels:
+        if reject and reject[0] == kernel.index:
+            run.append("cta tag=0x%x threads=64 regs=16 code=0x10000,%d %s"
+                       % (0xB0000 + (seed % 0x1000) * 16, code_bytes, REJECTS[reject[1]]))
         base = kernel.base
         tag = 0xA0000 + (seed % 0x1000) * 16 + kernel.index
         words_in = kernel.work * kernel.threads
@@ -395,32 +531,50 @@ def generate(seed, config, options, name):
             if start >= words_in:
                 break
             count = min(chunk, words_in - start)
-            run.append("fill 0x%x %d %s %d" % (base + INPUT + 4 * start, count, rng.choice(kinds),
+            run.append("fill 0x%x %d %s %d" % (base + plan.input + 4 * start, count, rng.choice(kinds),
                                                rng.getrandbits(16)))
-        run.append("fill 0x%x %d rand %d" % (base + SCRATCH, kernel.scratch_bytes() // 4, rng.getrandbits(16)))
-        run.append("fill 0x%x %d index %d" % (base + ATOMICS, ATOM_WORDS * kernel.warps, rng.randint(0, 8)))
+        run.append("fill 0x%x %d rand %d" % (base + plan.scratch, kernel.scratch_bytes() // 4, rng.getrandbits(16)))
+        run.append("fill 0x%x %d index %d" % (base + plan.atomics, ATOM_WORDS * kernel.warps, rng.randint(0, 8)))
         if kernel.fault_kind == "bus_error":
-            line = base + SCRATCH + (kernel.scratch_offset(SLOTS - 1) + 4 * rng.randrange(kernel.threads)) // 128 * 128
+            line = base + plan.scratch + (kernel.scratch_offset(SLOTS - 1) + 4 * rng.randrange(kernel.threads)) // 128 * 128
             run.append("axierr RW %s 0x%x 0x%x" % (rng.choice(["SLVERR", "DECERR"]), line, line + 128))
+        if kernel.fault_kind == "stack_bus":
+            run.append("axierr RW %s 0x%x 0x%x" % (extra.choice(["SLVERR", "DECERR"]), base + plan.stack,
+                                                   base + plan.stack + 128))
+        if kernel.fault_kind == "atomic":
+            run.append("excl_fail 0x%x %d" % (base + plan.atomics, ATOM_RETRY + 1))
+        if kernel.kill:
+            run.append("kill 0x%x" % tag)
+            axi_index = [i for i, line in enumerate(run) if line.startswith("tb ")][0]
+            run[axi_index] += " " + " ".join(kill_timing(kernel, plan, extra))
+        g0_bytes = 4 * words_in
+        if kernel.kill == "barrier":
+            g0_bytes = kernel.slow_offset() + 128
         fields = ["tag=0x%x" % tag, "threads=%d" % kernel.threads, "regs=%d" % kernel.nregs,
                   "ctaid=%d,%d,0" % (kernel.index, seed % 7), "entry=%d" % kernel.entry,
                   "smem=%d" % kernel.smem, "code=0x10000,%d" % code_bytes,
-                  "g0=0x%x,%d,r" % (base + INPUT, 4 * words_in),
-                  "g1=0x%x,%d,w" % (base + OUTPUT, 4 * kernel.work * kernel.threads),
-                  "g2=0x%x,%d,rw" % (base + SCRATCH, kernel.scratch_bytes()),
-                  "g3=0x%x,%d,rw" % (base + ATOMICS, 4 * ATOM_WORDS * kernel.warps)]
-        if options.spill:
-            fields += ["stack=%d" % (32 * 32), "stack_base=0x%x" % (base + STACK)]
+                  "g0=0x%x,%d,r" % (base + plan.input, g0_bytes),
+                  "g1=0x%x,%d,w" % (base + plan.output, 4 * kernel.work * kernel.threads),
+                  "g2=0x%x,%d,rw" % (base + plan.scratch, kernel.scratch_bytes()),
+                  "g3=0x%x,%d,rw" % (base + plan.atomics, 4 * ATOM_WORDS * kernel.warps)]
+        if kernel.has_stack:
+            fields += ["stack=%d" % kernel.stack_bytes, "stack_base=0x%x" % (base + plan.stack)]
         run.append("cta " + " ".join(fields))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + OUTPUT, base + OUTPUT + 4 * words_in, tag))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + SCRATCH, base + SCRATCH + kernel.scratch_bytes(), tag))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + ATOMICS, base + ATOMICS + 4 * ATOM_WORDS * kernel.warps,
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.output, base + plan.output + 4 * words_in, tag))
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.scratch, base + plan.scratch + kernel.scratch_bytes(), tag))
+        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.atomics, base + plan.atomics + 4 * ATOM_WORDS * kernel.warps,
                                                    tag))
+    if reject and reject[0] == ctas:
+        run.append("cta tag=0x%x threads=64 regs=16 code=0x10000,%d %s"
+                   % (0xB0000 + (seed % 0x1000) * 16, code_bytes, REJECTS[reject[1]]))
     return "\n".join(source) + "\n", "\n".join(run) + "\n"
 
 
 def options_text(options):
-    return " ".join("%s=%d" % (key, int(getattr(options, key))) for key in ("global_atomics", "spill", "faults"))
+    text = " ".join("%s=%d" % (key, int(getattr(options, key))) for key in ("global_atomics", "spill", "faults"))
+    if options.causes or options.axi or options.kill != "none":
+        text += " causes=%d axi=%d kill=%s" % (options.causes, options.axi, options.kill)
+    return text
 
 
 def main():
@@ -432,6 +586,12 @@ def main():
     parser.add_argument("--global-atomics", type=int, default=0)
     parser.add_argument("--spill", type=int, default=0)
     parser.add_argument("--faults", type=int, default=1)
+    parser.add_argument("--causes", type=int, default=0,
+                        help="also barrier, stack, atomic and spill bus-error faults and rejected descriptors")
+    parser.add_argument("--axi", type=int, default=0,
+                        help="AXI latency up to 600 cycles, stalls, reordered responses, held streams")
+    parser.add_argument("--kill", default="none", choices=KILL_MODES + ["none", "any"],
+                        help="one CTA killed through KILL_TAG during this kind of access")
     args = parser.parse_args()
 
     name = args.name or "rand_%s_%d" % (args.config.replace("full-", "").replace("-compute", ""), args.seed)

@@ -52,7 +52,36 @@ top-%: $(BUILD)/model/cases/%/expect.txt $$(BUILD)/tb/$$(call case_config,$$*)/V
 LONG_CASES := $(shell sed 's/\#.*//' dv/tests/long_cases.txt 2>/dev/null)
 TOP_TESTS  += $(foreach c,$(filter-out $(LONG_CASES),$(MODEL_CASES)),top-$(c))
 
+# ---- make long: the long cases and random kernels on many seeds ----
+# Each seed draws its own kill, faults and AXI timing. Spill and global
+# atomics alternate with the seed. A seed's run file, model output and log
+# stay in its own case folder, long_<config>_<seed>.
+LONG_CONFIGS ?= full-compute full-inference pnr-compute
+LONG_FIRST   ?= 1001
+LONG_SEEDS   ?= 70
+LONG_JOBS    ?= 4
+LONG_TARGETS := $(foreach c,$(LONG_CONFIGS),$(foreach s,$(shell seq $(LONG_FIRST) $$(( $(LONG_FIRST) + $(LONG_SEEDS) - 1 ))),long-$(c)-$(s)))
+LONG_BINS    := $(foreach c,$(LONG_CONFIGS),$(BUILD)/tb/$(c)/Voc_tb_top)
+
+long-%: $(MODEL_BIN)
+	@seed=$(lastword $(subst -, ,$*)); config=$(patsubst %-$(lastword $(subst -, ,$*)),%,$*); \
+	name=long_$$(echo $$config | tr - _)_$$seed; dir=$(BUILD)/model/cases/$$name; \
+	rm -rf $$dir && mkdir -p $$dir && \
+	$(PYTHON) $(MODEL_DIR)/oc_rand_kernel.py --seed $$seed --config $$config --name $$name --outdir $$dir \
+	  --causes 1 --axi 1 --kill any --spill $$(( seed % 2 )) --global-atomics $$(( seed / 2 % 2 )) && \
+	$(PYTHON) $(MODEL_DIR)/oc_case.py $$dir/$$name.run $$dir --model $(MODEL_BIN) && \
+	$(PYTHON) $(TB_DIR)/oc_run_case.py $$name --build $(BUILD)
+
+# The tally comes from run_tests.py, the drain from each log's last figure
 .PHONY: long
 long:
-	$(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --summary long --prereq "$(TEST_PREREQS)" $(foreach c,$(LONG_CASES),top-$(c))
+	@status=0; \
+	$(PYTHON) dv/tools/run_tests.py --jobs $(LONG_JOBS) --known dv/known_failures.txt --after "" \
+	  --summary long --prereq "$(sort $(TEST_PREREQS) $(LONG_BINS) $(MODEL_BIN))" \
+	  $(foreach c,$(LONG_CASES),top-$(c)) $(LONG_TARGETS) || status=$$?; \
+	cd $(BUILD)/results && \
+	grep -H -o 'drain after kill, maximum [0-9]*' $(foreach t,$(LONG_TARGETS) $(foreach c,$(LONG_CASES),top-$(c)),$(t).log) 2>/dev/null | \
+	  awk -F'[:, ]' '$$NF > worst { worst = $$NF; where = $$1 } END { print "largest drain after a kill:", worst + 0, "cycles in", where }'; \
+	awk -F'\t' 'NR > 1 && $$1 ~ /^long-/ { n++; if ($$2 != 0) { bad++; seeds = seeds " " $$1 } } \
+	  END { print "random seeds:", n + 0, "run,", n - bad, "passed,", bad + 0, "failed" (bad ? ":" seeds : "") }' long.tsv; \
+	exit $$status
