@@ -536,7 +536,8 @@ def generate(seed, config, options, name):
         run.append("fill 0x%x %d rand %d" % (base + plan.scratch, kernel.scratch_bytes() // 4, rng.getrandbits(16)))
         run.append("fill 0x%x %d index %d" % (base + plan.atomics, ATOM_WORDS * kernel.warps, rng.randint(0, 8)))
         if kernel.fault_kind == "bus_error":
-            line = base + plan.scratch + (kernel.scratch_offset(SLOTS - 1) + 4 * rng.randrange(kernel.threads)) // 128 * 128
+            offset = kernel.scratch_offset(SLOTS - 1) + 4 * rng.randrange(kernel.threads)
+            line = base + plan.scratch + offset // 128 * 128
             run.append("axierr RW %s 0x%x 0x%x" % (rng.choice(["SLVERR", "DECERR"]), line, line + 128))
         if kernel.fault_kind == "stack_bus":
             run.append("axierr RW %s 0x%x 0x%x" % (extra.choice(["SLVERR", "DECERR"]), base + plan.stack,
@@ -560,10 +561,10 @@ def generate(seed, config, options, name):
         if kernel.has_stack:
             fields += ["stack=%d" % kernel.stack_bytes, "stack_base=0x%x" % (base + plan.stack)]
         run.append("cta " + " ".join(fields))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.output, base + plan.output + 4 * words_in, tag))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.scratch, base + plan.scratch + kernel.scratch_bytes(), tag))
-        run.append("check 0x%x 0x%x owner=0x%x" % (base + plan.atomics, base + plan.atomics + 4 * ATOM_WORDS * kernel.warps,
-                                                   tag))
+        checked = [(plan.output, 4 * words_in), (plan.scratch, kernel.scratch_bytes()),
+                   (plan.atomics, 4 * ATOM_WORDS * kernel.warps)]
+        for offset, size in checked:
+            run.append("check 0x%x 0x%x owner=0x%x" % (base + offset, base + offset + size, tag))
     if reject and reject[0] == ctas:
         run.append("cta tag=0x%x threads=64 regs=16 code=0x10000,%d %s"
                    % (0xB0000 + (seed % 0x1000) * 16, code_bytes, REJECTS[reject[1]]))
