@@ -60,6 +60,7 @@ LONG_CONFIGS ?= full-compute full-inference pnr-compute
 LONG_FIRST   ?= 1001
 LONG_SEEDS   ?= 70
 LONG_JOBS    ?= 4
+LONG_NAME    ?= long
 LONG_TARGETS := $(foreach c,$(LONG_CONFIGS),$(foreach s,$(shell seq $(LONG_FIRST) $$(( $(LONG_FIRST) + $(LONG_SEEDS) - 1 ))),long-$(c)-$(s)))
 LONG_BINS    := $(foreach c,$(LONG_CONFIGS),$(BUILD)/tb/$(c)/Voc_tb_top)
 
@@ -77,11 +78,11 @@ long-%: $(MODEL_BIN)
 long:
 	@status=0; \
 	$(PYTHON) dv/tools/run_tests.py --jobs $(LONG_JOBS) --known dv/known_failures.txt --after "" \
-	  --summary long --prereq "$(sort $(TEST_PREREQS) $(LONG_BINS) $(MODEL_BIN))" \
+	  --summary $(LONG_NAME) --prereq "$(sort $(TEST_PREREQS) $(LONG_BINS) $(MODEL_BIN))" \
 	  $(foreach c,$(LONG_CASES),top-$(c)) $(LONG_TARGETS) || status=$$?; \
 	cd $(BUILD)/results && \
 	grep -H -o 'drain after kill, maximum [0-9]*' $(foreach t,$(LONG_TARGETS) $(foreach c,$(LONG_CASES),top-$(c)),$(t).log) 2>/dev/null | \
 	  awk -F'[:, ]' '$$NF > worst { worst = $$NF; where = $$1 } END { print "largest drain after a kill:", worst + 0, "cycles in", where }'; \
 	awk -F'\t' 'NR > 1 && $$1 ~ /^long-/ { n++; if ($$2 != 0) { bad++; seeds = seeds " " $$1 } } \
-	  END { print "random seeds:", n + 0, "run,", n - bad, "passed,", bad + 0, "failed" (bad ? ":" seeds : "") }' long.tsv; \
+	  END { print "random seeds:", n + 0, "run,", n - bad, "passed,", bad + 0, "failed" (bad ? ":" seeds : "") }' $(LONG_NAME).tsv; \
 	exit $$status
