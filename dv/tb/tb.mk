@@ -61,7 +61,7 @@ LONG_FIRST   ?= 1001
 LONG_SEEDS   ?= 70
 LONG_JOBS    ?= 4
 LONG_NAME    ?= long
-LONG_TARGETS := $(foreach c,$(LONG_CONFIGS),$(foreach s,$(shell seq $(LONG_FIRST) $$(( $(LONG_FIRST) + $(LONG_SEEDS) - 1 ))),long-$(c)-$(s)))
+LONG_TARGETS := $(foreach s,$(shell seq $(LONG_FIRST) $$(( $(LONG_FIRST) + $(LONG_SEEDS) - 1 ))),$(foreach c,$(LONG_CONFIGS),long-$(c)-$(s)))
 LONG_BINS    := $(foreach c,$(LONG_CONFIGS),$(BUILD)/tb/$(c)/Voc_tb_top)
 
 long-%: $(MODEL_BIN)
