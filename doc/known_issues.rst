@@ -101,4 +101,10 @@ K25   The SIMT stack proof runs at a reduced   make formal-issue-simt proves at 
                                                depth holds a spill but no fill. The shipped groups of four are
                                                checked in simulation only, and the proof's reference-stack properties
                                                (nesting, depth, pop data) are not written as concurrent SVA.
+K26   A random kernel's MUFU.RCP returns       rand_long_inference_1001 (seed 1001 of make long, full inference) runs
+      the reciprocal of a younger result.      MUFU.RCP R18, R12 and, two instructions later, IMIN.U R12, R26, R25.
+                                               Thread 61 of CTA 0xA3E92 stores 0x7FC00000 for R18, the reciprocal of
+                                               the new R12 (0x7FC06EF8, a NaN), where the model gives +inf from the
+                                               old R12. The SFU appears to read its operand after a younger write to
+                                               the same register. The case was not reduced.
 ===== ======================================== ======================================================================
