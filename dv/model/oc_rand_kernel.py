@@ -327,16 +327,20 @@ class Kernel:
         kind = self.fault_kind
         self.fault_placed = True
         if kind == "bar_mismatch":
-            # warp 0 arrives with another count than the other warps
-            first, join = self.label("b"), self.label("j")
+            # Warps 0 and 1 arrive with different counts and the others pass
+            # by, so the record names whichever of the two arrives second
+            first, join, past = self.label("b"), self.label("j"), self.label("p")
             self.emit("S2R   R7, SR_WARPID")
+            self.emit("ISETP.GT P3, R7, R2")
+            self.emit("@P3 BRA %s, %s" % (past, past))
             self.emit("ISETP.EQ P3, R7, R10")
             self.emit("@P3 BRA %s, %s" % (first, join))
-            self.emit("BAR   5, %d" % (32 * self.warps + 32))
+            self.emit("BAR   5, 96")
             self.emit("BRA   %s, %s" % (join, join))
             self.emit_label(first)
-            self.emit("BAR   5, %d" % (32 * self.warps))
+            self.emit("BAR   5, 64")
             self.emit_label(join)
+            self.emit_label(past)
         elif kind == "bar_timeout":
             self.emit("BAR   5, %d" % (32 * self.warps + 32))
         elif kind in ("stack_ovf", "stack_bus"):
