@@ -107,11 +107,11 @@ K26   A random kernel's MUFU.RCP returns       rand_long_inference_1001 (seed 10
                                                the new R12 (0x7FC06EF8, a NaN), where the model gives +inf from the
                                                old R12. The SFU appears to read its operand after a younger write to
                                                the same register. The case was not reduced.
-K27   A random kernel with global atomics      rand_long_inference_1010 (seed 1010 of make long, full inference) stops
-      fails the L1 order checker.              at cycle 19,959 on the assertion a_miss_after_write of the L1 order
-                                               checker. The seed runs 16 global atomics, so exclusive writes on ID 64
-                                               and ordinary writes on ID 0 are outstanding together, and its AXI
-                                               memory returns write responses of different IDs out of order
-                                               (+b_reorder), which AXI allows. That this order is the cause is not
-                                               confirmed. The case was not reduced.
+K27   Random kernels with global atomics       rand_long_inference_1010 and rand_long_compute_1016 (seeds 1010 and 1016
+      fail the L1 order checker.               of make long) stop at cycles 19,959 and 5,537 on the assertion
+                                               a_miss_after_write of the L1 order checker. Both run global atomics, so
+                                               exclusive writes on ID 64 and ordinary writes on ID 0 are outstanding
+                                               together, and in both the AXI memory returns write responses of
+                                               different IDs out of order (+b_reorder), which AXI allows. That this
+                                               order is the cause is not confirmed. The cases were not reduced.
 ===== ======================================== ======================================================================
