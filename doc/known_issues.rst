@@ -114,4 +114,20 @@ K27   Random kernels with global atomics       rand_long_inference_1010 and rand
                                                together, and in both the AXI memory returns write responses of
                                                different IDs out of order (+b_reorder), which AXI allows. That this
                                                order is the cause is not confirmed. The cases were not reduced.
+K28   A lane of a partial warp ends with       rand_long_inference_1025 (seed 1025 of make long, full inference, deep
+      wrong registers.                         divergence with spills, no kill) stores six wrong registers and one
+                                               wrong scratch word for thread 195 of CTA 0xA4014 (200 threads, so lane
+                                               3 of the eight-lane warp 6). Every other word of the 11,990 compared
+                                               matches. The case was not reduced.
+K29   Global atomic results of a live CTA      rand_long_inference_1026 (seed 1026 of make long, full inference)
+      differ beside a killed CTA.              ends with three wrong atomic words of the live CTA 0xA4024, one each
+                                               on the lines of warps 1, 3 and 4, while CTA 0xA4021 is killed at a
+                                               barrier and write responses are reordered across IDs. The case was
+                                               not reduced.
+K30   A kill at a barrier drains in 183        rand_long_inference_1032 (seed 1032 of make long, full inference) stops
+      cycles.                                  on the drain checker's bound: CTA 0xA4081, killed while its warps wait
+                                               at a barrier and warp 0 waits for a slow load, is released 183 cycles
+                                               after the kill with no response outstanding. The checker reports an L1
+                                               load request of the CTA 172 cycles after the kill. The case was not
+                                               reduced.
 ===== ======================================== ======================================================================
