@@ -107,27 +107,35 @@ K26   A random kernel's MUFU.RCP returns       rand_long_inference_1001 (seed 10
                                                the new R12 (0x7FC06EF8, a NaN), where the model gives +inf from the
                                                old R12. The SFU appears to read its operand after a younger write to
                                                the same register. The case was not reduced.
-K27   Random kernels with global atomics       rand_long_inference_1010 and rand_long_compute_1016 (seeds 1010 and 1016
-      fail the L1 order checker.               of make long) stop at cycles 19,959 and 5,537 on the assertion
-                                               a_miss_after_write of the L1 order checker. Both run global atomics, so
-                                               exclusive writes on ID 64 and ordinary writes on ID 0 are outstanding
-                                               together, and in both the AXI memory returns write responses of
-                                               different IDs out of order (+b_reorder), which AXI allows. That this
-                                               order is the cause is not confirmed. The cases were not reduced.
+K27   Random kernels with global atomics       rand_long_inference_1010, rand_long_compute_1016 and
+      fail the L1 order checker.               rand_long_compute_1043 (seeds of make long) stop on the assertion
+                                               a_miss_after_write of the L1 order checker, at cycles 19,959, 5,537
+                                               and 14,935. All three run global atomics, so exclusive writes on ID 64
+                                               and ordinary writes on ID 0 are outstanding together, and in all three
+                                               the AXI memory returns write responses of different IDs out of order
+                                               (+b_reorder), which AXI allows. The last two also kill a CTA. That the
+                                               response order is the cause is not confirmed. The cases were not
+                                               reduced.
 K28   A lane of a partial warp ends with       rand_long_inference_1025 (seed 1025 of make long, full inference, deep
       wrong registers.                         divergence with spills, no kill) stores six wrong registers and one
                                                wrong scratch word for thread 195 of CTA 0xA4014 (200 threads, so lane
                                                3 of the eight-lane warp 6). Every other word of the 11,990 compared
                                                matches. The case was not reduced.
-K29   Global atomic results of a live CTA      rand_long_inference_1026 (seed 1026 of make long, full inference)
-      differ beside a killed CTA.              ends with three wrong atomic words of the live CTA 0xA4024, one each
-                                               on the lines of warps 1, 3 and 4, while CTA 0xA4021 is killed at a
-                                               barrier and write responses are reordered across IDs. The case was
-                                               not reduced.
-K30   A kill at a barrier drains in 183        rand_long_inference_1032 (seed 1032 of make long, full inference) stops
-      cycles.                                  on the drain checker's bound: CTA 0xA4081, killed while its warps wait
-                                               at a barrier and warp 0 waits for a slow load, is released 183 cycles
-                                               after the kill with no response outstanding. The checker reports an L1
-                                               load request of the CTA 172 cycles after the kill. The case was not
+K29   Global atomic words of a live CTA        rand_long_inference_1026 and rand_long_pnr_1046 (seeds of make long)
+      differ beside a killed CTA.              end with three wrong atomic words of a live CTA (0xA4024 and 0xA4161),
+                                               while another CTA is killed and write responses are reordered across
+                                               IDs. The cases were not reduced.
+K30   Some kills drain in more than 64         rand_long_inference_1032, rand_long_compute_1039 and
+      cycles.                                  rand_long_inference_1043 (seeds of make long) stop on the drain
+                                               checker's bound, with drains of 183, 179 and 65 cycles after the kill
+                                               and no response outstanding. In 1032 the CTA is killed at a barrier
+                                               while warp 0 waits for a slow load, and the checker reports an L1 load
+                                               request of the CTA 172 cycles after the kill. In 1039 and 1043 the
+                                               kill meets the CTA's stack spills. The cases were not reduced.
+K31   Output words of a live CTA stay zero     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
+      beside a killed CTA.                     long) leave 50 and 15 words of a live CTA's output (CTAs 0xA4121 and
+                                               0xA4142) at zero where the model expects stored values, while another
+                                               CTA is killed during its global atomics (1042) or its spills (1044).
+                                               Write responses are returned in order in both. The cases were not
                                                reduced.
 ===== ======================================== ======================================================================
