@@ -113,9 +113,10 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                and 14,935. All three run global atomics, so exclusive writes on ID 64
                                                and ordinary writes on ID 0 are outstanding together, and in all three
                                                the AXI memory returns write responses of different IDs out of order
-                                               (+b_reorder), which AXI allows. The last two also kill a CTA. That the
-                                               response order is the cause is not confirmed. The cases were not
-                                               reduced.
+                                               (+b_reorder), which AXI allows. The last two also kill a CTA.
+                                               rand_long_compute_1016 passes without +b_reorder, which also changes
+                                               the rest of its random timing, so the response order is the likely
+                                               but not a confirmed cause. The cases were not reduced.
 K28   A lane of a partial warp ends with       rand_long_inference_1025 (seed 1025 of make long, full inference, deep
       wrong registers.                         divergence with spills, no kill) stores six wrong registers and one
                                                wrong scratch word for thread 195 of CTA 0xA4014 (200 threads, so lane

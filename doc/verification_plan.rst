@@ -66,11 +66,11 @@ coverage        the line and branch coverage of the shipped RTL and the hit
                 leaves, against a goal of 90% (section 9)
 =============== ================================================================
 
-``make long`` runs
-the mixed-tenant cases listed in ``dv/tests/long_cases.txt``, ``make rand``
-random kernels beyond the committed seeds, ``make model`` the Murphi models
-of the L1 protocol, and ``make synth`` and ``make pnr`` the ASAP7 flow. These
-run outside CI.
+``make long`` runs the mixed-tenant cases listed in
+``dv/tests/long_cases.txt`` and at least 200 seeds of random kernels over the
+three configurations (section 3.1). ``make rand`` runs random kernels on
+chosen seeds, ``make model`` the Murphi models of the L1 protocol, and ``make
+synth`` and ``make pnr`` the ASAP7 flow. These run outside CI.
 
 2.1 CI run
 ----------
@@ -358,6 +358,123 @@ tenant_mix_3 3    ``--tenants 12 --all-causes --length 300``    make test
 tenant_mix_4 4    ``--tenants 4 --all-causes --length 200``     make test
 tenant_mix_5 5    ``--tenants 4 --all-causes --length 200``     make test
 ============ ==== ============================================= ===========
+
+3.1 Random kernels on many seeds
+--------------------------------
+
+``make long`` runs the random kernel generator ``dv/model/oc_rand_kernel.py``
+on ``LONG_SEEDS`` seeds per configuration (68 by default, from seed 1001) in
+each of the full-compute, full-inference and pnr-compute configurations,
+beside the mixed-tenant cases of ``dv/tests/long_cases.txt``. Each seed is
+generated with ``--causes 1 --axi 1 --kill any``, with deep divergence on odd
+seeds and global atomics where bit 1 of the seed is set. Its run file, kernel,
+model output and testbench output stay in the seed's own folder
+(``build/model/cases/long_<config>_<seed>``) and its log in
+``build/results``. ``dv/tools/run_tests.py`` runs ``LONG_JOBS`` seeds at a
+time (4 by default). A seed that cannot be generated, modelled or run counts
+as a failure, as does a crash or the testbench's cycle watchdog. At the end
+make long prints the largest drain after a kill with the seed that gave it,
+the failing seeds, and the number of seeds that passed and failed.
+
+Each seed holds two to five CTAs, each of up to eight warps. About a third
+of them fault, each with one cause drawn from the following table, and
+half of the seeds add one rejected descriptor at a random place in the
+stream.
+
+============= ===============================================================
+Cause         How it is raised
+============= ===============================================================
+ILLEGAL       an opcode outside the instruction set
+REG_RANGE     a register at the CTA's register count
+PC_RANGE      a branch far beyond the code window
+ADDR_RANGE    a load just past the end of window G0
+MISALIGNED    a load two bytes off a word
+PERMISSION    a store to the read-only window G0
+SLVERR        a scratch line answered with SLVERR on reads and writes, or the
+              first line of warp 0's stack region, which the first spill writes
+DECERR        as for SLVERR, answered with DECERR
+BAR_MISMATCH  warps 0 and 1 arrive at one barrier with counts of 64 and 96,
+              and the other warps pass it by
+BAR_TIMEOUT   every warp waits at a barrier whose count exceeds the CTA's
+              threads, with BAR_WATCHDOG written to 30,000 cycles
+STACK_OVF     nine nested divergent branches, with no stack region or with
+              32 bytes of it per warp
+ATOMIC        a global atomic on a line whose first 17 exclusive writes are
+              answered OKAY, one more than ATOM_RETRY allows after reset
+KILLED        see below
+REJ_LENGTH    a descriptor of 13 beats
+REJ_FIELD     window G2 not 128-byte aligned
+REJ_CAPACITY  98,305 bytes of shared memory
+============= ===============================================================
+
+In four seeds of five, one CTA that raises no fault of its own is killed
+through KILL_TAG. The testbench writes KILL_TAG when the first AXI write to a
+trigger range is accepted, and an AXI slow range holds the accesses that the
+kill is meant to meet in flight for 100, 300 or 600 cycles. The four kinds
+are listed in the following table.
+
+======== ============================== ===================== ==================
+Kill     CTA code                       Trigger               Slow range
+======== ============================== ===================== ==================
+spill    nine nested divergent branches the first spill write the stack region
+fill     the same, with a store at the  that store            the stack region
+         innermost level
+atomic   four global atomics            the first exclusive   the atomic words
+                                        write
+barrier  a store, then warp 0 waits for that store            the loaded line
+         a load while the other warps
+         wait at a barrier
+======== ============================== ===================== ==================
+
+The AXI timing of a seed is drawn as follows. The latency is uniform between
+a minimum of 1, 2, 4 or 20 cycles and a maximum of 40, 120, 300 or 600
+cycles. Unless the maximum is 600, a seed may send 2%, 5% or 10% of its
+transactions up to 600 cycles (``+long_pct``, ``+long_max``). Ready on AR, AW
+and W is high in 30% to 100% of cycles and a waiting R or B is offered in 30%
+to 100%. Half of the seeds add stalls of up to 20, 100 or 400 cycles in which
+no ready is given and no response is offered (``+stall_permille``,
+``+stall_max``). Read data is reordered and interleaved across IDs, and in
+most seeds write responses also overtake each other across IDs
+(``+b_reorder``), while each ID keeps its order. The descriptor stream has
+gaps in 0% to 90% of beats, the completion stream's ready is high in 10% to
+100% of cycles, and half of the seeds hold it low for 2,000 to 20,000
+cycles.
+
+The run was started with ``make long`` at its defaults (68 seeds per
+configuration, four at a time) on the project's machine while other jobs
+kept the load average between 30 and 46. At that load a seed took 93 s on
+full compute, 108 s on full inference and 21 s on pnr compute on average,
+and the run was stopped after 49 minutes. tenant_mix_1 and tenant_mix_2 had
+been stopped at 12 minutes to free their two slots, so they have no result
+from this run, and seeds 1047 to 1068 (with 1044 and 1045 of full compute
+and 1046 of full inference) were not run. The seeds that ended are listed in
+the following table.
+
+============== ================ ====== ====== =====================================
+Configuration  Seeds            Passed Failed Failing seeds
+============== ================ ====== ====== =====================================
+full-compute   1001 to 1043,    40     4      1011, 1016, 1039, 1043
+               1046 (44)
+full-inference 1001 to 1045     37     8      1001, 1010, 1025, 1026, 1032, 1042,
+               (45)                           1043, 1044
+pnr-compute    1001 to 1046     45     1      1046
+               (46)
+============== ================ ====== ====== =====================================
+
+Seed 1011 failed on a barrier-mismatch record that the model did not list.
+The generator then sent warp 0 and warps 1 to 6 to one barrier with
+different counts, the design recorded warp 1 (arriving second, after warp
+0), and the model lists only the arriving warp and the warps that wait in
+its own order. The generator now sends only warps 0 and 1 to that
+barrier. Seed
+1011 and the three other seeds that had used the old construction (full
+compute 1009 and 1012, pnr compute 1005) pass when run again with
+``make long-<config>-<seed>``. Every other failing seed is committed as the
+case ``rand_long_<config>_<seed>`` and listed in the known issues (K26 to
+K31). A kill was written in 99 of the 135 seeds. The largest drain printed
+by a seed that ran to its end was 44 cycles (full inference, seed 1028). The
+drain checker stopped three seeds on its bound of 64 cycles, with drains of
+65, 179 and 183 cycles.
 
 4 Drain after a kill
 ====================
