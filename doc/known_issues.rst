@@ -126,13 +126,16 @@ K29   Global atomic words of a live CTA        rand_long_inference_1026 and rand
       differ beside a killed CTA.              end with three wrong atomic words of a live CTA (0xA4024 and 0xA4161),
                                                while another CTA is killed and write responses are reordered across
                                                IDs. The cases were not reduced.
-K30   Some kills drain in more than 64         rand_long_inference_1032, rand_long_compute_1039 and
-      cycles.                                  rand_long_inference_1043 (seeds of make long) stop on the drain
-                                               checker's bound, with drains of 183, 179 and 65 cycles after the kill
-                                               and no response outstanding. In 1032 the CTA is killed at a barrier
-                                               while warp 0 waits for a slow load, and the checker reports an L1 load
-                                               request of the CTA 172 cycles after the kill. In 1039 and 1043 the
-                                               kill meets the CTA's stack spills. The cases were not reduced.
+K30   Some kills drain in more than 64         rand_long_inference_1032, rand_long_compute_1039,
+      cycles.                                  rand_long_inference_1043 and rand_long_inference_1057 (seeds of make
+                                               long) stop on the drain checker's bound, with drains of 183, 179, 65
+                                               and 868 cycles after the kill and no response outstanding. In 1032 the
+                                               CTA is killed at a barrier while warp 0 waits for a slow load, and the
+                                               checker reports an L1 load request of the CTA 172 cycles after the
+                                               kill. In 1039 and 1043 the KILL_TAG write meets the CTA's stack
+                                               spills. In 1057 the CTA in slot 0 still has a memory instruction
+                                               entering the memory pipeline 859 cycles after its kill. The cases were
+                                               not reduced.
 K31   Output words of a live CTA stay zero     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
       beside a killed CTA.                     long) leave 50 and 15 words of a live CTA's output (CTAs 0xA4121 and
                                                0xA4142) at zero where the model expects stored values, while another
