@@ -136,10 +136,12 @@ K30   Some kills drain in more than 64         rand_long_inference_1032, rand_lo
                                                spills. In 1057 the CTA in slot 0 still has a memory instruction
                                                entering the memory pipeline 859 cycles after its kill. The cases were
                                                not reduced.
-K31   Output words of a live CTA stay zero     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
+K31   Output words of a live CTA are wrong     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
       beside a killed CTA.                     long) leave 50 and 15 words of a live CTA's output (CTAs 0xA4121 and
                                                0xA4142) at zero where the model expects stored values, while another
-                                               CTA is killed during its global atomics (1042) or its spills (1044).
-                                               Write responses are returned in order in both. The cases were not
-                                               reduced.
+                                               CTA is killed during its global atomics (1042) or its spills (1044),
+                                               with write responses in order. rand_long_inference_1064 ends with 12
+                                               wrong output words of the live CTA 0xA4281 (for example 0x1A at
+                                               0x1090408, where the model has 0 there and 0x1B in the next word)
+                                               while CTA 0xA4282 is killed at a barrier. The cases were not reduced.
 ===== ======================================== ======================================================================
