@@ -440,41 +440,38 @@ gaps in 0% to 90% of beats, the completion stream's ready is high in 10% to
 100% of cycles, and half of the seeds hold it low for 2,000 to 20,000
 cycles.
 
-The run was started with ``make long`` at its defaults (68 seeds per
-configuration, four at a time) on the project's machine while other jobs
-kept the load average between 30 and 46. At that load a seed took 93 s on
-full compute, 108 s on full inference and 21 s on pnr compute on average,
-and the run was stopped after 49 minutes. tenant_mix_1 and tenant_mix_2 had
-been stopped at 12 minutes to free their two slots, so they have no result
-from this run, and seeds 1047 to 1068 (with 1044 and 1045 of full compute
-and 1046 of full inference) were not run. The seeds that ended are listed in
-the following table.
+The 204 seeds of the default ``make long`` (1001 to 1068 in each
+configuration) were run in two parts on the project's machine while other
+jobs kept the load average between 17 and 46. ``make long`` at its defaults
+(four seeds at a time) was stopped after 49 minutes with 135 seeds done.
+tenant_mix_1 and tenant_mix_2 had been stopped at 12 minutes to free their
+two slots, so they have no result from this run. The other 69 seeds then ran
+in 11.5 minutes with ``make long LONG_TARGETS="..." LONG_CASES=``. A seed took
+83 s on full compute, 85 s on full inference and 18 s on pnr compute on
+average. The results are listed in the following table.
 
-============== ================ ====== ====== =====================================
-Configuration  Seeds            Passed Failed Failing seeds
-============== ================ ====== ====== =====================================
-full-compute   1001 to 1043,    40     4      1011, 1016, 1039, 1043
-               1046 (44)
-full-inference 1001 to 1045     37     8      1001, 1010, 1025, 1026, 1032, 1042,
-               (45)                           1043, 1044
-pnr-compute    1001 to 1046     45     1      1046
-               (46)
-============== ================ ====== ====== =====================================
+============== ====== ====== ====== ===============================================
+Configuration  Seeds  Passed Failed Failing seeds
+============== ====== ====== ====== ===============================================
+full-compute   68     64     4      1011, 1016, 1039, 1043
+full-inference 68     58     10     1001, 1010, 1025, 1026, 1032, 1042, 1043, 1044,
+                                    1057, 1064
+pnr-compute    68     67     1      1046
+============== ====== ====== ====== ===============================================
 
 Seed 1011 failed on a barrier-mismatch record that the model did not list.
 The generator then sent warp 0 and warps 1 to 6 to one barrier with
 different counts, the design recorded warp 1 (arriving second, after warp
 0), and the model lists only the arriving warp and the warps that wait in
-its own order. The generator now sends only warps 0 and 1 to that
-barrier. Seed
-1011 and the three other seeds that had used the old construction (full
-compute 1009 and 1012, pnr compute 1005) pass when run again with
-``make long-<config>-<seed>``. Every other failing seed is committed as the
-case ``rand_long_<config>_<seed>`` and listed in the known issues (K26 to
-K31). A kill was written in 99 of the 135 seeds. The largest drain printed
-by a seed that ran to its end was 44 cycles (full inference, seed 1028). The
-drain checker stopped three seeds on its bound of 64 cycles, with drains of
-65, 179 and 183 cycles.
+its own order. The generator now sends only warps 0 and 1 to that barrier.
+Seed 1011 and the three other seeds that had used the old construction (full
+compute 1009 and 1012, pnr compute 1005) pass when run again with ``make
+long-<config>-<seed>``. Every other failing seed is committed as the case
+``rand_long_<config>_<seed>`` and listed in the known issues (K26 to K31). A
+kill was written in 155 of the 204 seeds. The largest drain printed by a seed
+that ran to its end was 59 cycles (full inference, seed 1052). The drain
+checker stopped four seeds on its bound of 64 cycles, with drains of 65, 179,
+183 and 868 cycles.
 
 4 Drain after a kill
 ====================
