@@ -143,7 +143,7 @@ SR14  medium   In the pnr array with split 1, macro 0 of    Partly built. The yi
 SR15  high     Warps G and S both stream MUFU instructions, The starvation count restarts when a warp    test-issue (starvation bound); top-
                and G is older. When the SFU collector unit  issues, not when it is picked or loses its   sfu_starve, three older warps and a
                frees, G wins, S loses its ready bit with    ready bit.                                   younger one streaming SFU instructions
-               the class availability, and a count of                                                    (known failure, K26)
+               the class availability, and a count of                                                    (known failure, K32)
                cycles ready restarts, so S never reaches
                the starvation bound.
 ===== ======== ============================================ ============================================ ========================================

@@ -120,7 +120,52 @@ K25   The SIMT stack proof runs at a reduced   make formal-issue-simt proves at 
                                                depth holds a spill but no fill. The shipped groups of four are
                                                checked in simulation only, and the proof's reference-stack properties
                                                (nesting, depth, pop data) are not written as concurrent SVA.
-K26   The starvation bound does not let a      top-sfu_starve: three older one-warp CTAs on sub-core 0 issue 400 SFU
+K26   A random kernel's MUFU.RCP operand       rand_long_inference_1001 (seed 1001 of make long, full inference)
+      differs from the model.                  stores 0x7FC00000 for R18 of thread 61 of CTA 0xA3E92, the result of
+                                               MUFU.RCP R18, R12, where the model gives +inf. A trace of the sub-
+                                               cores shows no write-after-read: the MUFU read R12 and sent all its
+                                               chunks before the younger IMIN.U R12 issued. Its lane 29 operand was
+                                               already 0xFFFFFFFF, written by @P1 SEL R12, R24, R21, P0 from R24, so
+                                               the register values or the lane's path differ from the model earlier
+                                               in the kernel. The first difference was not located.
+K27   Random kernels with global atomics       rand_long_inference_1010, rand_long_compute_1016 and
+      fail the L1 order checker.               rand_long_compute_1043 (seeds of make long) stop on the assertion
+                                               a_miss_after_write of the L1 order checker, at cycles 19,959, 5,537
+                                               and 14,935. All three run global atomics, so exclusive writes on ID 64
+                                               and ordinary writes on ID 0 are outstanding together, and in all three
+                                               the AXI memory returns write responses of different IDs out of order
+                                               (+b_reorder), which AXI allows. The last two also kill a CTA.
+                                               rand_long_compute_1016 passes without +b_reorder, which also changes
+                                               the rest of its random timing, so the response order is the likely
+                                               but not a confirmed cause. The cases were not reduced.
+K28   A lane of a partial warp ends with       rand_long_inference_1025 (seed 1025 of make long, full inference, deep
+      wrong registers.                         divergence with spills, no kill) stores six wrong registers and one
+                                               wrong scratch word for thread 195 of CTA 0xA4014 (200 threads, so lane
+                                               3 of the eight-lane warp 6). Every other word of the 11,990 compared
+                                               matches. The case was not reduced.
+K29   Global atomic words of a live CTA        rand_long_inference_1026 and rand_long_pnr_1046 (seeds of make long)
+      differ beside a killed CTA.              end with three wrong atomic words of a live CTA (0xA4024 and 0xA4161),
+                                               while another CTA is killed and write responses are reordered across
+                                               IDs. The cases were not reduced.
+K30   Some kills drain in more than 64         rand_long_inference_1032, rand_long_compute_1039,
+      cycles.                                  rand_long_inference_1043 and rand_long_inference_1057 (seeds of make
+                                               long) stop on the drain checker's bound, with drains of 183, 179, 65
+                                               and 868 cycles after the kill and no response outstanding. In 1032 the
+                                               CTA is killed at a barrier while warp 0 waits for a slow load, and the
+                                               checker reports an L1 load request of the CTA 172 cycles after the
+                                               kill. In 1039 and 1043 the KILL_TAG write meets the CTA's stack
+                                               spills. In 1057 the CTA in slot 0 still has a memory instruction
+                                               entering the memory pipeline 859 cycles after its kill. The cases were
+                                               not reduced.
+K31   Output words of a live CTA are wrong     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
+      beside a killed CTA.                     long) leave 50 and 15 words of a live CTA's output (CTAs 0xA4121 and
+                                               0xA4142) at zero where the model expects stored values, while another
+                                               CTA is killed during its global atomics (1042) or its spills (1044),
+                                               with write responses in order. rand_long_inference_1064 ends with 12
+                                               wrong output words of the live CTA 0xA4281 (for example 0x1A at
+                                               0x1090408, where the model has 0 there and 0x1B in the next word)
+                                               while CTA 0xA4282 is killed at a barrier. The cases were not reduced.
+K32   The starvation bound does not let a      top-sfu_starve: three older one-warp CTAs on sub-core 0 issue 400 SFU
       younger warp issue beside older warps    instructions each back to back, and a younger one issues 16, with
       that stream SFU instructions.            STARVE_BOUND at 32. The younger CTA completes last (cycle 16,042,
                                                against 15,870 to 15,967), as it does with the bound at 65,535. This
