@@ -154,6 +154,7 @@ module oc_launch_barrier_chk
   logic [NUM_SUBCORES-1:0][OC_BAR_COUNT_W-1:0] exp_count_q;
   logic [   NUM_WARPS-1:0]                     exp_release_q;
   logic [   NUM_WARPS-1:0]                     exp_release;
+  logic [NUM_SUBCORES-1:0]                     exp_mismatch_q;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
@@ -168,10 +169,12 @@ module oc_launch_barrier_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exp_valid_q   <= '0;
-      exp_release_q <= '0;
+      exp_valid_q    <= '0;
+      exp_release_q  <= '0;
+      exp_mismatch_q <= '0;
     end else begin
-      exp_release_q <= exp_release;
+      exp_release_q  <= exp_release;
+      exp_mismatch_q <= ref_mismatch;
       for (int j = 0; j < NUM_SUBCORES; j++) begin
         exp_valid_q[j] <= arr_live[j] && (ref_head[j] == j) && !al_all_admit_l[arr_q[j].cta];
       end
@@ -187,12 +190,13 @@ module oc_launch_barrier_chk
     end
   end
 
-  // A mismatch is flagged for exactly the arrival that meets it first in the
-  // order, and the table then holds the state after the last arrival taken.
+  // A mismatch is flagged, one cycle after the arrival stage, for exactly the
+  // arrival that meets it first in the order, and the table then holds the
+  // state after the last arrival taken.
   for (genvar j = 0; j < NUM_SUBCORES; j++) begin : g_serial
     a_serial_mismatch :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bw_ct_mismatch_valid_l[j] == ref_mismatch[j]);
+        bw_ct_mismatch_valid_l[j] == exp_mismatch_q[j]);
 
     a_serial_open :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,6 +72,8 @@ module oc_launch_barrier
   logic           [NUM_SUBCORES-1:0]                                carried_close;
   logic           [NUM_SUBCORES-1:0][         CNT_W-1:0]            phase_sum;
   logic           [OC_CTA_SLOTS-1:0]                                progress;
+  logic           [NUM_SUBCORES-1:0]                                mis_valid_q;
+  oc_lc_fault_t   [NUM_SUBCORES-1:0]                                mis_fault_q;
 
   // ---- release stage ----
   logic           [NUM_SUBCORES-1:0]                                rel_valid_q;
@@ -237,19 +239,33 @@ module oc_launch_barrier
     end
   end
 
-  always_comb begin
+  // ---- mismatch report ----
+  // The report leaves from a flop, one cycle after the arrival stage. Taken
+  // straight from the arrival order it was a port-to-port path, which missed
+  // 400 MHz with both boundary delays.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mis_valid_q <= '0;
+    else mis_valid_q <= mismatch;
+  end
+
+  // Payload is read only with its valid bit.
+  always_ff @(posedge clk) begin
     for (int j = 0; j < NUM_SUBCORES; j++) begin
-      bw_ct_mismatch_valid_l[j]       = mismatch[j];
-      bw_ct_mismatch_l[j]             = '0;
-      bw_ct_mismatch_l[j].mode        = OC_REC_ANY;
-      bw_ct_mismatch_l[j].fault.cta   = arr_q[j].cta;
-      bw_ct_mismatch_l[j].fault.sc    = arr_q[j].sc;
-      bw_ct_mismatch_l[j].fault.wslot = arr_q[j].wslot;
-      bw_ct_mismatch_l[j].fault.pc    = arr_q[j].pc;
-      bw_ct_mismatch_l[j].fault.cause = OC_CAUSE_BAR_MISMATCH;
-      bw_ct_mismatch_l[j].fault.lanes = arr_q[j].lanes;
+      if (mismatch[j]) begin
+        mis_fault_q[j]             <= '0;
+        mis_fault_q[j].mode        <= OC_REC_ANY;
+        mis_fault_q[j].fault.cta   <= arr_q[j].cta;
+        mis_fault_q[j].fault.sc    <= arr_q[j].sc;
+        mis_fault_q[j].fault.wslot <= arr_q[j].wslot;
+        mis_fault_q[j].fault.pc    <= arr_q[j].pc;
+        mis_fault_q[j].fault.cause <= OC_CAUSE_BAR_MISMATCH;
+        mis_fault_q[j].fault.lanes <= arr_q[j].lanes;
+      end
     end
   end
+
+  assign bw_ct_mismatch_valid_l = mis_valid_q;
+  assign bw_ct_mismatch_l       = mis_fault_q;
 
   // ---- waiting warps and release ----
   always_comb begin
