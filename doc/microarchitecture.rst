@@ -609,6 +609,8 @@ above the count, is a barrier-count mismatch. Its record names that
 arrival's warp, the barrier keeps the state that the arrivals before it left,
 and the later arrivals at the barrier in the same cycle are ignored, because
 the CTA is being killed.
+The mismatch report is registered in the barrier unit and reaches the
+containment unit one cycle after the arrival stage.
 
 The order is resolved within the arrival stage. For each arrival, the lane
 sums from every earlier arrival of the cycle at the same barrier, and from
