@@ -72,6 +72,7 @@ include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
 include $(wildcard dv/mutants/mutants.mk)
+include $(wildcard dv/gls/gls.mk)
 
 # The top-level binaries build once, beside the unit tests
 test:

@@ -81,7 +81,9 @@ Other targets: `make long` (mixed-tenant cases that simulate for more than
 ten minutes), `make rand SEEDS="..."`
 (random kernels beyond the committed seeds), `make model` (Murphi models of
 the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
-the OpenROAD flow). The file lists are `rtl/oc_sm_compute.f` and
+the OpenROAD flow), and `make gls` (the synthesized netlist of the reduced
+configuration: one top-level case in Verilator and reset from unknown values
+in Icarus, outside CI, needs `FLOW_HOME` for the cell models). The file lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
 
