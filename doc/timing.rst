@@ -103,7 +103,9 @@ layout's hold repair.
 
 The execution units were synthesized from the working tree after the first
 round of fixes of section 5. The oc_alu row is from commit 071c63b, after the
-third round. The results are given in the following table.
+third round. The oc_variant (compute) row is from commit 2741e01, in which
+the unit is as after the second round (``make -C syn synth TOP=oc_variant``).
+The results are given in the following table.
 
 =================== ========= ======= ======== =================================
 Unit                Cells     WNS     WNS      Worst path (buffered)
@@ -119,9 +121,8 @@ oc_alu              329,103   +463    +421     c-is-b select of lane 1 (one
                                                into the INT32 stage 1 result)
 oc_alu_lane         21,052    +428    +388     opcode to the stage 1 slice
                                                products
-oc_variant          133,590   +112    -72      request opcode through the DADD
-(compute)                                      operand swap into the 53x7
-                                               slice products of stage 1
+oc_variant          141,408   +450    +338     rounding stage of FP64 lane 1
+(compute)                                      into a result queue entry
 oc_variant          60,609    +921    +951     byte products of the
 (inference)                                    dot-product lane, stage 1
 oc_sfu              161,664   +565    +348     request register into the 24x33
@@ -131,6 +132,10 @@ oc_sfu_lane         37,387    +324    +182     24x33 product of the sine and
                                                cosine range reduction from the
                                                lane input, stage c
 =================== ========= ======= ======== =================================
+
+Before the second round of section 5, oc_variant (compute) had 133,590
+cells, +112 ps and -72 ps buffered, on the request opcode through the DADD
+operand swap into the 53x7 slice products of stage 1.
 
 After the first round of section 5, oc_alu had 334,235 cells, +62 ps and
 -37 ps buffered, on the request opcode (fanout 175 into 16 lanes) through the
@@ -273,10 +278,15 @@ the changes below.
 
 The synthesis runs of oc_alu and of oc_variant (compute) after the second
 round were first started from commit 5ccfabf and were stopped during
-technology mapping, after 78 and 66 minutes, without a timing report. No
-figure for the second round exists for oc_variant (compute), so it counts
-as missing 400 MHz until a run completes. The inference build of oc_variant
-is not changed by the second round and was not synthesized again.
+technology mapping, after 78 and 66 minutes, without a timing report.
+oc_variant (compute) was synthesized again from commit 2741e01, in which it
+is unchanged since the second round. It has 141,408 cells, +450 ps and
++338 ps buffered, which is above the 300 ps margin of section 4. The slice
+products of stage 1 now start from the request register and no longer
+appear among the 20 worst endpoints. The worst path runs from the rounding
+stage of an FP64 lane through the rounding add into an entry of the result
+queue. The inference build of oc_variant is not changed by the second round
+and was not synthesized again.
 
 oc_alu was synthesized again from commit e65df10, in which it is unchanged
 since the second round. It has 329,604 cells, -22 ps and -289 ps buffered,
