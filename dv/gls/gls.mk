@@ -14,12 +14,9 @@ GLS_BUILD   ?= $(BUILD)/gls
 GLS_PARAMS  := -GNUM_SUBCORES=1 -GWARP_SLOTS=8 -GARRAY_KB=64
 
 # ---- cell and macro models ----
-# Read where the flow keeps them. Verilator takes the flow's flop models in
-# place of the PDK's, whose UDP tables it cannot read.
+# Read where the flow keeps them, with the PDK's own flop tables
 GLS_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_COMB      = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/*RVT*.v))
-GLS_VL_CELLS  = $(GLS_COMB) $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v
-GLS_IV_CELLS  = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_CELLS     = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
 GLS_MACROS   := $(addprefix rtl/macros/,$(shell cat rtl/macros/oc_macros.f))
 
 # The RTL around a unit's netlist
@@ -31,7 +28,7 @@ gls_expand = $(foreach w,$(shell cat $(1)),$(if $(filter -F,$(w)),,$(if $(filter
 # The netlist has no parameters, so the testbench's parameter pins are
 # dropped (PINNOTFOUND).
 GLS_VFLAGS := --binary --timing -j 2 -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
-              --x-assign unique --x-initial unique --top-module oc_tb_top \
+              --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module oc_tb_top \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: gls gls-top gls-reset gls-check-netlist
@@ -40,14 +37,14 @@ gls: gls-top gls-reset
 gls-check-netlist:
 	@test -n "$(GLS_NETLIST)" && test -f "$(GLS_NETLIST)" || \
 	  (echo "FAIL: no netlist (set GLS_NETLIST, or synthesize $(GLS_RUN))"; exit 1)
-	@test -n "$(FLOW_HOME)" && test -f $(GLS_CELL_DIR)/dff.v || \
+	@test -n "$(FLOW_HOME)" && test -f $(GLS_CELL_DIR)/empty.v || \
 	  (echo "FAIL: no ASAP7 cell models under FLOW_HOME"; exit 1)
 
 # ---- top-level case on the netlist, Verilator ----
 gls-top: gls-check-netlist $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
 	@mkdir -p $(GLS_BUILD)/vl $(GLS_BUILD)/$(GLS_CASE)
 	$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_BUILD)/vl $(GLS_PARAMS) $(GLS_RTL) $(GLS_NETLIST) \
-	  $(GLS_VL_CELLS) $(GLS_MACROS) $(TB_SRCS) > $(GLS_BUILD)/vl/build.log 2>&1 \
+	  $(GLS_CELLS) $(GLS_MACROS) $(TB_SRCS) > $(GLS_BUILD)/vl/build.log 2>&1 \
 	  || (tail -40 $(GLS_BUILD)/vl/build.log; exit 1)
 	case=$(BUILD)/model/cases/$(GLS_CASE); out=$(GLS_BUILD)/$(GLS_CASE)/tb_out.txt; rm -f $$out; \
 	grep -qx 'pnr-compute' $$case/config.txt || { echo "FAIL: $(GLS_CASE) is not a pnr-compute case"; exit 1; }; \
@@ -67,7 +64,7 @@ gls-reset: gls-check-netlist
 	@test -z "$(GLS_UNIT)" || (echo "FAIL: gls-reset takes the netlist of oc_sm"; exit 1)
 	@mkdir -p $(GLS_BUILD)/iv
 	iverilog -g2012 -o $(GLS_BUILD)/iv/oc_gls_reset_tb.vvp -s oc_gls_reset_tb \
-	  dv/gls/oc_gls_reset_tb.sv $(GLS_NETLIST) $(GLS_IV_CELLS) $(GLS_MACROS) \
+	  dv/gls/oc_gls_reset_tb.sv $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
 	  > $(GLS_BUILD)/iv/build.log 2>&1 || (tail -40 $(GLS_BUILD)/iv/build.log; exit 1)
 	@! grep -i 'port.*width\|padding\|pruning' $(GLS_BUILD)/iv/build.log \
 	  || (echo "FAIL: port widths of the testbench and the netlist differ"; exit 1)
