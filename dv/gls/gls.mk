@@ -60,13 +60,16 @@ gls-top: gls-check-netlist $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
 	echo "PASS: gls-top $(GLS_CASE) on $(GLS_NETLIST)"
 
 # ---- reset from unknown values, Icarus ----
+# A unit's netlist is checked alone, by its own reset testbench.
+GLS_RESET_TB = oc_gls_$(if $(GLS_UNIT),$(patsubst oc_%,%,$(GLS_UNIT))_)reset_tb
+
 gls-reset: gls-check-netlist
-	@test -z "$(GLS_UNIT)" || (echo "FAIL: gls-reset takes the netlist of oc_sm"; exit 1)
+	@test -f dv/gls/$(GLS_RESET_TB).sv || (echo "FAIL: no reset testbench for $(GLS_UNIT)"; exit 1)
 	@mkdir -p $(GLS_BUILD)/iv
-	iverilog -g2012 -o $(GLS_BUILD)/iv/oc_gls_reset_tb.vvp -s oc_gls_reset_tb \
-	  dv/gls/oc_gls_reset_tb.sv $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
+	iverilog -g2012 -o $(GLS_BUILD)/iv/$(GLS_RESET_TB).vvp -s $(GLS_RESET_TB) \
+	  dv/gls/$(GLS_RESET_TB).sv $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
 	  > $(GLS_BUILD)/iv/build.log 2>&1 || (tail -40 $(GLS_BUILD)/iv/build.log; exit 1)
 	@! grep -i 'port.*width\|padding\|pruning' $(GLS_BUILD)/iv/build.log \
 	  || (echo "FAIL: port widths of the testbench and the netlist differ"; exit 1)
-	vvp -n $(GLS_BUILD)/iv/oc_gls_reset_tb.vvp | tee $(GLS_BUILD)/iv/run.log
+	vvp -n $(GLS_BUILD)/iv/$(GLS_RESET_TB).vvp | tee $(GLS_BUILD)/iv/run.log
 	@grep -qx 'PASS: every control output known after reset' $(GLS_BUILD)/iv/run.log
