@@ -13,19 +13,17 @@ they do not fail CI. Numbers of issues that were closed are not reused.
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
 ===== ======================================== ======================================================================
-K3    Two units miss 400 MHz after synthesis   Worst slack at 2.5 ns, slow corner, before placement and after pre-
-      or have no figure since their last       placement buffering (make -C syn synth TOP=unit). oc_variant (compute)
-      change.                                  -72 ps buffered is the figure from before its second round of changes
-                                               (FP64 request register), and the run after that round was stopped
-                                               during technology mapping, so no later figure exists.
-                                               oc_launch_barrier alone has -65 ps buffered on the path from its CTA-
-                                               state input to its mismatch output, which carries the 500 ps delay of
-                                               both ports, and oc_launch, where a register takes that output, was not
-                                               synthesized again after the change. oc_issue in two stages has +214
-                                               ps, below the datasheet's 300 ps margin. oc_alu has +421 ps buffered
-                                               since its lane selects are decoded in the collector. oc_lsu was not
-                                               synthesized after the kill drop and the global-atomic queue, which add
-                                               logic behind the L1 request ready. doc/timing.rst has every unit.
+K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corner, before placement and after pre-
+      or have no figure since their last       placement buffering (make -C syn synth TOP=unit). oc_issue at commit
+      change.                                  2741e01 has -316 ps buffered (+214 ps before the collector credits
+                                               and the stack spill unit), on the path from the picked I-buffer head
+                                               through the stack operation's valid and the spill unit's RAM write
+                                               port into the stack's group count, and no change was made for it.
+                                               oc_launch_barrier has no figure since its mismatch report was
+                                               registered (-65 ps buffered before, port to port). oc_lsu was not
+                                               synthesized after the kill drop and the global-atomic queue.
+                                               oc_variant (compute) has +338 ps buffered after its request
+                                               register, and oc_alu +421 ps. doc/timing.rst has every unit.
 K4    make pnr has not been run on the reduced The reduced configuration synthesizes to about 1,000,000 cells, 25
       configuration, and make synth has not    times the size that the flow routes. A unit-by-unit plan is in
       completed on the whole block.            doc/timing.rst. make synth on oc_sm reached the generic synthesis pass

@@ -154,9 +154,9 @@ The other units were synthesized from a copy of the committed tree at
 commit f20fbfc with their default parameters, except three rows. The second
 oc_issue row is the two-stage issue of commit 5b832ed (``make -C syn synth
 TOP=oc_issue``). Its +214 ps is below the 300 ps margin of section 4. The
-next step is to form each warp's next-PC candidates (pc + 1, target and
-reconvergence PC) in the select stage, so that the issue stage only
-selects among them. The second oc_opcoll row is from commit c0c1deb, in
+third oc_issue row is from commit 2741e01, after the collector credits of
+select and the stack spill and fill unit. It misses 400 MHz, on the path
+described in section 5. The second oc_opcoll row is from commit c0c1deb, in
 which an FP32/INT32 collector unit is reported freed in the cycle before
 its first half (``make -C syn synth TOP=oc_opcoll``). Its worst slack is
 that of the first row, and the early report has no endpoint among the 20
@@ -209,6 +209,12 @@ oc_issue            109,352   -1194   -1532    I-buffer head through decode,
 oc_issue            124,005   +448    +214     picked I-buffer entry through
 (select and issue)                             the head mux into the SIMT stack
                                                redirect PC
+oc_issue            134,041   -122    -316     picked I-buffer entry through
+(credits, spill)                               the head mux, the class check and
+                                               the guard into the stack op
+                                               valid, the stack RAM write port,
+                                               the spill unit's done flag and
+                                               the ``groups_q`` count
 oc_opcoll           251,949   +878    +1108    bank arbiter to the ALU request
                                                through dispatch
 oc_opcoll           252,375   +878    +1108    raw: bank arbiter pending bits
@@ -332,6 +338,31 @@ second round). The worst path before buffering runs from the request
 modifier (200 loads) into the INT32 unit. The FP64 lanes and oc_fma are
 not changed by this round.
 
+oc_issue was synthesized again from commit 2741e01 (``make -C syn synth
+TOP=oc_issue``). It has 134,041 cells, -122 ps and -316 ps buffered, and
+the 20 worst endpoints are the ``groups_q``, ``live_q`` and ``redir_pc_q``
+flops of the SIMT stack. The worst buffered path starts at an I-buffer head
+flop, whose buffer tree over the sixteen warps takes about 350 ps before the
+pick multiplexer. The picked entry then passes the class check against the
+credit taken at select and the reduction of the guarded lane mask, which
+form the stack operation's valid. In the stack that valid enables the RAM
+write of a split, which the spill and fill unit sees as its write port
+busy, and the unit's done flag decides the ``groups_q`` update of the warp.
+No change was made for it. The next steps are to form the picked warp's
+issue terms (the class check and a non-zero guarded mask) in the select
+stage, and to give the spill and fill unit its RAM write port from a
+registered term, so that neither depends on the issue stage's valid.
+
+The barrier-count mismatch report of oc_launch_barrier left the unit
+straight from the arrival order, so in a run of the unit alone it was a
+port-to-port path that carried both port delays (-65 ps buffered, section
+4.2). The report is now registered in the unit, and the containment unit
+receives it one cycle later (Microarchitecture Specification, section 7.2).
+The barrier table, the releases and the watchdog are not changed.
+The unit has not been synthesized again after the change, because its run
+(from commit 3b3eb46) was still in technology mapping when this page was
+written.
+
 6 Layout
 ========
 
@@ -385,7 +416,71 @@ neighbouring flop's insertion delay and clock-to-Q, ended the same way at
 A unit can be routed only once its inputs get a minimum delay taken from
 the clock tree of the sending unit.
 
-7 Not run
+7 Gate-level simulation
+=======================
+
+``make gls`` simulates the synthesized netlist of the reduced configuration,
+which ``make -C syn synth TOP=oc_sm RUN=pnr PARAMS="NUM_SUBCORES 1
+WARP_SLOTS 8 ARRAY_KB 64"`` writes (``GLS_NETLIST`` names another file). It
+is not part of CI. The ASAP7 cell models are read from the platform's
+``verilog/stdcell`` folder under ``$FLOW_HOME`` and the RAM macros from the
+project's own models. The two targets it runs are listed in the following
+table.
+
+=============== ===============================================================
+Target          Test
+=============== ===============================================================
+``gls-top``     Verilator, the top-level testbench on the netlist, flops
+                started from random values. Case ``rand_pnr_1`` (loads,
+                stores, FP32 and FP64, CTA 0xa0011 faults beside two clean
+                CTAs) must match the reference model with no testbench or AXI
+                protocol error.
+``gls-reset``   Icarus, every flop and macro output started unknown. Reset is
+                held for 16 cycles with every input idle, and then every
+                control output must be known in each of the next 64 cycles.
+=============== ===============================================================
+
+The drain figure of the top-level cases is not checked, because the drain
+checker is bound to the RTL. The control outputs that ``gls-reset`` checks
+are listed in the following table.
+
+=========================== ===================================================
+Kind                        Outputs
+=========================== ===================================================
+Valid                       ``m_axis_done_tvalid``, ``m_axi_awvalid``,
+                            ``m_axi_wvalid``, ``m_axi_arvalid``
+Ready                       ``s_axis_cta_tready``, ``m_axi_bready``,
+                            ``m_axi_rready``, ``s_apb_pready``
+Response                    ``s_apb_pslverr``
+Interrupt                   ``irq``
+=========================== ===================================================
+
+With ``GLS_UNIT=<module>`` the netlist is that of one unit. ``gls-top`` then
+simulates it inside the RTL of the rest of the block, and ``gls-reset``
+checks it alone with the unit's own reset testbench (``oc_variant`` has one).
+
+The netlist of the reduced configuration did not exist in this session, so
+``make gls`` has not run on it. The runs made on a unit netlist are given in
+the following table.
+
+=========================================== ===================================
+Command                                     Result
+=========================================== ===================================
+``make gls-reset GLS_UNIT=oc_variant``      pass. After reset
+``GLS_NETLIST=<oc_variant netlist>``        ``var_co_req_ready_c`` is 1 and
+                                            ``var_wb_rsp_valid_e8`` is 0 in
+                                            each of the 64 cycles checked
+``make gls-top GLS_UNIT=oc_variant``        not finished. The Verilator build
+``GLS_NETLIST=<oc_variant netlist>``        of the testbench with the netlist
+                                            had not produced its C++ after
+                                            50 minutes on the shared machine
+=========================================== ===================================
+
+The oc_variant netlist is that of the run of section 4.1 (compute build,
+commit 2741e01). The unit has no parameter that the reduced configuration
+changes, so the same netlist serves both configurations.
+
+8 Not run
 =========
 
 The following were not run.
@@ -402,4 +497,4 @@ The following were not run.
 - ``make pnr`` (section 6).
 - Timing after placement and routing for every unit but oc_icache, and the
   fast corner beyond the hold figure above.
-- Gate-level simulation of a synthesized netlist.
+- ``make gls`` on the netlist of the reduced configuration (section 7).

@@ -110,7 +110,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Write-back grant bound | SFU, variant and load results written within 23 cycles under an ALU flood | `make test-writeback` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
-| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_launch +422 ps, oc_issue +214 ps; oc_variant -72 ps before its last change | `make -C syn synth TOP=...` |
+| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps; oc_issue -316 ps at commit 2741e01 (known issue K3) | `make -C syn synth TOP=...` |
 
 `make pnr` has not been run to completion: the reduced configuration is about
 one million cells (see `doc/timing.rst`).
