@@ -472,8 +472,10 @@ Command                                     Result
                                             each of the 64 cycles checked
 ``make gls-top GLS_UNIT=oc_variant``        not finished. The Verilator build
 ``GLS_NETLIST=<oc_variant netlist>``        of the testbench with the netlist
-                                            had not produced its C++ after
-                                            50 minutes on the shared machine
+                                            was still in its front end after
+                                            60 minutes on the shared machine
+                                            and was stopped to free memory,
+                                            so the case did not run
 =========================================== ===================================
 
 The oc_variant netlist is that of the run of section 4.1 (compute build,
