@@ -19,8 +19,8 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                and the stack spill unit), on the path from the picked I-buffer head
                                                through the stack operation's valid and the spill unit's RAM write
                                                port into the stack's group count, and no change was made for it.
-                                               oc_launch_barrier has no figure since its mismatch report was
-                                               registered (-65 ps buffered before, port to port). oc_lsu was not
+                                               oc_launch_barrier has +153 ps buffered with its mismatch report
+                                               registered (-65 ps before), below the 300 ps margin. oc_lsu was not
                                                synthesized after the kill drop and the global-atomic queue.
                                                oc_variant (compute) has +338 ps buffered after its request
                                                register, and oc_alu +421 ps. doc/timing.rst has every unit.

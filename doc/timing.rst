@@ -176,7 +176,9 @@ which the barrier arrivals of one cycle are taken one at a time
 input port to an output port and so carries both port delays of 500 ps.
 Inside oc_launch that output is registered by the containment unit as it
 arrives. The worst path that ends at a flop of the unit (the ``count_q`` and
-``sum_q`` table) has +139 ps after buffering. The results are given in the
+``sum_q`` table) has +139 ps after buffering. The second oc_launch_barrier
+row is from commit 3b3eb46, in which the mismatch report leaves the unit
+from a register (section 5). The results are given in the
 following table.
 
 =================== ========= ======= ======== =================================
@@ -195,6 +197,9 @@ oc_launch_barrier   87,333    +7      -65      ``al_all_state_l`` input through
 (one-cycle order)                              the arrival order to the
                                                ``bw_ct_mismatch_valid_l``
                                                output
+oc_launch_barrier   90,153    +267    +153     ``al_all_state_l`` input through
+(registered                                    the arrival order into the
+mismatch report)                               ``sum_q`` table
 oc_icache           30,060    -2474   +350     raw: one NOR2 drives 140 tag
                                                RAM mask pins. Buffered: lookup
                                                line through the miss unit to
@@ -359,9 +364,13 @@ port-to-port path that carried both port delays (-65 ps buffered, section
 4.2). The report is now registered in the unit, and the containment unit
 receives it one cycle later (Microarchitecture Specification, section 7.2).
 The barrier table, the releases and the watchdog are not changed.
-The unit has not been synthesized again after the change, because its run
-(from commit 3b3eb46) was still in technology mapping when this page was
-written.
+From commit 3b3eb46 the unit has 90,153 cells, +267 ps and +153 ps
+buffered, and no mismatch output is among the 20 worst endpoints. Its worst
+path now runs from the CTA-state input through the arrival order into the
+barrier table (``active_q``, ``count_q`` and ``sum_q``), so the unit meets
+400 MHz but stays below the 300 ps margin of section 4. That path starts
+at a port with 500 ps of input delay. Inside oc_launch the CTA state comes
+from the admission unit's flops, and oc_launch was not synthesized again.
 
 6 Layout
 ========
