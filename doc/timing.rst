@@ -370,7 +370,8 @@ path now runs from the CTA-state input through the arrival order into the
 barrier table (``active_q``, ``count_q`` and ``sum_q``), so the unit meets
 400 MHz but stays below the 300 ps margin of section 4. That path starts
 at a port with 500 ps of input delay. Inside oc_launch the CTA state comes
-from the admission unit's flops, and oc_launch was not synthesized again.
+from the state flops of oc_launch_alloc, and oc_launch was not synthesized
+again.
 
 6 Layout
 ========
