@@ -73,6 +73,7 @@ include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include $(wildcard dv/mutants/equiv.mk)
+include $(wildcard dv/gls/gls.mk)
 
 # The top-level binaries build once, beside the unit tests
 test:
