@@ -16,6 +16,7 @@ LINT_WAIVERS  := rtl/oc_lint.vlt
 UNIT_TESTS   :=
 TOP_TESTS    :=
 FORMAL       :=
+TEST_FIRST   :=
 TEST_PREREQS :=
 TEST_CHAINS  :=
 DURATIONS    := dv/tools/durations.txt
@@ -73,11 +74,12 @@ include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/protocol/model.mk)
 include $(wildcard dv/mutants/mutants.mk)
 
-# The top-level binaries build once, beside the unit tests
+# The model builds before any test starts, and the top-level binaries once,
+# beside the unit tests. Each shared output has one make writing it.
 test:
 	COVERAGE=1 $(PYTHON) dv/tools/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt \
-	  --summary test --durations $(DURATIONS) --chains "$(TEST_CHAINS)" --prereq "$(TEST_PREREQS)" \
-	  $(UNIT_TESTS) $(TOP_TESTS)
+	  --summary test --durations $(DURATIONS) --chains "$(TEST_CHAINS)" --first "$(TEST_FIRST)" \
+	  --prereq "$(TEST_PREREQS)" $(UNIT_TESTS) $(TOP_TESTS)
 
 # Status 3 is a figure below the goal, 1 a broken run. test-model runs the
 # reference model alone, so it writes no coverage file.

@@ -7,11 +7,18 @@ MODEL_BIN  := $(BUILD)/model/oc_model
 MODEL_SRCS := $(wildcard $(MODEL_DIR)/*.cpp)
 MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h)
 CXX        ?= g++
+MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.cpp,$(BUILD)/model/obj/%.o,$(MODEL_SRCS))
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 
-$(MODEL_BIN): $(MODEL_SRCS) $(MODEL_HDRS)
+# Each source compiles alone, so the objects go through the compiler cache
+$(BUILD)/model/obj/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HDRS)
 	@mkdir -p $(dir $@)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS)
+	$(OBJCACHE) $(CXX) $(MODEL_CXXFLAGS) -c -o $@ $<
+
+# Linked to a temporary name and renamed, so no reader ever sees half a binary
+$(MODEL_BIN): $(MODEL_OBJS)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@.tmp $(MODEL_OBJS)
+	mv -f $@.tmp $@
 
 .PHONY: model-build test-model
 model-build: $(MODEL_BIN)
@@ -21,6 +28,10 @@ test-model: $(MODEL_BIN)
 	$(PYTHON) $(MODEL_DIR)/tests/test_model.py --model $(MODEL_BIN) --work $(BUILD)/model/selftest
 
 UNIT_TESTS += test-model
+
+# make test builds the model before any test starts, because test-model and
+# every top-level case read it
+TEST_FIRST += $(MODEL_BIN)
 
 # ---- test cases through the model ----
 # build/model/cases/<case>/ receives mem.txt, desc.txt, errors.txt, dump.txt,

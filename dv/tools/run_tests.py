@@ -45,6 +45,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--known", default="")
+    parser.add_argument("--first", default="",
+                        help="targets built once, before any test starts")
     parser.add_argument("--prereq", default="",
                         help="targets built once, before any target that starts with --after")
     parser.add_argument("--prereq-jobs", type=int, default=3)
@@ -66,6 +68,19 @@ def main():
 
     log_dir = os.path.join(os.environ.get("BUILD", "build"), "results")
     os.makedirs(log_dir, exist_ok=True)
+
+    # Outputs that several tests read are built by this make alone
+    if args.first.split():
+        code, seconds = run_make(args.first.split(), os.path.join(log_dir, "first.log"),
+                                 [f"-j{args.jobs}"])
+        state = "built" if code == 0 else "FAILED"
+        print(f"{state:10s} {'first binaries':32s} {seconds:7.1f} s  "
+              f"{os.path.join(log_dir, 'first.log')}", flush=True)
+        if code != 0:
+            with open(os.path.join(log_dir, "first.log")) as log:
+                print("".join(log.readlines()[-25:]))
+            print(f"0 passed, {len(args.targets)} failed")
+            return 1
 
     # Shared binaries build beside the tests that do not need them
     prereq_done = threading.Event()
