@@ -12,11 +12,14 @@ import time
 
 
 def run_make(targets, log_path, extra=()):
+    """Exit code, wall seconds and CPU seconds of one make and everything it ran."""
     start = time.time()
     with open(log_path, "w") as log:
-        proc = subprocess.run(["make", "--no-print-directory", *extra, *targets],
-                              stdout=log, stderr=subprocess.STDOUT)
-    return proc.returncode, time.time() - start
+        proc = subprocess.Popen(["make", "--no-print-directory", *extra, *targets],
+                                stdout=log, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def read_known(path):
@@ -71,10 +74,10 @@ def main():
 
     # Outputs that several tests read are built by this make alone
     if args.first.split():
-        code, seconds = run_make(args.first.split(), os.path.join(log_dir, "first.log"),
-                                 [f"-j{args.jobs}"])
+        code, seconds, cpu = run_make(args.first.split(), os.path.join(log_dir, "first.log"),
+                                      [f"-j{args.jobs}"])
         state = "built" if code == 0 else "FAILED"
-        print(f"{state:10s} {'first binaries':32s} {seconds:7.1f} s  "
+        print(f"{state:10s} {'first binaries':32s} {seconds:7.1f} s {cpu:7.1f} s CPU  "
               f"{os.path.join(log_dir, 'first.log')}", flush=True)
         if code != 0:
             with open(os.path.join(log_dir, "first.log")) as log:
@@ -89,11 +92,11 @@ def main():
 
     def build_prereqs():
         if prereqs:
-            code, seconds = run_make(prereqs, os.path.join(log_dir, "prereq.log"),
-                                     [f"-j{args.prereq_jobs}"])
+            code, seconds, cpu = run_make(prereqs, os.path.join(log_dir, "prereq.log"),
+                                          [f"-j{args.prereq_jobs}"])
             prereq_state["code"] = code
             state = "built" if code == 0 else "FAILED"
-            print(f"{state:10s} {'shared binaries':32s} {seconds:7.1f} s  "
+            print(f"{state:10s} {'shared binaries':32s} {seconds:7.1f} s {cpu:7.1f} s CPU  "
                   f"{os.path.join(log_dir, 'prereq.log')}", flush=True)
         prereq_done.set()
 
@@ -107,9 +110,9 @@ def main():
             if prereq_state["code"] != 0:
                 with open(log_path, "w") as log:
                     log.write("shared binaries failed to build, see prereq.log\n")
-                return target, 1, 0.0, log_path
-        code, seconds = run_make([target], log_path)
-        return target, code, seconds, log_path
+                return target, 1, 0.0, 0.0, log_path
+        code, seconds, cpu = run_make([target], log_path)
+        return target, code, seconds, cpu, log_path
 
     # Targets that wait for the shared binaries go last, so the others fill the wait.
     # Within each group the longest start first, so none of them ends the run alone.
@@ -147,7 +150,7 @@ def main():
         futures = [pool.submit(run_chain, t) for t in ordered]
         finished = (result for future in concurrent.futures.as_completed(futures)
                     for result in future.result())
-        for target, code, seconds, log_path in finished:
+        for target, code, seconds, cpu, log_path in finished:
             results.append((target, code))
             summary.write(f"{target}\t{code}\t{seconds:.1f}\n")
             summary.flush()
@@ -159,7 +162,8 @@ def main():
                 state = "PASS" if target not in known else "PASS (listed as known failure)"
             else:
                 state = "KNOWN FAIL" if target in known else "FAIL"
-            print(f"{state:10s} {target:32s} {seconds:7.1f} s  {log_path}", flush=True)
+            print(f"{state:10s} {target:32s} {seconds:7.1f} s {cpu:7.1f} s CPU  {log_path}",
+                  flush=True)
     builder.join()
     summary.close()
     if not os.path.exists(done_path):
