@@ -54,18 +54,7 @@ K8    One sub-core that holds its load-return  The load-store unit has one retur
                                                credit gate, and the load table then needs an entry for it, so the
                                                return buffer was taken out again. Its read round robin over the sub-
                                                cores could also add up to 67 cycles to a drain in the worst case.
-K9    CI misses its time aims.                 A clean-clone bash .ci/run pinned to six cores (taskset -c 0-5) took
-                                               2,066 s in all on the merged tree: lint 155 s, elab 727 s and formal
-                                               1,143 s in one lane, make test 2,061 s beside them, the mutants done
-                                               at 1,580 s and make coverage 5 s after the tests. The aims are ten
-                                               minutes for lint, elab and test and half an hour for the whole run. On
-                                               two cores (taskset -c 0,1) the steps without the top-level part took
-                                               3,418 s, and a whole run of a tree with the load-return buffer
-                                               finished lint at 273 s, elab at 1,992 s and formal at 3,271 s, with 76
-                                               of 97 tests done after about 64 minutes. The machine was shared during
-                                               both runs, so the times are upper bounds. Most of the time is the C++
-                                               compile of the three top-level testbenches and the unit testbenches
-                                               (doc/verification_plan.rst).
+@K9ROW@
 K14   Two L1 review findings are not built.    SR11 (served targets and hits share one load return) and SR12 (a fifth
                                                target to a missing line waits in m2 and holds the pipeline) of
                                                doc/design_review.rst. SR11 needs a second L1 response port and a load

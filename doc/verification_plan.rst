@@ -76,9 +76,11 @@ run outside CI.
 ----------
 
 ``.ci/run`` starts make test and, beside it, lint, elab and the proofs one
-after the other. make test builds the top-level testbench once per configuration (full
-compute, full inference and pnr compute) and the model beside the unit
-tests, and the top-level cases start when these binaries exist. Among the
+after the other. make test first builds the reference model, alone, because
+test-model and every top-level case run it. It then builds the top-level
+testbench once per configuration (full compute, full inference and pnr
+compute) in one make beside the unit tests, and the top-level cases start
+when these binaries exist. Among the
 unit tests, and again among the top-level cases, the targets start in order
 of their expected time in ``dv/tools/durations.txt``, longest first. A
 target that the list does not hold starts ahead of the listed ones. The
@@ -104,8 +106,22 @@ runner does not pass ``COVERAGE=1``. They therefore find no object of a
 coverage build in the cache, apart from the Verilator runtime files whose
 preprocessed text is the same in both.
 
-Verilator's C++ goes through ccache, with paths hashed relative to the
-clone (``CCACHE_BASEDIR`` and ``CCACHE_NOHASHDIR``). A one-line change to
+Every output that more than one target reads has exactly one writer at a
+time. The model and the top-level testbenches are built as above, and make
+long builds them in one make before its cases start. test-launch and
+test-launch-barrier-kill share a build folder, so they run one after the
+other (``TEST_CHAINS``). Every other target builds into a folder of its own
+and writes its own coverage file, and the model links to a temporary name
+that is renamed when it is complete. The mutants read the unit test results
+only after the last unit test has ended, and make coverage reads the
+coverage files only after make test has ended.
+
+Verilator's C++ and the model's objects go through ccache. The cache is kept
+outside the clone at a fixed folder, so one run's objects serve the next,
+and ``CI_CCACHE_DIR`` points a cold run at an empty folder. Paths are hashed
+relative to the clone (``CCACHE_BASEDIR`` and ``CCACHE_NOHASHDIR``), so hits
+cross clones and reach the mutant copies. Because ccache keys each object on
+its preprocessed source and flags, it cannot return a stale one. A one-line change to
 a module changes nearly every generated file of a testbench that contains
 it, so a mutant copy finds in the cache only the Verilator runtime objects
 and the testbenches of its unit test that do not contain the mutated module
