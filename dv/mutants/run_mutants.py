@@ -199,7 +199,9 @@ def run_mutant(row, args, base_seconds, base_ok):
     if not apply_row(copy, row):
         shutil.rmtree(copy)
         return ident, "not applied", 0.0, ""
-    timeout = args.timeout or max(600.0, 4.0 * base_seconds.get(test, 450.0))
+    # A warm compiler cache leaves the baseline almost no compile time, while
+    # the mutant still compiles its module and may run to the cycle watchdog
+    timeout = args.timeout or max(1800.0, 4.0 * base_seconds.get(test, 450.0))
     code, seconds = run_test(copy, test, log_path, timeout)
     if code is None:
         status = "timeout"
