@@ -258,54 +258,108 @@ Elab is unchanged. Checking each module alone would miss loops across
 modules, and removing unused cells before the check can remove a loop that
 drives nothing.
 
-The CI runs are given in the following table, in seconds from the start of
-the run. They are clean clones with an empty home folder, and each shared
-the machine with other builds at load averages of 13 to 34 on eight cores,
-so every figure is an upper bound. The six-core run was ``bash .ci/run``
-under ``taskset -c 2-7`` at the landed revision of the previous round, and
-the first two-core run was ``bash .ci/run`` under ``taskset -c 0,1`` at
-revision 3e618ee (nproc reports 2), before the changes above. The last
-column ran the steps of ``bash .ci/run`` under ``taskset -c 0,1`` with the
-changes, without the top-level testbenches and cases.
+The compiler cache outside the clone is the largest change of this round.
+Before it, every CI run compiled every testbench afresh. Lint, elab, the
+proofs and the test runs are not cached, so they set the time of a warm
+run.
 
-============== ==================== ==================== ====================
-Step           6 cores, previous    2 cores, 3e618ee     2 cores, changes,
-                                                         no top level
-============== ==================== ==================== ====================
-lint           316 s                444 s                358 s
-elab           771 s                1,475 s              1,938 s (after lint)
-formal         755 s                1,469 s              2,325 s (after elab)
-test           2,382 s, 83 passed   3,716 s, two         1,956 s, unit tests
-               and 7 known          failures of that     only, 13 passed and
-               failures             revision             test-l1-rate (K5)
-mutants        28 killed and M06    6 of 30 done at      29 killed and M06
-               waived at 2,500 s,   3,960 s              waived at 3,418 s,
-               one still running                         1,461 s of mutants
-============== ==================== ==================== ====================
+2.4 CI runs
+-----------
 
-In the last column the 30 mutants took 1,461 s, two at a time. The
-slowest kills were M26 (test-lsu, 666 s) and M27 (test-l1, 635 s at -O1).
-The survivor M06 ran the whole of test-icache in 159 s.
+A warm run finds the compiler cache filled by an earlier run of the same
+RTL. A cold run starts with an empty cache (``CI_CCACHE_DIR`` set to an
+empty folder). Every run below is a clean clone with an empty home folder,
+started as ``env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c <cores>
+bash .ci/run``. Cores 2 to 7 were shared with seven other verification
+jobs, two synthesis runs and layout runs, at load averages of 30 to 47, so
+even the runs on cores 0 and 1 shared the memory bandwidth. The CPU time of
+each step is the one that ``.ci/run`` prints, and it is the better measure
+of the work on a loaded machine.
 
-The top-level testbenches were not built or run in that run. The
-full-compute testbench at the new levels, built alone with one job under
-``taskset -c 2,3`` (``make build/tb/full-compute/Voc_tb_top TB_JOBS=1``),
-took 685 s and 683 s of CPU time, 80 s of it in Verilator, with a peak of
-2.1 GB. From the file figures above the same build at the old levels needs
-about 870 s of CPU time. The three builds and the top-level cases add
-about 2,900 s of CPU time, which would bring the two-core run to about 81
-minutes. That total is an estimate and has not been measured. On two cores
-neither aim is met, ten minutes for lint, elab and test or half an hour
-for the whole run, and elab alone takes over five minutes per build.
+The runs of this revision are given in the following table, in seconds from
+the start of the run to the end of each step, with the CPU time of the step.
 
-A clean-clone ``bash .ci/run`` of the merged tree with coverage, pinned to
-six cores (``taskset -c 0-5``), took 2,066 s in all. Lint ended at 155 s,
-elab at 727 s and the proofs at 1,143 s in their lane, the mutants at
-1,580 s, make test at 2,061 s and make coverage 5 s later. A run on two
-cores (``taskset -c 6,7``) of a tree that still held the load-return buffer
-ended lint at 273 s, elab at 1,992 s and the proofs at 3,271 s, and had 76
-of the 97 tests done after about 64 minutes. Both shared the machine with
-other jobs.
+=========== ========================== ==========================
+Step        2 cores (0 and 1), warm    6 cores (2 to 7), cold
+=========== ========================== ==========================
+lint        235 (130 CPU)              876 (116 CPU)
+elab        1,945 (312 CPU)            4,013 (405 CPU)
+formal      2,276 (244 CPU)            not reached
+test        2,649 (2,573 CPU)          not reached
+mutants     1,718 (1,083 CPU)          not reached
+coverage    2,655 (4 CPU)              not reached
+whole run   2,655                      stopped after about 90 min
+=========== ========================== ==========================
+
+The warm two-core run ended every step in 2,655 s (44 minutes), inside the
+90-minute target. make test passed 96 tests with test-l1-rate a known
+failure, the three proofs passed, and coverage reached 99.6% of lines and
+98.9% of branches with all 81 cover properties hit. The mutant step failed.
+It killed 28 mutants and M06 survived with its waiver, but M27 was stopped
+by the runner's wall-clock limit at 600 s and so was not counted. The limit
+was four times the unmutated test's time with a floor of 600 s, and with a
+warm cache the unmutated test-l1 took only 130 s, while M27 runs its test
+to the drain time-out. The floor is now 30 minutes. @M27@ The whole run was
+not repeated after this change.
+
+The compiler cache served 1,070 of the run's 1,230 compiles. The misses were
+the generated code of the two full-size top-level testbenches and the
+test-issue testbenches of the mutant copies, although earlier builds of the
+same revision had filled the cache. Those earlier builds ran at the same
+time as each other, and the cause of the misses was not established. The
+top-level testbenches were built in 1,896 s of wall time and 1,101 s of CPU
+time, and the mixed-tenant case top-tenant_mix_3 then ran for 455 s at the
+end of make test. The expected times in ``dv/tools/durations.txt`` now
+start the longest cases first.
+
+The six-core run started with an empty cache and filled it. At the
+machine's load it had passed 14 unit tests and was still compiling the
+full-size top-level testbenches after about 90 minutes, so it was stopped
+to free cores 2 to 7. It gives no figure for a whole run, and the half-hour
+aim has no measurement on an unshared machine. No cold two-core run was
+made in this round, because it needs about two hours of the two reserved
+cores. Its largest parts were measured on cores 0 and 1 with an empty share
+of the cache instead. The top-level testbenches took 757 s of CPU time
+(full compute) and 661 s (full inference) with ``make COVERAGE=1 TB_JOBS=2
+build/tb/<config>/Voc_tb_top``, and the pnr-compute build, partly served by
+the six-core run, 263 s. ``make mutants MUTANT_FLAGS=--no-baseline
+MUTANT_JOBS=2`` killed 29 mutants and left M06 (waived) in 2,108 s of wall
+time. The longest were M27 (769 s), M01 (575 s) and M02 (528 s), whose
+tests run to their time-out or cycle limit.
+
+In the previous round, a clean-clone ``bash .ci/run`` of the merged tree
+with coverage, pinned to six cores (``taskset -c 0-5``), took 2,066 s in
+all. Lint ended at 155 s, elab at 727 s and the proofs at 1,143 s in their
+lane, the mutants at 1,580 s, make test at 2,061 s and make coverage 5 s
+later. A run on two cores (``taskset -c 6,7``) of a tree that still held the
+load-return buffer ended lint at 273 s, elab at 1,992 s and the proofs at
+3,271 s, and had 76 of the 97 tests done after about 64 minutes. Both shared
+the machine with other jobs.
+
+2.5 Shared outputs
+------------------
+
+The checks that no two makes write one output are given in the following
+table. Each started make test from an empty build folder with a warm cache.
+
+=============================== ========= ================================
+Run                             Cores     Result
+=============================== ========= ================================
+make test step of the warm run  0 and 1   96 passed, 0 failed, 2,649 s
+reduced make test, five times   2 to 7    5 passed, 0 failed, each run
+                                          (214, 160, 140, 115 and 114 s)
+full make test, JOBS=6          2 to 7    stopped after 17 minutes with no
+                                          test ended, free memory under
+                                          1 GB
+=============================== ========= ================================
+
+The reduced runs were ``make test JOBS=6 UNIT_TESTS="test-model test-sfu
+test-alu" TOP_TESTS="top-desc_reject_pnr top-rand_pnr_1"
+TEST_PREREQS="build/tb/pnr-compute/Voc_tb_top build/model/oc_model"``. They
+hold the pattern that failed before, test-model and the top-level cases
+starting while the model is built, but not every target of make test. The
+five full make test runs at six jobs were not made, because the machine had
+no memory to spare for them beside the two-core run.
 
 3 Fault causes at the top level
 ===============================
