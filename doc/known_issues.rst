@@ -57,13 +57,14 @@ K8    One sub-core that holds its load-return  The load-store unit has one retur
 K9    CI is not shown to meet its time aims in A warm clean-clone bash .ci/run on two cores (taskset -c 0,1) ended
       every case.                              every step in 2,655 s, inside the 90-minute target, but its mutant
                                                step failed because M27 reached the runner's 600 s wall-clock limit.
-                                               The limit now has a floor of 30 minutes and the whole run has not been
-                                               repeated since. No cold two-core run has been made since the compiler
-                                               cache moved outside the clone, so the 120-minute limit with an empty
-                                               cache is not shown to hold. A six-core run with an empty cache on the
-                                               shared machine was stopped after about 90 minutes, so the half-hour
-                                               aim has no figure. Lint, elab and test take 44 minutes on two cores
-                                               against the ten-minute aim (Verification Plan, section 2.4).
+                                               The limit now has a floor of 30 minutes, under which M27 alone was
+                                               killed in 634 s, and the whole run has not been repeated since. No
+                                               cold two-core run has been made since the compiler cache moved outside
+                                               the clone, so the 120-minute limit with an empty cache is not shown to
+                                               hold. A six-core run with an empty cache on the shared machine was
+                                               stopped after about 90 minutes, so the half-hour aim has no figure.
+                                               Lint, elab and test take 44 minutes on two cores against the
+                                               ten-minute aim (Verification Plan, section 2.4).
 K14   Two L1 review findings are not built.    SR11 (served targets and hits share one load return) and SR12 (a fifth
                                                target to a missing line waits in m2 and holds the pipeline) of
                                                doc/design_review.rst. SR11 needs a second L1 response port and a load

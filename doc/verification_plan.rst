@@ -298,9 +298,12 @@ failure, the three proofs passed, and coverage reached 99.6% of lines and
 It killed 28 mutants and M06 survived with its waiver, but M27 was stopped
 by the runner's wall-clock limit at 600 s and so was not counted. The limit
 was four times the unmutated test's time with a floor of 600 s, and with a
-warm cache the unmutated test-l1 took only 130 s, while M27 runs its test
-to the drain time-out. The floor is now 30 minutes. @M27@ The whole run was
-not repeated after this change.
+warm cache the unmutated test-l1 took only 130 s, while M27 runs its test to
+the drain time-out. The floor is now 30 minutes. With it, ``make mutants
+MUTANT_IDS=M27`` on cores 0 and 1, with the warm run's make test results as
+its baseline, killed M27 in 634 s (634 s of CPU time). In the warm run the
+mutant step had ended 931 s before make test. The whole run was not repeated
+after this change.
 
 The compiler cache served 1,070 of the run's 1,230 compiles. The misses were
 the generated code of the two full-size top-level testbenches and the
