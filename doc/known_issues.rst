@@ -53,18 +53,17 @@ K8    In the pnr configuration the load-       Each sub-core has its own return 
                                                credits, and the same count gives 71 cycles. The count needs a backlog
                                                of completed loads that only a held return port builds, and no test
                                                has shown it. Found by reasoning.
-K9    CI misses its time aims.                 A clean-clone bash .ci/run pinned to six cores (taskset -c 0-5) took
-                                               2,066 s in all on the merged tree: lint 155 s, elab 727 s and formal
-                                               1,143 s in one lane, make test 2,061 s beside them, the mutants done
-                                               at 1,580 s and make coverage 5 s after the tests. The aims are ten
-                                               minutes for lint, elab and test and half an hour for the whole run. On
-                                               two cores (taskset -c 0,1) the steps without the top-level part took
-                                               3,418 s, and a whole run of a tree with the load-return buffer
-                                               finished lint at 273 s, elab at 1,992 s and formal at 3,271 s, with 76
-                                               of 97 tests done after about 64 minutes. The machine was shared during
-                                               both runs, so the times are upper bounds. Most of the time is the C++
-                                               compile of the three top-level testbenches and the unit testbenches
-                                               (doc/verification_plan.rst).
+K9    CI is not shown to meet its time aims in A warm clean-clone bash .ci/run on two cores (taskset -c 0,1) ended
+      every case.                              every step in 2,655 s, inside the 90-minute target, but its mutant
+                                               step failed because M27 reached the runner's 600 s wall-clock limit.
+                                               The limit now has a floor of 30 minutes, under which M27 alone was
+                                               killed in 634 s, and the whole run has not been repeated since. No
+                                               cold two-core run has been made since the compiler cache moved outside
+                                               the clone, so the 120-minute limit with an empty cache is not shown to
+                                               hold. A six-core run with an empty cache on the shared machine was
+                                               stopped after about 90 minutes, so the half-hour aim has no figure.
+                                               Lint, elab and test take 44 minutes on two cores against the
+                                               ten-minute aim (Verification Plan, section 2.4).
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs
