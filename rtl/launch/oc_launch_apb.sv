@@ -124,7 +124,6 @@ module oc_launch_apb
       OC_REG_BAR_WATCHDOG: rdata = watchdog_q;
       OC_REG_ATOM_RETRY:   rdata[7:0] = atom_retry_q;
       OC_REG_KILL_TAG:     rdata = '0;
-      OC_REG_VERSION:      rdata = OC_VERSION_VALUE;
       OC_REG_ERR_COUNT:    rdata[RECORD_CNT_W-1:0] = dn_ap_rec_count_l;
       OC_REG_ERR_TAG:      rdata = dn_ap_rec_valid_l ? dn_ap_rec_head_l.tag : '0;
       OC_REG_ERR_INFO: begin

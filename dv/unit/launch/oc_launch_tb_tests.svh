@@ -99,7 +99,6 @@ task automatic test_registers();
   logic [31:0] config_want;
   config_want = {14'd0, 1'b0, 8'(ARRAY_KB), 5'(WARP_SLOTS), 4'(NUM_SUBCORES)};
   apb_expect(OC_REG_ID, OC_ID_VALUE, "ID");
-  apb_expect(12'h028, 32'h0001_0000, "VERSION");
   apb_expect(OC_REG_CONFIG, config_want, "CONFIG");
   apb_expect(OC_REG_CTRL, 32'd0, "CTRL");
   apb_expect(OC_REG_STATUS, 32'd0, "STATUS");
@@ -125,7 +124,7 @@ task automatic test_registers();
   for (int i = 0; i < 7; i++) begin
     logic [11:0] addr;
     logic [11:0] unmapped[7];
-    unmapped = '{12'h02C, 12'h03C, 12'h058, 12'h07C, 12'h0B0, 12'hFFC, 12'h002};
+    unmapped = '{12'h028, 12'h03C, 12'h058, 12'h07C, 12'h0B0, 12'hFFC, 12'h002};
     addr = unmapped[i];
     apb(1'b0, addr, '0, rdata, slverr);
     if (!slverr || rdata != 0) fail($sformatf("unmapped read %h", addr));
