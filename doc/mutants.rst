@@ -261,6 +261,12 @@ in the table::
 
    python3 dv/mutants/draw.py --seed "ocotea-sm mutants 2" --control 1 --datapath 1
 
+The load-return buffer per sub-core removed the line of M26
+(``rtl/lsu/oc_lsu_return.sv``), so that row left the table at revision
+9150330, and one control row (M33) was drawn in its place with::
+
+   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 3" --control 1 --datapath 0
+
 They are M31 (``rtl/launch/oc_launch_done.sv:67``, control, and_to_or,
 test-launch) and M32 (``rtl/fetch/oc_fetch.sv:286``, datapath, land_to_lor,
 test-icache).
