@@ -23,22 +23,7 @@ FILES   ?= rtl/oc_sm_$(VARIANT).f syn/oc_macros_bb.f
 SOURCES := $(foreach f,$(FILES),$(call expand_f,$(REPO)/$(f)))
 DEFINES := $(if $(filter inference,$(VARIANT)),-D OC_BUILD_INFERENCE)
 
-# ---- reduced layout configuration ----
-PNR_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
-
-FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/config.mk \
-  WORK_HOME=$(SYN_BUILD)/$(1) \
-  FLOW_VARIANT=$(1) \
-  NUM_CORES=$(NUM_CORES) \
-  SYN_DIR=$(CURDIR) \
-  SYN_SOURCES="$(SOURCES)" \
-  SYN_DEFINES="$(DEFINES)" \
-  SYN_PARAMS="$(2)" \
-  SYN_TOP=$(3)
-
 SYNTH_RUN := $(TOP)-$(VARIANT)$(if $(RUN),-$(RUN))
-PNR_RUN   := pnr-$(VARIANT)
 
 .PHONY: synth pnr pnr-unit pnr-report clean
 
@@ -49,18 +34,22 @@ synth:
 	$(call FLOW,$(SYNTH_RUN),$(PARAMS),$(TOP)) run RUN_SCRIPT=$(CURDIR)/report_synth.tcl \
 	  RUN_LOG_NAME_STEM=synth_timing SYN_REPORT_PATHS=$(PATHS)
 
-# ---- reduced configuration through layout ----
+# ---- layout, unit by unit ----
 pnr:
-	@mkdir -p $(SYN_BUILD)/$(PNR_RUN)
-	$(call FLOW,$(PNR_RUN),$(PNR_PARAMS),oc_sm) finish
+	$(MAKE) -j2 $(addprefix pnr-unit-,$(PNR_UNITS))
+	python3 $(CURDIR)/report_pnr.py $(addprefix $(SYN_BUILD)/pnr-,$(PNR_UNITS))
+
+pnr-unit-%:
+	$(MAKE) pnr-unit UNIT=$*
+
+pnr-unit:
+	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
+	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
+	/usr/bin/time -v -o $(SYN_BUILD)/$(UNIT_RUN)/time.log \
+	  $(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
 
 pnr-report:
-	$(call FLOW,$(PNR_RUN),$(PNR_PARAMS),oc_sm) elapsed
-
-# ---- one unit through layout, for blocks too large to place whole ----
-pnr-unit:
-	@mkdir -p $(SYN_BUILD)/pnr-$(SYNTH_RUN)
-	$(call FLOW,pnr-$(SYNTH_RUN),$(PARAMS),$(TOP)) finish
+	python3 $(CURDIR)/report_pnr.py $(SYN_BUILD)/$(UNIT_RUN)
 
 clean:
 	rm -rf $(SYN_BUILD)

@@ -19,8 +19,21 @@ set out_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
+# ---- neighbouring unit clock ----
+# An input is driven by a flop of the neighbouring unit, on the same clock
+# tree, so its earliest change follows that tree's insertion delay. The
+# minimum input delay is taken against a virtual clock whose source latency
+# is the smallest insertion delay measured at the fast corner, since the
+# flow drops a virtual clock latency that is set without -source. The
+# maximum input delay stays against the ideal clock, so setup budgets are
+# unchanged.
+set insertion_delay 119
+
+create_clock -name clk_neighbour -period $clk_period
+set_clock_latency -source $insertion_delay [get_clocks clk_neighbour]
+
 set_input_delay  -max $in_delay_max  -clock clk $data_inputs
-set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk_neighbour -add_delay $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
