@@ -23,6 +23,34 @@ FILES   ?= rtl/oc_sm_$(VARIANT).f syn/oc_macros_bb.f
 SOURCES := $(foreach f,$(FILES),$(call expand_f,$(REPO)/$(f)))
 DEFINES := $(if $(filter inference,$(VARIANT)),-D OC_BUILD_INFERENCE)
 
+# ---- layout units ----
+# The layout configuration is oc_sm with one sub-core, 8 warp slots and a
+# 64 KB array. Each unit is laid out alone with the parameters it has inside
+# that configuration. A unit past about 40,000 cells is laid out as one of
+# its lanes or parts.
+PNR_UNITS := fetch icache writeback
+
+UNIT_TOP_fetch        := oc_fetch
+UNIT_PARAMS_fetch     := WARP_SLOTS 8
+UNIT_TOP_icache       := oc_icache
+UNIT_PARAMS_icache    := NUM_PORTS 1
+UNIT_TOP_writeback    := oc_writeback
+UNIT_PARAMS_writeback := WARP_SLOTS 8
+
+UNIT    ?= fetch
+UNIT_RUN = pnr-$(UNIT)$(if $(filter inference,$(VARIANT)),-inference)
+
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/config.mk \
+  WORK_HOME=$(SYN_BUILD)/$(1) \
+  FLOW_VARIANT=$(1) \
+  NUM_CORES=$(NUM_CORES) \
+  SYN_DIR=$(CURDIR) \
+  SYN_SOURCES="$(SOURCES)" \
+  SYN_DEFINES="$(DEFINES)" \
+  SYN_PARAMS="$(2)" \
+  SYN_TOP=$(3)
+
 SYNTH_RUN := $(TOP)-$(VARIANT)$(if $(RUN),-$(RUN))
 
 .PHONY: synth pnr pnr-unit pnr-report clean

@@ -23,11 +23,12 @@ set data_inputs [all_inputs -no_clocks]
 # An input is driven by a flop of the neighbouring unit, on the same clock
 # tree, so its earliest change follows that tree's insertion delay. The
 # minimum input delay is taken against a virtual clock whose source latency
-# is the smallest insertion delay measured at the fast corner, since the
-# flow drops a virtual clock latency that is set without -source. The
+# is the smallest insertion delay measured at the fast corner, rounded down.
+# The latency is set with -source because the flow drops a virtual clock
+# latency that is set without it. The
 # maximum input delay stays against the ideal clock, so setup budgets are
 # unchanged.
-set insertion_delay 119
+set insertion_delay 60
 
 create_clock -name clk_neighbour -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_neighbour]
