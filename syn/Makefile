@@ -15,6 +15,103 @@ NUM_CORES ?= 4
 PATHS     ?= 20
 PARAMS    ?=
 
+# ---- layout units ----
+# The layout configuration is oc_sm with one sub-core, 8 warp slots and a
+# 64 KB array. Each unit is laid out alone with the parameters it has inside
+# that configuration. A unit past about 40,000 cells is laid out as one of
+# its lanes or as its parts, and the list runs small units first.
+PNR_UNITS := fetch icache writeback alu_lane sfu_lane fp64_lane dp4a_lane \
+  launch_intake launch_alloc launch_warps launch_smem launch_barrier \
+  launch_contain launch_done launch_apb issue \
+  collector_unit collector_unit_wide rf_bank bank_arb dispatch \
+  lsu_arb lsu_cfg lsu_agu lsu_drop lsu_coalesce lsu_ldtable lsu_l1req \
+  lsu_atom lsu_return lsu_wrtrack lsu_event \
+  l1_tags l1_mshr l1_wr l1_serve l1_excl smem_array
+
+LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
+L1_PARAMS     := SET_W 7 TARGETS 4
+
+# fetch and L1 instruction cache
+UNIT_TOP_fetch               := oc_fetch
+UNIT_PARAMS_fetch            := WARP_SLOTS 8
+UNIT_TOP_icache              := oc_icache
+UNIT_PARAMS_icache           := NUM_PORTS 1
+
+# execution lanes, one of each
+UNIT_TOP_alu_lane            := oc_alu_lane
+UNIT_TOP_sfu_lane            := oc_sfu_lane
+UNIT_TOP_fp64_lane           := oc_fma
+UNIT_PARAMS_fp64_lane        := EXP_W 11 MAN_W 52 MUL_SLICES 8 NORM_STAGE 1
+UNIT_TOP_dp4a_lane           := oc_dp4a_lane
+UNIT_VARIANT_dp4a_lane       := inference
+
+# launch unit parts
+UNIT_TOP_launch_intake       := oc_launch_intake
+UNIT_PARAMS_launch_intake    := $(LAUNCH_PARAMS)
+UNIT_TOP_launch_alloc        := oc_launch_alloc
+UNIT_PARAMS_launch_alloc     := $(LAUNCH_PARAMS)
+UNIT_TOP_launch_warps        := oc_launch_warps
+UNIT_PARAMS_launch_warps     := SC_ID 0 NUM_SUBCORES 1 WARP_SLOTS 8
+UNIT_TOP_launch_smem         := oc_launch_smem
+UNIT_PARAMS_launch_smem      := ARRAY_KB 64
+UNIT_TOP_launch_barrier      := oc_launch_barrier
+UNIT_PARAMS_launch_barrier   := NUM_SUBCORES 1 WARP_SLOTS 8
+UNIT_TOP_launch_contain      := oc_launch_contain
+UNIT_PARAMS_launch_contain   := NUM_SUBCORES 1 WARP_SLOTS 8 NUM_SOURCES 4
+UNIT_TOP_launch_done         := oc_launch_done
+UNIT_PARAMS_launch_done      := RECORD_DEPTH 16
+UNIT_TOP_launch_apb          := oc_launch_apb
+UNIT_PARAMS_launch_apb       := $(LAUNCH_PARAMS) RECORD_CNT_W 5
+
+# issue, operand collector and write-back
+UNIT_TOP_issue               := oc_issue
+UNIT_PARAMS_issue            := SC_ID 0 WARP_SLOTS 8
+UNIT_TOP_collector_unit      := oc_collector_unit
+UNIT_PARAMS_collector_unit   := SLOTS 3
+UNIT_TOP_collector_unit_wide := oc_collector_unit
+UNIT_PARAMS_collector_unit_wide := SLOTS 6
+UNIT_TOP_rf_bank             := oc_rf_bank
+UNIT_TOP_bank_arb            := oc_bank_arb
+UNIT_TOP_dispatch            := oc_dispatch
+UNIT_TOP_writeback           := oc_writeback
+UNIT_PARAMS_writeback        := WARP_SLOTS 8
+
+# load-store unit parts
+UNIT_TOP_lsu_arb             := oc_lsu_arb
+UNIT_PARAMS_lsu_arb          := NUM_SUBCORES 1
+UNIT_TOP_lsu_cfg             := oc_lsu_cfg
+UNIT_TOP_lsu_agu             := oc_lsu_agu
+UNIT_PARAMS_lsu_agu          := ARRAY_KB 64
+UNIT_TOP_lsu_drop            := oc_lsu_drop
+UNIT_PARAMS_lsu_drop         := SOURCES 4
+UNIT_TOP_lsu_coalesce        := oc_lsu_coalesce
+UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
+UNIT_TOP_lsu_l1req           := oc_lsu_l1req
+UNIT_TOP_lsu_atom            := oc_lsu_atom
+UNIT_TOP_lsu_return          := oc_lsu_return
+UNIT_PARAMS_lsu_return       := NUM_SUBCORES 1
+UNIT_TOP_lsu_wrtrack         := oc_lsu_wrtrack
+UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
+UNIT_TOP_lsu_event           := oc_lsu_event
+UNIT_PARAMS_lsu_event        := NUM_SUBCORES 1
+
+# L1 parts and the shared array
+UNIT_TOP_l1_tags             := oc_l1_tags
+UNIT_PARAMS_l1_tags          := SET_W 7 TAG_W 36
+UNIT_TOP_l1_mshr             := oc_l1_mshr
+UNIT_PARAMS_l1_mshr          := $(L1_PARAMS)
+UNIT_TOP_l1_wr               := oc_l1_wr
+UNIT_PARAMS_l1_wr            := SET_W 7
+UNIT_TOP_l1_serve            := oc_l1_serve
+UNIT_PARAMS_l1_serve         := $(L1_PARAMS)
+UNIT_TOP_l1_excl             := oc_l1_excl
+UNIT_TOP_smem_array          := oc_smem_array
+UNIT_PARAMS_smem_array       := ROWS 512
+
+UNIT     ?= fetch
+UNIT_RUN  = pnr-$(UNIT)
+VARIANT  := $(or $(UNIT_VARIANT_$(UNIT)),$(VARIANT))
+
 # ---- sources ----
 # Expand a -F file list: nested lists are read relative to their own folder
 expand_f = $(foreach w,$(shell cat $(1)),$(if $(filter -F,$(w)),,$(if $(filter %.f,$(w)),$(call expand_f,$(dir $(1))$(w)),$(abspath $(dir $(1))$(w)))))
@@ -22,23 +119,6 @@ expand_f = $(foreach w,$(shell cat $(1)),$(if $(filter -F,$(w)),,$(if $(filter %
 FILES   ?= rtl/oc_sm_$(VARIANT).f syn/oc_macros_bb.f
 SOURCES := $(foreach f,$(FILES),$(call expand_f,$(REPO)/$(f)))
 DEFINES := $(if $(filter inference,$(VARIANT)),-D OC_BUILD_INFERENCE)
-
-# ---- layout units ----
-# The layout configuration is oc_sm with one sub-core, 8 warp slots and a
-# 64 KB array. Each unit is laid out alone with the parameters it has inside
-# that configuration. A unit past about 40,000 cells is laid out as one of
-# its lanes or parts.
-PNR_UNITS := fetch icache writeback
-
-UNIT_TOP_fetch        := oc_fetch
-UNIT_PARAMS_fetch     := WARP_SLOTS 8
-UNIT_TOP_icache       := oc_icache
-UNIT_PARAMS_icache    := NUM_PORTS 1
-UNIT_TOP_writeback    := oc_writeback
-UNIT_PARAMS_writeback := WARP_SLOTS 8
-
-UNIT    ?= fetch
-UNIT_RUN = pnr-$(UNIT)$(if $(filter inference,$(VARIANT)),-inference)
 
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk \
@@ -53,7 +133,7 @@ FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
 
 SYNTH_RUN := $(TOP)-$(VARIANT)$(if $(RUN),-$(RUN))
 
-.PHONY: synth pnr pnr-unit pnr-report clean
+.PHONY: synth pnr pnr-unit pnr-timing pnr-report clean
 
 # ---- synthesis and slow-corner timing ----
 synth:
@@ -63,8 +143,9 @@ synth:
 	  RUN_LOG_NAME_STEM=synth_timing SYN_REPORT_PATHS=$(PATHS)
 
 # ---- layout, unit by unit ----
+# A failed unit leaves the others running, and the table reports it.
 pnr:
-	$(MAKE) -j2 $(addprefix pnr-unit-,$(PNR_UNITS))
+	-$(MAKE) -k -j2 $(addprefix pnr-unit-,$(PNR_UNITS))
 	python3 $(CURDIR)/report_pnr.py $(addprefix $(SYN_BUILD)/pnr-,$(PNR_UNITS))
 
 pnr-unit-%:
@@ -75,6 +156,11 @@ pnr-unit:
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
 	/usr/bin/time -v -o $(SYN_BUILD)/$(UNIT_RUN)/time.log \
 	  $(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
+	$(MAKE) pnr-timing UNIT=$(UNIT)
+
+pnr-timing:
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) run \
+	  RUN_SCRIPT=$(CURDIR)/report_pnr.tcl RUN_LOG_NAME_STEM=pnr_timing
 
 pnr-report:
 	python3 $(CURDIR)/report_pnr.py $(SYN_BUILD)/$(UNIT_RUN)

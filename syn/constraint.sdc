@@ -20,14 +20,13 @@ set out_delay_min 0
 set data_inputs [all_inputs -no_clocks]
 
 # ---- neighbouring unit clock ----
-# An input is driven by a flop of the neighbouring unit, on the same clock
-# tree, so its earliest change follows that tree's insertion delay. The
-# minimum input delay is taken against a virtual clock whose source latency
-# is the smallest insertion delay measured at the fast corner, rounded down.
-# The latency is set with -source because the flow drops a virtual clock
-# latency that is set without it. The
-# maximum input delay stays against the ideal clock, so setup budgets are
-# unchanged.
+# An input is driven by a flop of the neighbouring unit on the same clock
+# tree, so it cannot change before that tree's insertion delay. The minimum
+# input delay is taken against a virtual clock whose source latency is the
+# smallest insertion delay measured at the fast corner, rounded down. The
+# latency is set with -source because the flow drops a virtual clock latency
+# set without it. The maximum input delay stays against the ideal clock, so
+# the setup budgets are unchanged.
 set insertion_delay 60
 
 create_clock -name clk_neighbour -period $clk_period
