@@ -40,18 +40,36 @@ following table (times in picoseconds).
 Constraint                  Value
 =========================== ===================================================
 Clock ``clk``               2500 (400 MHz), uncertainty 50
-Input delay                 maximum 500, minimum 50, every input except ``clk``
-Output delay                maximum 500, minimum 0, every output
+Virtual clock               ``clk_neighbour``, 2500, source latency 60
+Input delay, maximum        500 against ``clk``, every input except ``clk``
+Input delay, minimum        50 against ``clk_neighbour``, every input except
+                            ``clk``
+Output delay                maximum 500, minimum 0, against ``clk``, every
+                            output
 Input drive                 BUFx2_ASAP7_75t_R
 Output load                 2 fF
 Exception                   false path from ``rst_n`` when the top is oc_sm
 =========================== ===================================================
 
+Every input of a unit is driven by a flop of a neighbouring unit, and that
+flop is clocked from the same clock tree. Its output cannot change before
+the tree's insertion delay, so the minimum input delay is taken against
+``clk_neighbour``, whose source latency models that insertion delay. The
+value is the smallest insertion delay measured at the fast corner after
+clock-tree synthesis of oc_fetch (section 6), rounded down. The latency is
+set with ``-source``, because the flow drops the latency of a virtual clock
+that is set without it. The maximum input delay stays against the ideal
+``clk``, so the setup budgets are the same as before placement. Without
+the virtual clock the minimum input delay of 50 ps lies below the insertion
+delay of the receiving unit, and hold repair on oc_fetch reached the flow's
+buffer limit with every input still failing at the fast corner.
+
 The raw ``rst_n`` port asserts asynchronously and is released through the
 reset synchronizer inside oc_sm, so it has no cycle relation to ``clk``. A
 unit synthesized alone receives the synchronized reset and keeps its input
 delay. Recovery and removal checks are left out of the synthesis report,
-because the reset nets are unbuffered before placement.
+because the reset nets are unbuffered before placement. The layout times
+them.
 
 3 Commands
 ==========
@@ -69,11 +87,14 @@ Command                                         Result
 ``make -C syn synth TOP=oc_fma``                one module with parameters
 ``PARAMS="EXP_W 11 MAN_W 52 MUL_SLICES 8``
 ``NORM_STAGE 1"``
-``make pnr``                                    reduced configuration through
-                                                layout: oc_sm with
-                                                NUM_SUBCORES=1, WARP_SLOTS=8,
-                                                ARRAY_KB=64
-``make -C syn pnr-unit TOP=oc_icache``          one unit through layout
+``make pnr``                                    every unit of the layout list
+                                                (section 6) through layout,
+                                                two at a time, then the result
+                                                table
+``make -C syn pnr-unit UNIT=fetch``             one unit of the list through
+                                                layout and the routed timing
+                                                report
+``make -C syn pnr-report UNIT=fetch``           result table of one unit
 =============================================== ===============================
 
 ``FILES`` narrows the source lists that slang reads (default: the build's
@@ -83,6 +104,17 @@ enough. The report lands in
 ``build/syn/<top>-<build>/reports/asap7/ocotea/<top>-<build>/synth_timing_wc.rpt``
 with the worst twenty endpoints, the worst path in full and the worst hold
 endpoints. ``NUM_CORES`` defaults to 4.
+
+A layout run writes under ``build/syn/pnr-<unit>/``. After the flow's
+``finish`` step, ``syn/report_pnr.tcl`` loads the routed design with its
+extracted parasitics and writes ``pnr_timing.rpt`` beside the flow's
+reports. It holds the worst setup and hold slack of each corner over every
+path group, the number of signal nets without routing and the clock
+insertion delay at each corner. ``/usr/bin/time`` records the runtime and
+peak memory of the flow in ``time.log``. ``syn/report_pnr.py`` prints one
+row per unit from these files, the synthesis statistics and the router's
+metrics. It exits with an error when a file, a figure or a line is missing,
+or when a unit has negative slack, a router violation or an unrouted net.
 
 4 Results
 =========

@@ -21,19 +21,20 @@ set data_inputs [all_inputs -no_clocks]
 
 # ---- neighbouring unit clock ----
 # An input is driven by a flop of the neighbouring unit on the same clock
-# tree, so it cannot change before that tree's insertion delay. The minimum
-# input delay is taken against a virtual clock whose source latency is the
-# smallest insertion delay measured at the fast corner, rounded down. The
-# latency is set with -source because the flow drops a virtual clock latency
-# set without it. The maximum input delay stays against the ideal clock, so
-# the setup budgets are unchanged.
-set insertion_delay 60
+# tree, so it cannot change before that tree's insertion delay. The input
+# delays are taken from the clock pin of one register of this unit, which
+# stands for the neighbour's flop, so after clock-tree synthesis they follow
+# the propagated insertion delay of each corner. The flow drops the latency
+# of a virtual clock unless it is set with -source, and one source latency
+# cannot match both corners. The maximum input delay moves by the same
+# latency, which tightens setup and keeps the budget of a fifth of a cycle
+# after the neighbour's clock edge. A unit without registers keeps the ideal
+# clock.
+set reference_pin [lindex [all_registers -clock_pins] 0]
+set reference     [expr {$reference_pin eq "" ? {} : [list -reference_pin $reference_pin]}]
 
-create_clock -name clk_neighbour -period $clk_period
-set_clock_latency -source $insertion_delay [get_clocks clk_neighbour]
-
-set_input_delay  -max $in_delay_max  -clock clk $data_inputs
-set_input_delay  -min $in_delay_min  -clock clk_neighbour -add_delay $data_inputs
+set_input_delay  -max $in_delay_max  -clock clk {*}$reference $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk {*}$reference $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
