@@ -40,29 +40,44 @@ following table (times in picoseconds).
 Constraint                  Value
 =========================== ===================================================
 Clock ``clk``               2500 (400 MHz), uncertainty 50
-Virtual clock               ``clk_neighbour``, 2500, source latency 60
-Input delay, maximum        500 against ``clk``, every input except ``clk``
-Input delay, minimum        50 against ``clk_neighbour``, every input except
-                            ``clk``
-Output delay                maximum 500, minimum 0, against ``clk``, every
-                            output
+Input delay                 maximum 500, minimum 50, every input except
+                            ``clk``, from the clock pin of the unit's first
+                            register (``-reference_pin``)
+Output delay                maximum 500, minimum 0, every output, from the
+                            ideal clock edge
 Input drive                 BUFx2_ASAP7_75t_R
 Output load                 2 fF
 Exception                   false path from ``rst_n`` when the top is oc_sm
 =========================== ===================================================
 
 Every input of a unit is driven by a flop of a neighbouring unit, and that
-flop is clocked from the same clock tree. Its output cannot change before
-the tree's insertion delay, so the minimum input delay is taken against
-``clk_neighbour``, whose source latency models that insertion delay. The
-value is the smallest insertion delay measured at the fast corner after
-clock-tree synthesis of oc_fetch (section 6), rounded down. The latency is
-set with ``-source``, because the flow drops the latency of a virtual clock
-that is set without it. The maximum input delay stays against the ideal
-``clk``, so the setup budgets are the same as before placement. Without
-the virtual clock the minimum input delay of 50 ps lies below the insertion
-delay of the receiving unit, and hold repair on oc_fetch reached the flow's
-buffer limit with every input still failing at the fast corner.
+flop is clocked from the same clock tree, so the input cannot change before
+the tree's insertion delay. The input delays are therefore given relative
+to the clock pin of one register of the unit (the first that
+``all_registers -clock_pins`` returns), which stands for the neighbour's
+flop. Before clock-tree synthesis that pin has the ideal clock and the
+delays are those of the ideal edge. After it, they follow the propagated
+insertion delay of each corner. The maximum input delay moves with the
+same latency, which tightens setup by the insertion delay and keeps the
+budget of a fifth of a cycle after the neighbour's clock edge. A unit
+without registers keeps the ideal edge.
+
+A virtual clock with a source latency was tried first and dropped. After
+clock-tree synthesis of oc_fetch the insertion delay was 116 to 140 ps at
+the fast corner and 189 to 222 ps at the slow corner (placement parasitics,
+``report_clock_latency``), so one latency cannot model both corners. A
+latency of 60 ps left 2,540 endpoints failing hold after clock-tree
+synthesis, and the hold repair stopped at the flow's buffer limit with
+-45.6 ps. The first layout of oc_icache with that constraint ended the
+same way at -261.6 ps after 3,739 buffers. With the original minimum
+input delay of 50 ps from the ideal edge, the hold repair of oc_fetch
+stopped at -75 ps after 3,974 buffers.
+
+The skew between the reference register and the other registers of the
+unit is not modelled. A neighbour's flop that is clocked earlier than the
+reference register launches earlier than the constraint assumes, by at
+most that skew (31 to 34 ps at the slow corner and 24 ps at the fast corner
+on oc_fetch).
 
 The raw ``rst_n`` port asserts asynchronously and is released through the
 reset synchronizer inside oc_sm, so it has no cycle relation to ``clk``. A
@@ -110,10 +125,10 @@ A layout run writes under ``build/syn/pnr-<unit>/``. After the flow's
 extracted parasitics and writes ``pnr_timing.rpt`` beside the flow's
 reports. It holds the worst setup and hold slack of each corner over every
 path group, the number of signal nets without routing and the clock
-insertion delay at each corner. ``/usr/bin/time`` records the runtime and
-peak memory of the flow in ``time.log``. ``syn/report_pnr.py`` prints one
-row per unit from these files, the synthesis statistics and the router's
-metrics. It exits with an error when a file, a figure or a line is missing,
+insertion delay at each corner. ``syn/report_pnr.py`` prints one row per
+unit from this report, the synthesis statistics, the router's metrics and
+the step logs of the flow. The runtime is the sum of the elapsed times of
+the steps and the peak memory is the largest of theirs. It exits with an error when a file, a figure or a line is missing,
 or when a unit has negative slack, a router violation or an unrouted net.
 
 4 Results

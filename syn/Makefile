@@ -154,8 +154,7 @@ pnr-unit-%:
 pnr-unit:
 	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
-	/usr/bin/time -v -o $(SYN_BUILD)/$(UNIT_RUN)/time.log \
-	  $(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
 	$(MAKE) pnr-timing UNIT=$(UNIT)
 
 pnr-timing:

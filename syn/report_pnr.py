@@ -69,22 +69,24 @@ def read_drc(run):
 
 
 # ---- runtime and peak memory ----
+# Every step log of the flow ends with its elapsed time and peak memory.
 def read_time(run):
-    path = os.path.join(run, "time.log")
-    if not os.path.exists(path):
-        raise ReportError(f"missing {path}")
-    text = open(path).read()
-    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
-    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-    status = re.search(r"Exit status: (\d+)", text)
-    if not wall or not memory or not status:
-        raise ReportError(f"unparsed {path}")
-    if status.group(1) != "0":
-        raise ReportError(f"flow exited with status {status.group(1)}")
+    logs = sorted(glob.glob(os.path.join(run, "logs/asap7/ocotea/*/[0-9]_*.log")))
+    logs = [path for path in logs if not path.endswith(".tmp.log")]
+    if not any(os.path.basename(path).startswith("6_report") for path in logs):
+        raise ReportError("no final report log")
     seconds = 0.0
-    for part in wall.group(1).split(":"):
-        seconds = seconds * 60 + float(part)
-    return seconds / 60, int(memory.group(1)) / 1024 / 1024
+    memory = 0
+    for path in logs:
+        found = re.search(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", open(path).read())
+        if not found:
+            raise ReportError(f"no elapsed time in {path}")
+        step = 0.0
+        for part in found.group(1).split(":"):
+            step = step * 60 + float(part)
+        seconds += step
+        memory = max(memory, int(found.group(2)))
+    return seconds / 60, memory / 1024 / 1024
 
 
 def main(runs):
