@@ -47,4 +47,7 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
 # ---- timing repair ----
-export HOLD_SLACK_MARGIN = 20
+# Hold repair stops 5 ps above zero. With 20 ps the repair of oc_fetch reached
+# the resizer's buffer limit after clock-tree synthesis with every endpoint
+# already above zero.
+export HOLD_SLACK_MARGIN = 5
