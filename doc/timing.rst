@@ -372,55 +372,83 @@ not changed by this round.
 6 Layout
 ========
 
-``make pnr`` was not started. The reduced configuration holds one sub-core,
-and one sub-core alone holds the three execution units (oc_alu, oc_sfu and
-oc_variant, 629,000 cells before buffering) and one operand collector
-(252,000 cells). The reduced configuration is therefore near 1,000,000
-cells, about 25 times the 40,000 cells that the flow places and routes in
-reasonable time and memory on one machine (about 30,000 cells route in an
-hour and 60,000 cells take 18 GB).
+6.1 Units
+---------
 
-Layout proceeds unit by unit from the same configuration and constraints
-with ``make -C syn pnr-unit TOP=<module>``. The blocks under 40,000 cells
-are oc_alu_lane, oc_sfu_lane, oc_fma with the FP64 parameters, oc_fetch,
-oc_icache and oc_writeback. The larger units are laid out through their
-own sub-modules (oc_launch_barrier, the oc_l1 banks and tags, the collector
-units) or with reduced parameters, and the sub-core is then assembled from
-their abstracts.
+The layout configuration is oc_sm with NUM_SUBCORES=1, WARP_SLOTS=8 and
+ARRAY_KB=64, which holds one sub-core with 8 warp slots, a 64 KB array of
+shared memory and L1, and the launch, fetch and L1 units. It
+synthesizes to about 1,000,000 cells, because one sub-core holds the three
+execution units (oc_alu, oc_sfu and oc_variant, 629,000 cells before
+buffering) and one operand collector (252,000 cells). That is about 25
+times the 40,000 cells that the flow places and routes in reasonable time
+and memory on one machine, so ``make pnr`` lays the configuration out unit
+by unit. Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc`` with
+the parameters it has inside the layout configuration. A unit past about
+40,000 cells is laid out as one of its lanes or as its parts, and the list
+in ``syn/Makefile`` runs small units first. The units are listed in the
+following table.
 
-oc_icache was taken through the flow this way, from the committed tree at
-f20fbfc with 4 cores. The results are given in the following table.
+====================== ====================== ====================================
+Unit                   Top module             Parameters
+====================== ====================== ====================================
+fetch                  oc_fetch               WARP_SLOTS=8
+icache                 oc_icache              NUM_PORTS=1
+writeback              oc_writeback           WARP_SLOTS=8
+alu_lane               oc_alu_lane            one of the 16 lanes of oc_alu
+sfu_lane               oc_sfu_lane            one of the 4 lanes of oc_sfu
+fp64_lane              oc_fma                 EXP_W=11, MAN_W=52, MUL_SLICES=8,
+                                              NORM_STAGE=1, one FP64 lane of
+                                              oc_variant (compute build)
+dp4a_lane              oc_dp4a_lane           one lane of oc_variant (inference
+                                              build)
+launch_intake          oc_launch_intake       NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64
+launch_alloc           oc_launch_alloc        NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64
+launch_warps           oc_launch_warps        SC_ID=0, NUM_SUBCORES=1,
+                                              WARP_SLOTS=8
+launch_smem            oc_launch_smem         ARRAY_KB=64
+launch_barrier         oc_launch_barrier      NUM_SUBCORES=1, WARP_SLOTS=8
+launch_contain         oc_launch_contain      NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              NUM_SOURCES=4
+launch_done            oc_launch_done         RECORD_DEPTH=16
+launch_apb             oc_launch_apb          NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64, RECORD_CNT_W=5
+issue                  oc_issue               SC_ID=0, WARP_SLOTS=8
+collector_unit         oc_collector_unit      SLOTS=3, one of the 7 narrow units
+collector_unit_wide    oc_collector_unit      SLOTS=6, the variant unit's
+rf_bank                oc_rf_bank             one of the 4 register-file banks
+bank_arb               oc_bank_arb            defaults of oc_opcoll
+dispatch               oc_dispatch            none
+lsu_arb                oc_lsu_arb             NUM_SUBCORES=1
+lsu_cfg                oc_lsu_cfg             none
+lsu_agu                oc_lsu_agu             ARRAY_KB=64
+lsu_drop               oc_lsu_drop            SOURCES=4
+lsu_coalesce           oc_lsu_coalesce        none
+lsu_ldtable            oc_lsu_ldtable         none
+lsu_l1req              oc_lsu_l1req           none
+lsu_atom               oc_lsu_atom            none
+lsu_return             oc_lsu_return          NUM_SUBCORES=1
+lsu_wrtrack            oc_lsu_wrtrack         NUM_SUBCORES=1
+lsu_event              oc_lsu_event           NUM_SUBCORES=1
+l1_tags                oc_l1_tags             SET_W=7, TAG_W=36
+l1_mshr                oc_l1_mshr             SET_W=7, TARGETS=4
+l1_wr                  oc_l1_wr               SET_W=7
+l1_serve               oc_l1_serve            SET_W=7, TARGETS=4
+l1_excl                oc_l1_excl             none
+smem_array             oc_smem_array          ROWS=512
+====================== ====================== ====================================
 
-=========================== ===================================================
-Stage                       Result
-=========================== ===================================================
-Floorplan                   213 x 213 um die, 40 % utilization, 17,805 um2 of
-                            cells after placement
-Placement and resizing      completed
-Clock tree                  completed. WC setup WNS +0.4 ps, TNS 0. BC hold
-                            WNS -258 ps on input ports (the input minimum
-                            delay of 50 ps is below the clock insertion
-                            delay)
-Global routing              not finished: still removing overflow after 11
-                            extra iterations (of up to 30), which points to
-                            routing congestion at this utilization
-Detailed routing            not reached
-=========================== ===================================================
+The L1 parameters follow from ARRAY_KB=64 (512 rows of 32 banks, 7 set
+bits and a 36-bit tag). The issue unit had 124,005 cells with 16 warp
+slots (section 4.2). Its size with 8 warp slots was not measured, and it
+is listed whole until a run shows whether it must be split.
 
-oc_fetch (16,093 cells after synthesis) was taken through the flow from
-commit cd4a30b with 2 cores (``make -C syn pnr-unit TOP=oc_fetch``).
-Floorplan, placement and resizing completed, and the clock tree was built
-with four buffers on every clock path. The flow then stopped in the hold
-repair after clock-tree synthesis, because it reached its limit on
-inserted buffers. At the fast corner 3,423 endpoints failed hold before the
-repair, most of them flops loaded straight from an input port, whose
-minimum input delay of 50 ps is below the clock insertion delay. After
-3,974 hold buffers the worst hold slack was still -75 ps. A second run with
-the unit's minimum input delay raised to 150 ps, as an estimate of a
-neighbouring flop's insertion delay and clock-to-Q, ended the same way at
--16.7 ps after 3,971 buffers. That change is not in ``syn/constraint.sdc``.
-A unit can be routed only once its inputs get a minimum delay taken from
-the clock tree of the sending unit.
+6.2 Results
+-----------
+
+RESULTS_PLACEHOLDER
 
 7 Not run
 =========
