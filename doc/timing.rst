@@ -448,7 +448,60 @@ is listed whole until a run shows whether it must be split.
 6.2 Results
 -----------
 
-RESULTS_PLACEHOLDER
+No unit had finished the flow when this page was written. oc_fetch and
+oc_icache were taken through clock-tree synthesis and global routing
+(``make -C syn pnr-unit UNIT=fetch`` and ``UNIT=icache``, 3 threads each, on
+six cores shared with other jobs). Both runs were started from commit
+ce4a404 and continued from commit 7faa66b, which differs only in the hold
+margin (used from clock-tree synthesis on) and in the report scripts. Both
+were in detailed routing, and their figures so far are given in the
+following table. The slack is the worst over both corners, with the
+clock propagated and parasitics estimated from the global route, and is not
+a sign-off figure.
+
+=========================== ========================= =========================
+Figure                      fetch                     icache
+=========================== ========================= =========================
+Cells after synthesis       12,213                    14,034 with the RAM
+                                                      macros
+Area after synthesis        1,701 um2                 13,498 um2 with the
+                                                      RAM macros
+Die                         4,789 um2                 35,687 um2
+Hold buffers at clock-tree  2,100                     1,932
+synthesis
+Setup WNS after global      +21.7 ps                  +593.8 ps
+routing
+Hold WNS after global       +5.4 ps                   +5.1 ps
+routing
+Clock skew after global     75 ps                     289 ps
+routing (setup)
+=========================== ========================= =========================
+
+The worst setup path of oc_fetch after global routing starts at an input
+port and ends at ``fe_ic_req_f0`` (the fetch request to the instruction
+cache). Its margin is small because the input delays now start at the
+insertion delay of the reference register (section 2).
+
+The first attempt of each unit used a virtual clock for the minimum input
+delay and stopped in the hold repair after clock-tree synthesis (section
+2). The second attempt of oc_fetch, with the reference register, had every
+hold endpoint above zero (+4.2 ps) but stopped at the resizer's buffer limit
+after 3,014 buffers, because the hold repair aimed at 20 ps. The hold margin
+is now 5 ps (``HOLD_SLACK_MARGIN``), and the run went on from its placement.
+The oc_icache run was stopped once during global placement to free memory
+and went on from there.
+
+The insertion delay of oc_fetch after clock-tree synthesis, from
+``report_clock_latency`` with placement parasitics on the placement of its
+first attempt, is given in the following table. ``syn/report_pnr.tcl``
+writes the routed figures of every unit into ``pnr_timing.rpt``.
+
+=========================== ========================= =========================
+Corner                      Rise, ps                  Fall, ps
+=========================== ========================= =========================
+WC                          189 to 222                203 to 234
+BC                          116 to 140                121 to 147
+=========================== ========================= =========================
 
 7 Not run
 =========
@@ -464,7 +517,9 @@ The following were not run.
   netlist and no timing exist. At the rate of the unit runs (oc_alu alone
   takes about 45 minutes of technology mapping) the whole block needs
   several hours, so the units of section 4 stand in for it.
-- ``make pnr`` (section 6).
-- Timing after placement and routing for every unit but oc_icache, and the
-  fast corner beyond the hold figure above.
+- ``make pnr`` to the end of the flow for any unit. oc_fetch and oc_icache
+  were in detailed routing (section 6.2). The other units of section 6.1
+  were not started, so no cell count after synthesis exists for them in
+  the layout configuration.
+- Routed timing, router violations and unrouted nets of every unit.
 - Gate-level simulation of a synthesized netlist.
