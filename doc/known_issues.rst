@@ -26,14 +26,19 @@ K3    Two units miss 400 MHz after synthesis   Worst slack at 2.5 ns, slow corne
                                                since its lane selects are decoded in the collector. oc_lsu was not
                                                synthesized after the kill drop and the global-atomic queue, which add
                                                logic behind the L1 request ready. doc/timing.rst has every unit.
-K4    make pnr has not been run on the reduced The reduced configuration synthesizes to about 1,000,000 cells, 25
-      configuration, and make synth has not    times the size that the flow routes. A unit-by-unit plan is in
-      completed on the whole block.            doc/timing.rst. make synth on oc_sm reached the generic synthesis pass
-                                               after 100 minutes and was stopped. make -C syn pnr-unit TOP=oc_fetch
-                                               stops in the hold repair after clock-tree synthesis at its buffer
-                                               limit (worst hold slack -75 ps), because the unit inputs' minimum
-                                               delay is below the clock insertion delay. No gate-level simulation
-                                               exists.
+K4    make pnr has not finished for any unit,  The layout configuration synthesizes to about 1,000,000 cells, 25
+      and make synth has not completed on the  times the size that the flow routes, so make pnr runs it unit by unit
+      whole block.                             (Ocotea-SM Synthesis and Timing, section 6). make -C syn pnr-unit
+                                               UNIT=fetch and UNIT=icache passed clock-tree synthesis and global
+                                               routing (hold +5.4 and +5.1 ps, setup +21.7 and +593.8 ps, worst over
+                                               both corners before detailed routing) and were still in detailed
+                                               routing. Their first attempts, with the inputs' minimum delay against
+                                               a virtual clock of one fixed latency, stopped in the hold repair at
+                                               the resizer's buffer limit. The input delays now start at the clock
+                                               pin of a register of the unit, and the skew between that register and
+                                               the others is not modelled. The other units were not started. make
+                                               synth on oc_sm reached the generic synthesis pass after 100 minutes
+                                               and was stopped. No gate-level simulation exists.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
       64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
                                                on the 64 KB array with seed 1, against the architecture's figure of
