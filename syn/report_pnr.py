@@ -39,6 +39,7 @@ def read_synth(run):
 
 
 # ---- routed timing and unrouted nets ----
+# The clock latency report that closes the file is for the reader only.
 def read_timing(run):
     path = one_file(run, "reports/asap7/ocotea/*/pnr_timing.rpt")
     slack = {}
@@ -51,8 +52,12 @@ def read_timing(run):
             if words[3] == "none":
                 raise ReportError(f"no {words[1]} path at {words[2]} in {path}")
             slack[(words[1], words[2])] = float(words[3])
-        elif words[:1] == ["unrouted"]:
+        elif words[:1] == ["unrouted"] and len(words) == 2:
             unrouted = int(words[1])
+        elif words[:1] == ["Clock"]:
+            break
+        elif words:
+            raise ReportError(f"unparsed line in {path}: {line.strip()}")
     missing = [f"{c} {k}" for c in ("setup", "hold") for k in CORNERS if (c, k) not in slack]
     if missing or unrouted is None:
         raise ReportError(f"{path} lacks {', '.join(missing) or 'the unrouted count'}")
