@@ -477,6 +477,10 @@ Clock skew after global     75 ps                     289 ps
 routing (setup)
 =========================== ========================= =========================
 
+When this page was written, the first pass of detailed routing of oc_fetch
+had ended with 3,314 violations for the later passes to remove, and the
+router held 3.7 GB (oc_fetch) and 5.1 GB (oc_icache).
+
 The worst setup path of oc_fetch after global routing starts at an input
 port and ends at ``fe_ic_req_f0`` (the fetch request to the instruction
 cache). Its margin is small because the input delays now start at the
