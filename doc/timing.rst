@@ -40,18 +40,51 @@ following table (times in picoseconds).
 Constraint                  Value
 =========================== ===================================================
 Clock ``clk``               2500 (400 MHz), uncertainty 50
-Input delay                 maximum 500, minimum 50, every input except ``clk``
-Output delay                maximum 500, minimum 0, every output
+Input delay                 maximum 500, minimum 50, every input except
+                            ``clk``, from the clock pin of the unit's first
+                            register (``-reference_pin``)
+Output delay                maximum 500, minimum 0, every output, from the
+                            ideal clock edge
 Input drive                 BUFx2_ASAP7_75t_R
 Output load                 2 fF
 Exception                   false path from ``rst_n`` when the top is oc_sm
 =========================== ===================================================
 
+Every input of a unit is driven by a flop of a neighbouring unit, and that
+flop is clocked from the same clock tree, so the input cannot change before
+the tree's insertion delay. The input delays are therefore given relative
+to the clock pin of one register of the unit (the first that
+``all_registers -clock_pins`` returns), which stands for the neighbour's
+flop. Before clock-tree synthesis that pin has the ideal clock and the
+delays are those of the ideal edge. After it, they follow the propagated
+insertion delay of each corner. The maximum input delay moves with the
+same latency, which tightens setup by the insertion delay and keeps the
+budget of a fifth of a cycle after the neighbour's clock edge. A unit
+without registers keeps the ideal edge.
+
+A virtual clock with a source latency was tried first and dropped. After
+clock-tree synthesis of oc_fetch the insertion delay was 116 to 140 ps at
+the fast corner and 189 to 222 ps at the slow corner (placement parasitics,
+``report_clock_latency``), so one latency cannot model both corners. A
+latency of 60 ps left 2,540 endpoints failing hold after clock-tree
+synthesis, and the hold repair stopped at the flow's buffer limit with
+-45.6 ps. The first layout of oc_icache with that constraint ended the
+same way at -261.6 ps after 3,739 buffers. With the original minimum
+input delay of 50 ps from the ideal edge, the hold repair of oc_fetch
+stopped at -75 ps after 3,974 buffers.
+
+The skew between the reference register and the other registers of the
+unit is not modelled. A neighbour's flop that is clocked earlier than the
+reference register launches earlier than the constraint assumes, by at
+most that skew (31 to 34 ps at the slow corner and 24 ps at the fast corner
+on oc_fetch).
+
 The raw ``rst_n`` port asserts asynchronously and is released through the
 reset synchronizer inside oc_sm, so it has no cycle relation to ``clk``. A
 unit synthesized alone receives the synchronized reset and keeps its input
 delay. Recovery and removal checks are left out of the synthesis report,
-because the reset nets are unbuffered before placement.
+because the reset nets are unbuffered before placement. The layout times
+them.
 
 3 Commands
 ==========
@@ -69,11 +102,14 @@ Command                                         Result
 ``make -C syn synth TOP=oc_fma``                one module with parameters
 ``PARAMS="EXP_W 11 MAN_W 52 MUL_SLICES 8``
 ``NORM_STAGE 1"``
-``make pnr``                                    reduced configuration through
-                                                layout: oc_sm with
-                                                NUM_SUBCORES=1, WARP_SLOTS=8,
-                                                ARRAY_KB=64
-``make -C syn pnr-unit TOP=oc_icache``          one unit through layout
+``make pnr``                                    every unit of the layout list
+                                                (section 6) through layout,
+                                                two at a time, then the result
+                                                table
+``make -C syn pnr-unit UNIT=fetch``             one unit of the list through
+                                                layout and the routed timing
+                                                report
+``make -C syn pnr-report UNIT=fetch``           result table of one unit
 =============================================== ===============================
 
 ``FILES`` narrows the source lists that slang reads (default: the build's
@@ -83,6 +119,17 @@ enough. The report lands in
 ``build/syn/<top>-<build>/reports/asap7/ocotea/<top>-<build>/synth_timing_wc.rpt``
 with the worst twenty endpoints, the worst path in full and the worst hold
 endpoints. ``NUM_CORES`` defaults to 4.
+
+A layout run writes under ``build/syn/pnr-<unit>/``. After the flow's
+``finish`` step, ``syn/report_pnr.tcl`` loads the routed design with its
+extracted parasitics and writes ``pnr_timing.rpt`` beside the flow's
+reports. It holds the worst setup and hold slack of each corner over every
+path group, the number of signal nets without routing and the clock
+insertion delay at each corner. ``syn/report_pnr.py`` prints one row per
+unit from this report, the synthesis statistics, the router's metrics and
+the step logs of the flow. The runtime is the sum of the elapsed times of
+the steps and the peak memory is the largest of theirs. It exits with an error when a file, a figure or a line is missing,
+or when a unit has negative slack, a router violation or an unrouted net.
 
 4 Results
 =========
@@ -376,55 +423,140 @@ again.
 6 Layout
 ========
 
-``make pnr`` was not started. The reduced configuration holds one sub-core,
-and one sub-core alone holds the three execution units (oc_alu, oc_sfu and
-oc_variant, 629,000 cells before buffering) and one operand collector
-(252,000 cells). The reduced configuration is therefore near 1,000,000
-cells, about 25 times the 40,000 cells that the flow places and routes in
-reasonable time and memory on one machine (about 30,000 cells route in an
-hour and 60,000 cells take 18 GB).
+6.1 Units
+---------
 
-Layout proceeds unit by unit from the same configuration and constraints
-with ``make -C syn pnr-unit TOP=<module>``. The blocks under 40,000 cells
-are oc_alu_lane, oc_sfu_lane, oc_fma with the FP64 parameters, oc_fetch,
-oc_icache and oc_writeback. The larger units are laid out through their
-own sub-modules (oc_launch_barrier, the oc_l1 banks and tags, the collector
-units) or with reduced parameters, and the sub-core is then assembled from
-their abstracts.
+The layout configuration is oc_sm with NUM_SUBCORES=1, WARP_SLOTS=8 and
+ARRAY_KB=64, which holds one sub-core with 8 warp slots, a 64 KB array of
+shared memory and L1, and the launch, fetch and L1 units. It
+synthesizes to about 1,000,000 cells, because one sub-core holds the three
+execution units (oc_alu, oc_sfu and oc_variant, 629,000 cells before
+buffering) and one operand collector (252,000 cells). That is about 25
+times the 40,000 cells that the flow places and routes in reasonable time
+and memory on one machine, so ``make pnr`` lays the configuration out unit
+by unit. Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc`` with
+the parameters it has inside the layout configuration. A unit past about
+40,000 cells is laid out as one of its lanes or as its parts, and the list
+in ``syn/Makefile`` runs small units first. The units are listed in the
+following table.
 
-oc_icache was taken through the flow this way, from the committed tree at
-f20fbfc with 4 cores. The results are given in the following table.
+====================== ====================== ====================================
+Unit                   Top module             Parameters
+====================== ====================== ====================================
+fetch                  oc_fetch               WARP_SLOTS=8
+icache                 oc_icache              NUM_PORTS=1
+writeback              oc_writeback           WARP_SLOTS=8
+alu_lane               oc_alu_lane            one of the 16 lanes of oc_alu
+sfu_lane               oc_sfu_lane            one of the 4 lanes of oc_sfu
+fp64_lane              oc_fma                 EXP_W=11, MAN_W=52, MUL_SLICES=8,
+                                              NORM_STAGE=1, one FP64 lane of
+                                              oc_variant (compute build)
+dp4a_lane              oc_dp4a_lane           one lane of oc_variant (inference
+                                              build)
+launch_intake          oc_launch_intake       NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64
+launch_alloc           oc_launch_alloc        NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64
+launch_warps           oc_launch_warps        SC_ID=0, NUM_SUBCORES=1,
+                                              WARP_SLOTS=8
+launch_smem            oc_launch_smem         ARRAY_KB=64
+launch_barrier         oc_launch_barrier      NUM_SUBCORES=1, WARP_SLOTS=8
+launch_contain         oc_launch_contain      NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              NUM_SOURCES=4
+launch_done            oc_launch_done         RECORD_DEPTH=16
+launch_apb             oc_launch_apb          NUM_SUBCORES=1, WARP_SLOTS=8,
+                                              ARRAY_KB=64, RECORD_CNT_W=5
+issue                  oc_issue               SC_ID=0, WARP_SLOTS=8
+collector_unit         oc_collector_unit      SLOTS=3, one of the 7 narrow units
+collector_unit_wide    oc_collector_unit      SLOTS=6, the variant unit's
+rf_bank                oc_rf_bank             one of the 4 register-file banks
+bank_arb               oc_bank_arb            defaults of oc_opcoll
+dispatch               oc_dispatch            none
+lsu_arb                oc_lsu_arb             NUM_SUBCORES=1
+lsu_cfg                oc_lsu_cfg             none
+lsu_agu                oc_lsu_agu             ARRAY_KB=64
+lsu_drop               oc_lsu_drop            SOURCES=4
+lsu_coalesce           oc_lsu_coalesce        none
+lsu_ldtable            oc_lsu_ldtable         none
+lsu_l1req              oc_lsu_l1req           none
+lsu_atom               oc_lsu_atom            none
+lsu_return             oc_lsu_return          NUM_SUBCORES=1
+lsu_wrtrack            oc_lsu_wrtrack         NUM_SUBCORES=1
+lsu_event              oc_lsu_event           NUM_SUBCORES=1
+l1_tags                oc_l1_tags             SET_W=7, TAG_W=36
+l1_mshr                oc_l1_mshr             SET_W=7, TARGETS=4
+l1_wr                  oc_l1_wr               SET_W=7
+l1_serve               oc_l1_serve            SET_W=7, TARGETS=4
+l1_excl                oc_l1_excl             none
+smem_array             oc_smem_array          ROWS=512
+====================== ====================== ====================================
 
-=========================== ===================================================
-Stage                       Result
-=========================== ===================================================
-Floorplan                   213 x 213 um die, 40 % utilization, 17,805 um2 of
-                            cells after placement
-Placement and resizing      completed
-Clock tree                  completed. WC setup WNS +0.4 ps, TNS 0. BC hold
-                            WNS -258 ps on input ports (the input minimum
-                            delay of 50 ps is below the clock insertion
-                            delay)
-Global routing              not finished: still removing overflow after 11
-                            extra iterations (of up to 30), which points to
-                            routing congestion at this utilization
-Detailed routing            not reached
-=========================== ===================================================
+The L1 parameters follow from ARRAY_KB=64 (512 rows of 32 banks, 7 set
+bits and a 36-bit tag). The issue unit had 124,005 cells with 16 warp
+slots (section 4.2). Its size with 8 warp slots was not measured, and it
+is listed whole until a run shows whether it must be split.
 
-oc_fetch (16,093 cells after synthesis) was taken through the flow from
-commit cd4a30b with 2 cores (``make -C syn pnr-unit TOP=oc_fetch``).
-Floorplan, placement and resizing completed, and the clock tree was built
-with four buffers on every clock path. The flow then stopped in the hold
-repair after clock-tree synthesis, because it reached its limit on
-inserted buffers. At the fast corner 3,423 endpoints failed hold before the
-repair, most of them flops loaded straight from an input port, whose
-minimum input delay of 50 ps is below the clock insertion delay. After
-3,974 hold buffers the worst hold slack was still -75 ps. A second run with
-the unit's minimum input delay raised to 150 ps, as an estimate of a
-neighbouring flop's insertion delay and clock-to-Q, ended the same way at
--16.7 ps after 3,971 buffers. That change is not in ``syn/constraint.sdc``.
-A unit can be routed only once its inputs get a minimum delay taken from
-the clock tree of the sending unit.
+6.2 Results
+-----------
+
+No unit had finished the flow when this page was written. oc_fetch and
+oc_icache were taken through clock-tree synthesis and global routing
+(``make -C syn pnr-unit UNIT=fetch`` and ``UNIT=icache``, 3 threads each, on
+six cores shared with other jobs). Both runs were started from commit
+ce4a404 and continued from commit 7faa66b, which differs only in the hold
+margin (used from clock-tree synthesis on) and in the report scripts. Both
+were in detailed routing, and their figures so far are given in the
+following table. The slack is the worst over both corners, with the
+clock propagated and parasitics estimated from the global route, and is not
+a sign-off figure.
+
+=========================== ========================= =========================
+Figure                      fetch                     icache
+=========================== ========================= =========================
+Cells after synthesis       12,213                    14,034 with the RAM
+                                                      macros
+Area after synthesis        1,701 um2                 13,498 um2 with the
+                                                      RAM macros
+Die                         4,789 um2                 35,687 um2
+Hold buffers at clock-tree  2,100                     1,932
+synthesis
+Setup WNS after global      +21.7 ps                  +593.8 ps
+routing
+Hold WNS after global       +5.4 ps                   +5.1 ps
+routing
+Clock skew after global     75 ps                     289 ps
+routing (setup)
+=========================== ========================= =========================
+
+When this page was written, the first pass of detailed routing of oc_fetch
+had ended with 3,314 violations for the later passes to remove, and the
+router held 3.7 GB (oc_fetch) and 5.1 GB (oc_icache).
+
+The worst setup path of oc_fetch after global routing starts at an input
+port and ends at ``fe_ic_req_f0`` (the fetch request to the instruction
+cache). Its margin is small because the input delays now start at the
+insertion delay of the reference register (section 2).
+
+The first attempt of each unit used a virtual clock for the minimum input
+delay and stopped in the hold repair after clock-tree synthesis (section
+2). The second attempt of oc_fetch, with the reference register, had every
+hold endpoint above zero (+4.2 ps) but stopped at the resizer's buffer limit
+after 3,014 buffers, because the hold repair aimed at 20 ps. The hold margin
+is now 5 ps (``HOLD_SLACK_MARGIN``), and the run went on from its placement.
+The oc_icache run was stopped once during global placement to free memory
+and went on from there.
+
+The insertion delay of oc_fetch after clock-tree synthesis, from
+``report_clock_latency`` with placement parasitics on the placement of its
+first attempt, is given in the following table. ``syn/report_pnr.tcl``
+writes the routed figures of every unit into ``pnr_timing.rpt``.
+
+=========================== ========================= =========================
+Corner                      Rise, ps                  Fall, ps
+=========================== ========================= =========================
+WC                          189 to 222                203 to 234
+BC                          116 to 140                121 to 147
+=========================== ========================= =========================
 
 7 Gate-level simulation
 =======================
@@ -498,15 +630,21 @@ changes, so the same netlist serves both configurations.
 The following were not run.
 
 - ``make synth`` on the whole block (oc_sm, compute build) to completion.
-  It was started on a copy of commit e7a7e00 with two cores and a 15 GB
-  memory limit. After 100 minutes it had finished the slang front end,
-  the hierarchy and memory passes and was in the generic ``SYNTH`` pass
-  (Yosys step 7.1, before technology mapping), using about 1.1 GB. It was
-  stopped there to free memory for the tests on the same machine, so no
-  netlist and no timing exist. At the rate of the unit runs (oc_alu alone
-  takes about 45 minutes of technology mapping) the whole block needs
-  several hours, so the units of section 4 stand in for it.
-- ``make pnr`` (section 6).
-- Timing after placement and routing for every unit but oc_icache, and the
-  fast corner beyond the hold figure above.
+  An earlier attempt from commit e7a7e00, on two cores, reached the generic
+  ``SYNTH`` pass after 100 minutes at about 1.1 GB and was stopped. The
+  latest attempt ran from commit 2741e01 under ``taskset -c 2-7`` beside
+  the test and layout runs of the same machine. After 148 minutes it had
+  passed the generic technology mapping (Yosys step 7.4) and was in the
+  optimization that follows, at 9.96 GB resident (12.2 GB virtual), and it
+  was stopped to keep memory for the CI run. ABC mapping, the netlist and
+  the timing report were not reached, so the units of section 4 stand in
+  for the whole block. The reduced configuration (``make -C syn synth
+  TOP=oc_sm RUN=pnr PARAMS="NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64"``)
+  reached ABC mapping after about 100 minutes in its second attempt, the
+  first having been ended by the kernel's out-of-memory killer at 3.8 GB.
+- ``make pnr`` to the end of the flow for any unit. oc_fetch and oc_icache
+  were in detailed routing (section 6.2). The other units of section 6.1
+  were not started, so no cell count after synthesis exists for them in
+  the layout configuration.
+- Routed timing, router violations and unrouted nets of every unit.
 - ``make gls`` on the netlist of the reduced configuration (section 7).
