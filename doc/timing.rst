@@ -499,8 +499,26 @@ is listed whole until a run shows whether it must be split.
 6.2 Results
 -----------
 
-No unit had finished the flow when this page was written. oc_fetch and
-oc_icache were taken through clock-tree synthesis and global routing
+oc_fetch finished the flow and passes (``make -C syn pnr-unit UNIT=fetch``,
+then ``python3 syn/report_pnr.py`` on its run folder). Its routed figures
+are given in the following table.
+
+=========================== ===================================================
+Figure                      fetch (WARP_SLOTS=8)
+=========================== ===================================================
+Cells after synthesis       12,213
+Area after synthesis        1,701 um2
+Setup WNS, WC and BC        +95.1 ps and +1,085.6 ps
+Hold WNS, WC and BC         +18.9 ps and +1.9 ps
+Router violations           0
+Unrouted nets               0
+Runtime                     99 minutes of flow steps, 3 threads on six shared
+                            cores
+Peak memory                 4.6 GB
+=========================== ===================================================
+
+oc_icache had not finished when this page was written. Both units were
+taken through clock-tree synthesis and global routing
 (``make -C syn pnr-unit UNIT=fetch`` and ``UNIT=icache``, 3 threads each, on
 six cores shared with other jobs). Both runs were started from commit
 ce4a404 and continued from commit 7faa66b, which differs only in the hold
