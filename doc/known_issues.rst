@@ -105,7 +105,10 @@ K17   Some killed memory instructions still    A killed CTA's instruction that h
                                                behind a fifth load to a missing line (SR12 of the design review). A
                                                shared atomic that has sent its read pass waits for its data and sends
                                                its write pass. A killed global store sends its lines, each with its
-                                               write response, which the bound allows.
+                                               write response, which the bound allows. top-kill_m2_fifth and top-
+                                               kill_coalesce_hold now drain in 8 and 10 cycles (212 and 214 before),
+                                               and top-kill_lsu_held and top-kill_store_coalesce pass. K30 lists
+                                               random kernels that still drain past the bound.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
@@ -135,15 +138,14 @@ K26   A random kernel's MUFU.RCP operand       rand_long_inference_1001 (seed 10
                                                the register values or the lane's path differ from the model earlier
                                                in the kernel. The first difference was not located.
 K27   Random kernels with global atomics       rand_long_inference_1010, rand_long_compute_1016 and
-      fail the L1 order checker.               rand_long_compute_1043 (seeds of make long) stop on the assertion
-                                               a_miss_after_write of the L1 order checker, at cycles 19,959, 5,537
-                                               and 14,935. All three run global atomics, so exclusive writes on ID 64
-                                               and ordinary writes on ID 0 are outstanding together, and in all three
-                                               the AXI memory returns write responses of different IDs out of order
-                                               (+b_reorder), which AXI allows. The last two also kill a CTA.
-                                               rand_long_compute_1016 passes without +b_reorder, which also changes
-                                               the rest of its random timing, so the response order is the likely
-                                               but not a confirmed cause. The cases were not reduced.
+      failed the L1 order checker.             rand_long_compute_1043 (seeds of make long) stopped on the assertion
+                                               a_miss_after_write of the L1 order checker when they were drawn, with
+                                               exclusive writes on ID 64 and ordinary writes on ID 0 outstanding
+                                               together and write responses of different IDs returned out of order
+                                               (+b_reorder), which AXI allows. On the tree that adds the kill rule of
+                                               K17, the return buffer of K8 and the split L1 all three pass, with
+                                               different timing. The cause was not found, so the fault is not shown
+                                               to be fixed.
 K28   A lane of a partial warp ends with       rand_long_inference_1025 (seed 1025 of make long, full inference, deep
       wrong registers.                         divergence with spills, no kill) stores six wrong registers and one
                                                wrong scratch word for thread 195 of CTA 0xA4014 (200 threads, so lane
@@ -153,18 +155,17 @@ K29   Global atomic words of a live CTA        rand_long_inference_1026 and rand
       differ beside a killed CTA.              end with three wrong atomic words of a live CTA (0xA4024 and 0xA4161),
                                                while another CTA is killed and write responses are reordered across
                                                IDs. The cases were not reduced.
-K30   Some kills drain in more than 64         rand_long_inference_1032, rand_long_compute_1039,
-      cycles.                                  rand_long_inference_1043 and rand_long_inference_1057 (seeds of make
-                                               long) stop on the drain checker's bound, with drains of 183, 179, 65
-                                               and 868 cycles after the kill and no response outstanding. In 1032 the
-                                               CTA is killed at a barrier while warp 0 waits for a slow load, and the
-                                               checker reports an L1 load request of the CTA 172 cycles after the
-                                               kill. In 1039 and 1043 the KILL_TAG write meets the CTA's stack
-                                               spills. In 1057 the CTA in slot 0 still has a memory instruction
-                                               entering the memory pipeline 859 cycles after its kill. The cases were
-                                               not reduced.
+K30   Some kills drain in more than 64         rand_long_inference_1032 and rand_long_compute_1039 (seeds of make
+      cycles.                                  long) stop on the drain checker's bound, 106 and 115 cycles after the
+                                               kill with no response outstanding (183 and 179 cycles before the kill
+                                               rule of K17). In 1032 the CTA is killed at a barrier while warp 0
+                                               waits for a slow load. In 1039 the KILL_TAG write meets the CTA's
+                                               stack spills, and its last memory instruction leaves 39 cycles after
+                                               the kill. rand_long_inference_1043 and rand_long_inference_1057,
+                                               which drained in 65 and 868 cycles when they were drawn, pass on the
+                                               current tree. The cases were not reduced.
 K31   Output words of a live CTA are wrong     rand_long_inference_1042 and rand_long_inference_1044 (seeds of make
-      beside a killed CTA.                     long) leave 50 and 15 words of a live CTA's output (CTAs 0xA4121 and
+      beside a killed CTA.                     long) leave 54 and 15 words of a live CTA's output (CTAs 0xA4121 and
                                                0xA4142) at zero where the model expects stored values, while another
                                                CTA is killed during its global atomics (1042) or its spills (1044),
                                                with write responses in order. rand_long_inference_1064 ends with 12
@@ -176,4 +177,11 @@ K32   The starvation bound does not let a      top-sfu_starve: three older one-w
       that stream SFU instructions.            STARVE_BOUND at 32. The younger CTA completes last (cycle 16,042,
                                                against 15,870 to 15,967), as it does with the bound at 65,535. This
                                                is finding SR15 of the Design Review.
+K33   A killed instruction held at a load-     rand_long_compute_1003 (seed 1003 of make long, full compute, global
+      store drop source outlasts the checker's atomics and spill, a kill) stops at cycle 11,533 on the assertion
+      bound.                                   a_drop_bound of oc_lsu_kill_chk for drop source 4 (the port drop
+                                               register): a held killed instruction did not leave within 12 cycles
+                                               in which the return path had room. The seed passed before the kill
+                                               rule of K17 and its checker were added. Whether the rule or the
+                                               checker's bound is at fault was not found.
 ===== ======================================== ======================================================================

@@ -602,6 +602,11 @@ after their last write response. kill_lsu_held was also run with the kill
 delay swept from 60 to 1,500 cycles in steps of 20, and no drain exceeded 11
 cycles. The run file keeps one kill, 250 cycles after the first slow read.
 
+On the tree with the kill rule of the interface specification's containment
+section, the make test run of the CI (``bash .ci/run``) gave drains of 8
+cycles for kill_m2_fifth and 10 for kill_coalesce_hold, which were released
+212 and 214 cycles after the kill before that rule.
+
 These four kills are timed from the AXI port. The testbench writes KILL_TAG a
 set number of cycles (``+kill_delay``) after the first read address in a range
 (``+kill_read_lo``, ``+kill_read_hi``), so the kill lands inside a 400-cycle

@@ -53,6 +53,8 @@ finish.
   4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
 - Shared and global atomics, the global ones as AXI exclusive read and write
   sequences with a retry limit.
+- Load returns per sub-core, through a return buffer with return credits, so
+  a sub-core that holds its returns stalls only its own loads.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
   APB4.
@@ -75,15 +77,19 @@ make formal    # SymbiYosys proofs: scoreboard, SIMT stack, operand delivery, MS
 make test      # unit tests and top-level cases, ends with "N passed, N failed"
 make coverage  # line, branch and cover-property figures from make test's runs
 make mutants   # 30 one-line RTL faults, each against its unit test
+make mutants-equiv  # eqy proof that the waived mutant is equivalent
 ```
 
-Other targets: `make long` (mixed-tenant cases that simulate for more than
-ten minutes), `make rand SEEDS="..."`
+Other targets: `make long` (the mixed-tenant cases that simulate for more
+than ten minutes, and random kernels on 70 seeds in each of the three
+configurations with faults of every cause, timed kills and stressed AXI
+timing), `make rand SEEDS="..."`
 (random kernels beyond the committed seeds), `make model` (Murphi models of
 the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
 the OpenROAD flow), and `make gls` (the synthesized netlist of the reduced
 configuration: one top-level case in Verilator and reset from unknown values
-in Icarus, outside CI, needs `FLOW_HOME` for the cell models). The file lists are `rtl/oc_sm_compute.f` and
+in Icarus, outside CI, needs `FLOW_HOME` for the cell models). The file
+lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
 
@@ -95,22 +101,43 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 96 of 97 unit and top-level tests, the other one (test-l1-rate) listed as a known failure | `make test` |
-| Long mixed-tenant cases | 2 of 2 passed, longest drain 8 cycles, before the kill drop and the barrier change; not run since | `make top-tenant_mix_1 top-tenant_mix_2` |
+| Tests that pass | 106 of 118 unit and top-level tests; the other 12 (test-l1-rate, top-sfu_starve and ten random-kernel seeds of make long) fail and are listed as known failures | `make test` |
+| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
-| Mutants | 29 killed, M06 survived and waived as equivalent | `make mutants` |
-| Coverage over make test | lines 99.6%, branches 98.9% of the points in procedural code (goal 90%), 81 of 81 cover properties hit | `make coverage` |
+| Mutants | MUTANTS_FIGURE | `make mutants` |
+| Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
+| Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; two known failures that stop on an assertion write no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | L1 R acceptance, 64 misses of four targets, latency 256 | 98.0% to 99.6% (128 KB array), 97.7% to 98.8% (64 KB array), target 98% | `make test-l1-rate` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, every top-level case of make test | at most 14 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`) | `make test` |
+| Drain after kill, every passing top-level case of make test | at most 15 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); two random-kernel seeds drain in 106 and 115 cycles (known issue K30) | `make test` |
+| Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 returns | `make test-lsu` |
+| Clean CTAs' load rate beside a register-bank flood on sub-core 0 | 6.97 bytes per cycle, against 7.11 without the flood | `make top-ret_flood` |
 | Write-back grant bound | SFU, variant and load results written within 23 cycles under an ALU flood | `make test-writeback` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
-| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps; oc_issue -316 ps at commit 2741e01 (known issue K3) | `make -C syn synth TOP=...` |
+| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps, oc_launch_barrier +153 ps; oc_issue -316 ps (known issue K3) | `make -C syn synth TOP=...` |
 
-`make pnr` has not been run to completion: the reduced configuration is about
-one million cells (see `doc/timing.rst`).
+`make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
+WARP_SLOTS=8, ARRAY_KB=64, about 1,000,000 cells after synthesis) unit by
+unit, because it is far beyond the 40,000 cells that the flow routes on one
+machine. Every unit uses `syn/config.mk` and `syn/constraint.sdc` with the
+parameters it has in that configuration, and a unit past about 40,000 cells
+is laid out as one of its lanes or as its parts. `syn/Makefile` holds the
+list: fetch, icache, writeback, one ALU, SFU, FP64 and dot-product lane, the
+launch parts, issue, the collector parts, the LSU parts and the L1 parts.
+`make -C syn pnr-unit UNIT=<name>` runs one unit, and `syn/report_pnr.py`
+prints the table. Section 6 of the synthesis and timing document gives each
+run with its parameters and cell count. The results so far are given in the
+following table.
+
+| Unit | Parameters | Cells | Setup WC | Hold WC | Hold BC | Router violations | Result |
+|---|---|---|---|---|---|---|---|
+| fetch | WARP_SLOTS=8 | 12,213 | +95.1 ps | +18.9 ps | +1.9 ps | 0 | passes, 99 minutes, 4.6 GB |
+| icache | NUM_PORTS=1 | 14,034 | | | | | in detailed routing |
+
+The other units have not been laid out, `make synth` has not completed on the
+whole block, and no netlist of oc_sm has been simulated (known issue K4).
