@@ -697,6 +697,10 @@ module oc_l1_tb;
            send_q.size(),
            expects.num()
            ));
+      // Every later phase would wait out its own time-out behind the stuck
+      // traffic, so the run ends at the first one
+      $display("FAIL oc_l1_tb ARRAY_KB=%0d: %0d errors, stopped at a drain time-out", ARRAY_KB, errors);
+      $finish;
     end
   endtask
 
