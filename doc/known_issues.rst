@@ -73,6 +73,11 @@ K9    CI is not shown to meet its time aims in A warm clean-clone bash .ci/run o
                                                stopped after about 90 minutes, so the half-hour aim has no figure.
                                                Lint, elab and test take 44 minutes on two cores against the
                                                ten-minute aim (Verification Plan, section 2.4).
+                                               A clean-clone run on eight cores of the merged tree, shared with two
+                                               layout runs and a synthesis, ended lint at 200 s, elab at 529 s,
+                                               formal at 912 s, the equivalence proof at 1,181 s and make test at
+                                               1,679 s (3,965 s of user CPU), with the 21 cases that this round
+                                               added to make test.
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs
@@ -177,11 +182,14 @@ K32   The starvation bound does not let a      top-sfu_starve: three older one-w
       that stream SFU instructions.            STARVE_BOUND at 32. The younger CTA completes last (cycle 16,042,
                                                against 15,870 to 15,967), as it does with the bound at 65,535. This
                                                is finding SR15 of the Design Review.
-K33   A killed instruction held at a load-     rand_long_compute_1003 (seed 1003 of make long, full compute, global
-      store drop source outlasts the checker's atomics and spill, a kill) stops at cycle 11,533 on the assertion
-      bound.                                   a_drop_bound of oc_lsu_kill_chk for drop source 4 (the port drop
-                                               register): a held killed instruction did not leave within 12 cycles
-                                               in which the return path had room. The seed passed before the kill
-                                               rule of K17 and its checker were added. Whether the rule or the
-                                               checker's bound is at fault was not found.
+K33   A killed instruction held at a load-     rand_long_compute_1003, rand_long_compute_1005 and
+      store drop source outlasts the checker's rand_long_inference_1006 (seeds of make long, each with a kill) stop
+      bound.                                   on the assertion a_drop_bound of oc_lsu_kill_chk for drop source 4
+                                               (the port drop register), at cycles 11,533, 20,561 and 46,069: a
+                                               held killed instruction did not leave within 12 cycles in which the
+                                               return path had room. The seeds passed before the kill rule of K17
+                                               and its checker were added. The checker counts the cycles in which
+                                               ret_ok_m5 is set, and the return buffer of K8 was merged after the
+                                               checker was written. Whether the rule or the checker's bound is at
+                                               fault was not found.
 ===== ======================================== ======================================================================

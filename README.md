@@ -101,7 +101,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 106 of 118 unit and top-level tests; the other 12 (test-l1-rate, top-sfu_starve and ten random-kernel seeds of make long) fail and are listed as known failures | `make test` |
+| Tests that pass | 106 of 120 unit and top-level tests; the other 14 (test-l1-rate, top-sfu_starve and twelve random-kernel seeds of make long) fail and are listed as known failures | `make test` |
 | Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | MUTANTS_FIGURE | `make mutants` |
