@@ -499,26 +499,27 @@ is listed whole until a run shows whether it must be split.
 6.2 Results
 -----------
 
-oc_fetch finished the flow and passes (``make -C syn pnr-unit UNIT=fetch``,
-then ``python3 syn/report_pnr.py`` on its run folder). Its routed figures
-are given in the following table.
+oc_fetch and oc_icache finished the flow and pass (``make -C syn pnr-unit
+UNIT=fetch`` and ``UNIT=icache``, then ``python3 syn/report_pnr.py`` on the
+run folders). Their routed figures are given in the following table.
 
-=========================== ===================================================
-Figure                      fetch (WARP_SLOTS=8)
-=========================== ===================================================
-Cells after synthesis       12,213
-Area after synthesis        1,701 um2
-Setup WNS, WC and BC        +95.1 ps and +1,085.6 ps
-Hold WNS, WC and BC         +18.9 ps and +1.9 ps
-Router violations           0
-Unrouted nets               0
-Runtime                     99 minutes of flow steps, 3 threads on six shared
-                            cores
-Peak memory                 4.6 GB
-=========================== ===================================================
+=========================== ========================= =========================
+Figure                      fetch (WARP_SLOTS=8)      icache (NUM_PORTS=1)
+=========================== ========================= =========================
+Cells after synthesis       12,213                    14,034 with the RAM
+                                                      macros
+Area after synthesis        1,701 um2                 13,498 um2 with the
+                                                      RAM macros
+Setup WNS, WC and BC        +95.1 ps and +1,085.6 ps  +630.7 ps and +1,064.9 ps
+Hold WNS, WC and BC         +18.9 ps and +1.9 ps      +36.0 ps and +0.8 ps
+Router violations           0                         0
+Unrouted nets               0                         0
+Runtime                     99 minutes of flow steps  124 minutes of flow steps
+Peak memory                 4.6 GB                    8.4 GB
+=========================== ========================= =========================
 
-oc_icache had not finished when this page was written. Both units were
-taken through clock-tree synthesis and global routing
+Both ran with 3 threads on six cores shared with other jobs. The two units
+were taken through clock-tree synthesis and global routing
 (``make -C syn pnr-unit UNIT=fetch`` and ``UNIT=icache``, 3 threads each, on
 six cores shared with other jobs). Both runs were started from commit
 ce4a404 and continued from commit 7faa66b, which differs only in the hold
@@ -660,6 +661,8 @@ The following were not run.
   TOP=oc_sm RUN=pnr PARAMS="NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64"``)
   reached ABC mapping after about 100 minutes in its second attempt, the
   first having been ended by the kernel's out-of-memory killer at 3.8 GB.
+  The second attempt was stopped after 160 minutes, at 3.6 GB, while ABC
+  was still mapping its modules one by one, so no netlist exists.
 - ``make pnr`` to the end of the flow for any unit. oc_fetch and oc_icache
   were in detailed routing (section 6.2). The other units of section 6.1
   were not started, so no cell count after synthesis exists for them in

@@ -546,6 +546,20 @@ that ran to its end was 59 cycles (full inference, seed 1052). The drain
 checker stopped four seeds on its bound of 64 cycles, with drains of 65, 179,
 183 and 868 cycles.
 
+``make long COVERAGE=1 LONG_SEEDS=20 LONG_JOBS=5`` was then run once on the
+merged tree (commit 8864cd5, with the kill rule of the interface
+specification's containment section and the load-return buffer), reusing the
+testbenches of that revision's CI run, on the 8-core machine beside two
+layout runs. It covers seeds 1001 to 1020 of each configuration (60 seeds)
+and the mixed-tenant cases. 56 seeds passed and 4 failed: full inference
+1001 (the committed case of K26) and full compute 1003 and 1005 and full
+inference 1006, which stop on the drop-bound assertion of the load-store
+kill checker (K33) and are committed as cases. Seeds 1010 and 1016, which
+failed when drawn, pass on this tree. A kill was written in 45 of the 60
+seeds, and the largest drain printed was 17 cycles. tenant_mix_1 and
+tenant_mix_2 passed, with drains of at most 10 and 9 cycles. The
+default 70 seeds per configuration were not run on the merged tree.
+
 4 Drain after a kill
 ====================
 

@@ -102,9 +102,10 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Result | Figure | Measured by |
 |---|---|---|
 | Tests that pass | 106 of 120 unit and top-level tests; the other 14 (test-l1-rate, top-sfu_starve and twelve random-kernel seeds of make long) fail and are listed as known failures | `make test` |
-| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles | `make long` |
+| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles | `make long`, `make long LONG_SEEDS=20` |
+| Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass, longest drain 10 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
-| Mutants | MUTANTS_FIGURE | `make mutants` |
+| Mutants | 29 killed, M06 survived and is waived (M27 killed in 72 s with the L1 test ending at its first drain time-out) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
 | Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; two known failures that stop on an assertion write no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
@@ -137,7 +138,7 @@ following table.
 | Unit | Parameters | Cells | Setup WC | Hold WC | Hold BC | Router violations | Result |
 |---|---|---|---|---|---|---|---|
 | fetch | WARP_SLOTS=8 | 12,213 | +95.1 ps | +18.9 ps | +1.9 ps | 0 | passes, 99 minutes, 4.6 GB |
-| icache | NUM_PORTS=1 | 14,034 | | | | | in detailed routing |
+| icache | NUM_PORTS=1 | 14,034 | +630.7 ps | +36.0 ps | +0.8 ps | 0 | passes, 124 minutes, 8.4 GB |
 
-The other units have not been laid out, `make synth` has not completed on the
+The other 36 units have not been laid out, `make synth` has not completed on the
 whole block, and no netlist of oc_sm has been simulated (known issue K4).
