@@ -475,9 +475,9 @@ dispatch               oc_dispatch            none
 lsu_arb                oc_lsu_arb             NUM_SUBCORES=1
 lsu_cfg                oc_lsu_cfg             none
 lsu_agu                oc_lsu_agu             ARRAY_KB=64
-lsu_drop               oc_lsu_drop            SOURCES=4
+lsu_drop               oc_lsu_drop            SOURCES=5
 lsu_coalesce           oc_lsu_coalesce        none
-lsu_ldtable            oc_lsu_ldtable         none
+lsu_ldtable            oc_lsu_ldtable         NUM_SUBCORES=1
 lsu_l1req              oc_lsu_l1req           none
 lsu_atom               oc_lsu_atom            none
 lsu_return             oc_lsu_return          NUM_SUBCORES=1

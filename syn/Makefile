@@ -83,9 +83,10 @@ UNIT_TOP_lsu_cfg             := oc_lsu_cfg
 UNIT_TOP_lsu_agu             := oc_lsu_agu
 UNIT_PARAMS_lsu_agu          := ARRAY_KB 64
 UNIT_TOP_lsu_drop            := oc_lsu_drop
-UNIT_PARAMS_lsu_drop         := SOURCES 4
+UNIT_PARAMS_lsu_drop         := SOURCES 5
 UNIT_TOP_lsu_coalesce        := oc_lsu_coalesce
 UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
+UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
 UNIT_TOP_lsu_l1req           := oc_lsu_l1req
 UNIT_TOP_lsu_atom            := oc_lsu_atom
 UNIT_TOP_lsu_return          := oc_lsu_return
