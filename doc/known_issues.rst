@@ -73,11 +73,11 @@ K9    CI is not shown to meet its time aims in A warm clean-clone bash .ci/run o
                                                stopped after about 90 minutes, so the half-hour aim has no figure.
                                                Lint, elab and test take 44 minutes on two cores against the
                                                ten-minute aim (Verification Plan, section 2.4).
-                                               A clean-clone run on eight cores of the merged tree, shared with two
-                                               layout runs and a synthesis, ended lint at 200 s, elab at 529 s,
-                                               formal at 912 s, the equivalence proof at 1,181 s and make test at
-                                               1,679 s (3,965 s of user CPU), with the 21 cases that this round
-                                               added to make test.
+                                               A warm clean-clone run of the merged tree (commit a12ae00) on eight
+                                               cores that no other build shared passed in 1,116 s: lint at 110 s,
+                                               elab at 293 s, formal at 498 s, the equivalence proof at 620 s, the
+                                               mutants at 705 s and make test at 1,111 s (3,560 s of user CPU), with
+                                               the 24 cases that this round added to make test.
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs

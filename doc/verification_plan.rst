@@ -330,6 +330,19 @@ MUTANT_JOBS=2`` killed 29 mutants and left M06 (waived) in 2,108 s of wall
 time. The longest were M27 (769 s), M01 (575 s) and M02 (528 s), whose
 tests run to their time-out or cycle limit.
 
+On the merged tree of this round (commit a12ae00), a warm clean-clone
+``env -i HOME=$(mktemp -d) PATH=$PATH CI=true bash .ci/run`` on all eight
+cores, with no other build on the machine, passed in 1,116 s. Lint ended at
+110 s, elab at 293 s, the proofs at 498 s, the equivalence proof of M06 at
+620 s, the mutants at 705 s (29 killed, M06 waived, 0 not counted), make
+test at 1,111 s (106 passed, 0 failed, 14 known failures, 3,560 s of user
+CPU) and make coverage 5 s later. The compiler cache served 1,107 of 1,237
+compiles. An earlier run of commit 8864cd5, shared with two layout runs and
+a synthesis, failed only in its mutant step, where M27 reached the 30-minute
+limit because the L1 test waited out its drain time-out in every later
+phase. The L1 test now ends at the first drain time-out, and M27 is killed
+in 72 s.
+
 In the previous round, a clean-clone ``bash .ci/run`` of the merged tree
 with coverage, pinned to six cores (``taskset -c 0-5``), took 2,066 s in
 all. Lint ended at 155 s, elab at 727 s and the proofs at 1,143 s in their
