@@ -107,7 +107,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (M27 killed in 72 s with the L1 test ending at its first drain time-out) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
-| Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; two known failures that stop on an assertion write no file | `make coverage` |
+| Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; five known failures that stop on an assertion write no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
