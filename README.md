@@ -64,7 +64,7 @@ The instruction set, ports, registers and microarchitecture are specified in
 
 ## Build and test
 
-The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++,
+The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++,
 ccache and Python 3 with `softfloatpy`, `numpy` and `docutils`. CI runs
 `bash .ci/run`, which installs the missing packages, sends Verilator's C++
 through ccache and runs the tests beside lint, elab and the proofs, then
