@@ -715,6 +715,55 @@ kill, with 1,359 and 200 cycles, and are committed as the cases
 K30). The largest drain printed by a seed that ran to its end was 23 cycles
 (pnr compute, seed 2006).
 
+Seeds 4001 to 4096 of each configuration were then run on the design of
+commit 543594f, in 16 batches of six seeds, with one command per batch of
+the following form (FIRST from 4001 to 4091 in steps of six)::
+
+    taskset -c 2-7 make long LONG_FIRST=FIRST LONG_SEEDS=6 LONG_JOBS=2 LONG_CASES= LONG_NAME=longFIRST JOBS=2 TB_JOBS=2
+
+Each batch keeps its own tally (``build/results/longFIRST.tsv``), so a run
+stopped at a deadline loses no finished seed. The mixed-tenant cases were
+left out as before. The 288 seeds took 84 minutes on the shared machine, at
+a load average of 25 to 28 where it was sampled, and a seed took 46 s on
+full compute, 41 s on full inference and 11 s on pnr compute on average. A
+kill was written in 233 of them. The results are listed in the following
+table.
+
+============== ====== ====== ====== =============
+Configuration  Seeds  Passed Failed Failing seeds
+============== ====== ====== ====== =============
+full-compute   96     94     2      4016, 4039
+full-inference 96     95     1      4016
+pnr-compute    96     96     0
+============== ====== ====== ====== =============
+
+The three failing seeds stop on the drain checker's bound of 64 cycles, with
+nothing of the CTA outstanding, and are committed as the cases
+``rand_long_compute_4016``, ``rand_long_inference_4016`` and
+``rand_long_compute_4039`` (known issue K30). Each CTA is killed by a fault
+of its own, and the instruction that holds the drain is an older instruction
+of the recorded warp, as the checker's message shows. The instructions and
+their waits are listed in the following table.
+
+======================== ======== ========================== ========== ========
+Case                     Fault    Older instruction          Wait after Drain
+                                                             the kill   (cycles)
+======================== ======== ========================== ========== ========
+rand_long_compute_4016   ILLEGAL  ``@!P3 ST.S`` at PC 0x1C60 18         309
+rand_long_inference_4016 PC_RANGE ``LD.G2`` at PC 0xBE0      132        207
+rand_long_compute_4039   PC_RANGE ``ATOM.G3.AND`` at PC      478        541
+                                  0x1ED8
+======================== ======== ========================== ========== ========
+
+The wait is the number of cycles from the kill until the instruction entered
+the load-store unit. The shared store of 4016 (full compute) is done 288
+cycles after it entered, without an L1 request. The L1 request of the load of
+4016 (full inference) goes out 62 cycles after it entered and is answered 5
+cycles later. The atomic of 4039 ends without an exclusive
+access, although an older instruction of the recorded warp must make its
+accesses (known issue K34). The largest drain printed by a seed that ran to
+its end was 33 cycles (full compute, seed 4054).
+
 4 Drain after a kill
 ====================
 
