@@ -4,6 +4,7 @@
 
 bind oc_lsu_return oc_lsu_return_chk #(
     .NUM_SUBCORES(NUM_SUBCORES),
+    .SLICE       (SLICE),
     .CREDITS     (CREDITS),
     .HELD_MAX    (HELD_MAX),
     .CREDIT_W    (CREDIT_W),
@@ -20,11 +21,14 @@ bind oc_lsu_return oc_lsu_return_chk #(
     .empty_push            (empty_push),
     .empty_in_ready        (empty_in_ready),
     .empty_count           (empty_count),
+    .empty_pop             (empty_pop),
     .out_push              (out_push),
     .out_in_ready          (out_in_ready),
     .out_count             (out_count),
+    .out_pop               (out_pop),
     .room_m6               (room_m6),
     .kill_go_m6            (kill_go_m6),
+    .go_m6                 (go_m6),
     .read_req_m6           (read_req_m6),
     .read_grant_m6         (read_grant_m6),
     .valid_m7_q            (valid_m7_q),

@@ -7,6 +7,7 @@ module oc_lsu_return_chk
   import oc_lsu_pkg::*;
 #(
     parameter int unsigned NUM_SUBCORES = 4,
+    parameter int unsigned SLICE = 16,
     parameter int unsigned CREDITS = 16,
     parameter int unsigned HELD_MAX = 20,
     parameter int unsigned CREDIT_W = 5,
@@ -23,11 +24,14 @@ module oc_lsu_return_chk
     input logic          [  NUM_SUBCORES-1:0]                empty_push,
     input logic          [  NUM_SUBCORES-1:0]                empty_in_ready,
     input logic          [  NUM_SUBCORES-1:0][ CREDIT_W-1:0] empty_count,
+    input logic          [  NUM_SUBCORES-1:0]                empty_pop,
     input logic          [  NUM_SUBCORES-1:0]                out_push,
     input logic          [  NUM_SUBCORES-1:0]                out_in_ready,
     input logic          [  NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count,
+    input logic          [  NUM_SUBCORES-1:0]                out_pop,
     input logic          [  NUM_SUBCORES-1:0]                room_m6,
     input logic          [  NUM_SUBCORES-1:0]                kill_go_m6,
+    input logic          [  NUM_SUBCORES-1:0]                go_m6,
     input logic          [  NUM_SUBCORES-1:0]                read_req_m6,
     input logic          [  NUM_SUBCORES-1:0]                read_grant_m6,
     input logic          [  NUM_SUBCORES-1:0]                valid_m7_q,
@@ -47,6 +51,51 @@ module oc_lsu_return_chk
 );
 
   localparam int unsigned WAIT_W = $clog2(NUM_SUBCORES + 1);
+  localparam int unsigned TICK_W = 32;
+  localparam int unsigned OUT_SLOTS = LSU_RET_DEPTH + 1;
+  localparam int unsigned OUT_SLOT_W = $clog2(OUT_SLOTS);
+
+  // A killed CTA's completed load, or any empty return, is picked ahead of
+  // every live load that needs the read port. Each return ahead of it holds
+  // a credit of its sub-core, and a sub-core holds at most 32 live credits and
+  // the killed-instruction credits. It therefore reaches the port within
+  // those credits plus one cycle after it can be picked, which for a load is
+  // two cycles after the L1 answer of its last line. Only cycles in which the
+  // sub-core's return queue is empty or hands a return on are counted.
+  localparam int unsigned LIVE_MAX = (SLICE < 32) ? SLICE : 32;
+  localparam int unsigned RETURN_WAIT_MAX = LIVE_MAX + LSU_KILL_CREDITS + 1;
+
+  // ---- counted cycles per sub-core ----
+  logic [NUM_SUBCORES-1:0]             tick_on;
+  logic [NUM_SUBCORES-1:0][TICK_W-1:0] tick_q;
+
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_tick
+    assign tick_on[sc] = (out_count[sc] == '0) || out_pop[sc];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) tick_q[sc] <= '0;
+      else if (tick_on[sc]) tick_q[sc] <= tick_q[sc] + 1'b1;
+    end
+  end
+
+  // ---- completed loads of killed CTAs, from the first cycle they can go ----
+  logic [OC_LDT_ENTRIES-1:0]             dead_seen_q;
+  logic [OC_LDT_ENTRIES-1:0][TICK_W-1:0] dead_start_q;
+  logic [OC_LDT_ENTRIES-1:0][TICK_W-1:0] dead_start;
+
+  for (genvar entry = 0; entry < OC_LDT_ENTRIES; entry++) begin : g_dead
+    assign dead_start[entry] = dead_seen_q[entry] ? dead_start_q[entry] : tick_q[entry/SLICE];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dead_seen_q[entry]  <= 1'b0;
+        dead_start_q[entry] <= '0;
+      end else begin
+        dead_seen_q[entry]  <= done_q[entry] && dead_m6[entry] && !ret_ldt_free_m6[entry];
+        dead_start_q[entry] <= dead_start[entry];
+      end
+    end
+  end
 
   // ---- line data never waits for a sub-core ----
   a_m5_advances :
@@ -78,7 +127,7 @@ module oc_lsu_return_chk
     logic [CREDIT_W+1:0] queued;
 
     assign queued = (CREDIT_W + 2)'(empty_count[sc]) + (CREDIT_W + 2)'($countones(
-        done_q[sc*CREDITS+:CREDITS]
+        done_q[sc*SLICE+:SLICE]
     )) + (CREDIT_W + 2)'(valid_m7_q[sc]) + (CREDIT_W + 2)'(out_count[sc]);
 
     // ---- credits: no overflow, no underflow ----
@@ -88,6 +137,10 @@ module oc_lsu_return_chk
     a_credit_take :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ret_credit_take_m0[sc] |-> ret_arb_kill_ok_m0[sc]);
+
+    a_credit_live_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ret_arb_credit_ok_m0[sc] |-> held_q[sc] < CREDIT_W'(CREDITS));
 
     a_credit_live_share :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,7 +166,7 @@ module oc_lsu_return_chk
     // ---- a killed CTA's return leaves as soon as its port has room ----
     a_kill_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
-        room_m6[sc] && (dead_m6[sc*CREDITS+:CREDITS] != '0) |-> kill_go_m6[sc]);
+        room_m6[sc] && (dead_m6[sc*SLICE+:SLICE] != '0) |-> kill_go_m6[sc]);
 
     a_kill_no_read :
     assert property (@(posedge clk) disable iff (!rst_n) kill_go_m6[sc] |-> !read_grant_m6[sc]);
@@ -129,6 +182,58 @@ module oc_lsu_return_chk
 
     a_read_wait :
     assert property (@(posedge clk) disable iff (!rst_n) read_wait_q < WAIT_W'(NUM_SUBCORES));
+
+    // ---- a killed CTA's return reaches the port in time ----
+    logic [TICK_W-1:0] empty_start_q[HELD_MAX];
+    logic [CREDIT_W-1:0] empty_wr_q;
+    logic [CREDIT_W-1:0] empty_rd_q;
+    logic [OUT_SLOTS-1:0] out_check_q;
+    logic [TICK_W-1:0] out_start_q[OUT_SLOTS];
+    logic [OUT_SLOT_W-1:0] out_wr_q;
+    logic [OUT_SLOT_W-1:0] out_rd_q;
+    logic [TICK_W-1:0] pick_start;
+    logic pick_check;
+    logic [TICK_W-1:0] out_wait;
+
+    always_comb begin
+      pick_start = empty_start_q[empty_rd_q];
+      for (int entry = 0; entry < SLICE; entry++) begin
+        if (kill_go_m6[sc] && ret_ldt_free_m6[sc*SLICE+entry])
+          pick_start = dead_start[sc*SLICE+entry];
+      end
+    end
+
+    assign pick_check = go_m6[sc] && !read_grant_m6[sc];
+    assign out_wait   = tick_q[sc] - out_start_q[out_rd_q];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        empty_wr_q  <= '0;
+        empty_rd_q  <= '0;
+        out_wr_q    <= '0;
+        out_rd_q    <= '0;
+        out_check_q <= '0;
+      end else begin
+        if (empty_push[sc]) begin
+          empty_start_q[empty_wr_q] <= tick_q[sc] + TICK_W'(tick_on[sc]);
+          empty_wr_q <= (empty_wr_q == CREDIT_W'(HELD_MAX - 1)) ? '0 : empty_wr_q + 1'b1;
+        end
+        if (empty_pop[sc])
+          empty_rd_q <= (empty_rd_q == CREDIT_W'(HELD_MAX - 1)) ? '0 : empty_rd_q + 1'b1;
+        if (go_m6[sc]) begin
+          out_check_q[out_wr_q] <= pick_check;
+          out_start_q[out_wr_q] <= pick_start;
+          out_wr_q <= (out_wr_q == OUT_SLOT_W'(OUT_SLOTS - 1)) ? '0 : out_wr_q + 1'b1;
+        end
+        if (out_pop[sc])
+          out_rd_q <= (out_rd_q == OUT_SLOT_W'(OUT_SLOTS - 1)) ? '0 : out_rd_q + 1'b1;
+      end
+    end
+
+    a_kill_return_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_pop[sc] && out_check_q[out_rd_q] |-> out_wait <= RETURN_WAIT_MAX)
+    else $error("return waited %0d cycles, bound %0d", out_wait, RETURN_WAIT_MAX);
 
     // ---- queues never overflow ----
     a_empty_room :

@@ -204,8 +204,14 @@ module oc_lsu_return
   // ==========================================================================
 
   localparam int unsigned DATA_W = OC_LANES * OC_WORD_W;
-  localparam int unsigned CREDITS = OC_LDT_ENTRIES / NUM_SUBCORES;
-  localparam int unsigned SLICE_W = $clog2(CREDITS);
+  localparam int unsigned SLICE = OC_LDT_ENTRIES / NUM_SUBCORES;
+  localparam int unsigned SLICE_W = $clog2(SLICE);
+
+  // Live credits are capped at 32 per sub-core, below the slice in the pnr
+  // configuration. Every return ahead of a killed CTA's return holds a credit,
+  // so the cap keeps the return path's share of the drain bound at 39 cycles.
+  localparam int unsigned LIVE_CREDITS_MAX = 32;
+  localparam int unsigned CREDITS = (SLICE < LIVE_CREDITS_MAX) ? SLICE : LIVE_CREDITS_MAX;
   localparam int unsigned HELD_MAX = CREDITS + LSU_KILL_CREDITS;
   localparam int unsigned CREDIT_W = $clog2(HELD_MAX + 1);
   localparam int unsigned OUT_CNT_W = $clog2(LSU_RET_DEPTH + 1);
@@ -335,7 +341,7 @@ module oc_lsu_return
   logic       [NUM_SUBCORES-1:0]                empty_go_m6;
   logic       [NUM_SUBCORES-1:0]                kill_go_m6;
   logic       [NUM_SUBCORES-1:0]                go_m6;
-  logic       [NUM_SUBCORES-1:0][  CREDITS-1:0] pick_m6;
+  logic       [NUM_SUBCORES-1:0][    SLICE-1:0] pick_m6;
   logic       [NUM_SUBCORES-1:0][ OC_LDT_W-1:0] pick_idx_m6;
   logic       [NUM_SUBCORES-1:0][OUT_CNT_W-1:0] out_count;
   logic       [NUM_SUBCORES-1:0]                out_pop;
@@ -344,10 +350,10 @@ module oc_lsu_return
   oc_ld_rsp_t [NUM_SUBCORES-1:0]                rsp_m7_q;
 
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_pick
-    logic [CREDITS-1:0] dead_slice;
-    logic [CREDITS-1:0] live_slice;
-    logic [CREDITS-1:0] kill_first;
-    logic [CREDITS-1:0] live_grant;
+    logic [  SLICE-1:0] dead_slice;
+    logic [  SLICE-1:0] live_slice;
+    logic [  SLICE-1:0] kill_first;
+    logic [  SLICE-1:0] live_grant;
     logic [SLICE_W-1:0] slice_idx;
     logic [OUT_CNT_W:0] used;
 
@@ -357,8 +363,8 @@ module oc_lsu_return
                   (OUT_CNT_W + 1)'(out_pop[sc]);
     assign room_m6[sc] = used < (OUT_CNT_W + 1)'(LSU_RET_DEPTH);
 
-    assign dead_slice = dead_m6[sc*CREDITS+:CREDITS];
-    assign live_slice = done_q[sc*CREDITS+:CREDITS] & ~dead_slice;
+    assign dead_slice = dead_m6[sc*SLICE+:SLICE];
+    assign live_slice = done_q[sc*SLICE+:SLICE] & ~dead_slice;
     assign kill_first = dead_slice & (~dead_slice + 1'b1);
 
     assign kill_go_m6[sc] = room_m6[sc] && (dead_slice != '0);
@@ -370,7 +376,7 @@ module oc_lsu_return
 
     // Completed loads of one sub-core take the read port in turn.
     oc_rr_arb #(
-        .N(CREDITS)
+        .N(SLICE)
     ) u_live_arb (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -383,13 +389,13 @@ module oc_lsu_return
 
     always_comb begin
       slice_idx = '0;
-      for (int entry = 0; entry < CREDITS; entry++) begin
+      for (int entry = 0; entry < SLICE; entry++) begin
         slice_idx |= pick_m6[sc][entry] ? SLICE_W'(entry) : '0;
       end
     end
 
-    assign pick_idx_m6[sc] = OC_LDT_W'(sc * CREDITS) | OC_LDT_W'(slice_idx);
-    assign ret_ldt_free_m6[sc*CREDITS+:CREDITS] = pick_m6[sc];
+    assign pick_idx_m6[sc] = OC_LDT_W'(sc * SLICE) | OC_LDT_W'(slice_idx);
+    assign ret_ldt_free_m6[sc*SLICE+:SLICE] = pick_m6[sc];
   end
 
   if (NUM_SUBCORES > 1) begin : g_read_arb

@@ -2,12 +2,13 @@
 // oc_lsu_tb.sv : load-store unit testbench with an L1 stand-in
 // ============================================================================
 
-module oc_lsu_tb;
-
+module oc_lsu_tb
   import oc_pkg::*;
+#(
+    parameter int unsigned NUM_SUBCORES = 4,
+    parameter int unsigned ARRAY_KB = 128
+);
 
-  localparam int unsigned NUM_SUBCORES = 4;
-  localparam int unsigned ARRAY_KB = 128;
   localparam int unsigned ARRAY_ROWS = ARRAY_KB * 1024 / OC_LINE_BYTES;
   localparam int unsigned NUM_CTAS = 4;
   localparam int unsigned NUM_WIN = 5;  // four global windows and the stack
@@ -2189,6 +2190,114 @@ module oc_lsu_tb;
     max_delay = 30;
   endtask
 
+  function automatic int answered_loads(int ids[$]);
+    int answered = 0;
+    foreach (ids[i]) begin
+      if (recs.exists(ids[i]) && (recs[ids[i]].answered == recs[ids[i]].line_count)) answered++;
+    end
+    return answered;
+  endfunction
+
+  // Port 0 holds its return ready low while loads of CTA 2 take every live
+  // credit and complete, so their returns wait behind the held port. CTA 2 is
+  // killed, loads that the kill drops take the killed-instruction credits, and
+  // the port opens. Every return must then reach the port within four cycles
+  // plus one for each other credit of the sub-core.
+  task automatic kill_backlog_phase();
+    localparam int unsigned SLICE = OC_LDT_ENTRIES / NUM_SUBCORES;
+    localparam int unsigned LIVE_MAX = (SLICE < 32) ? SLICE : 32;
+    localparam int BOUND = 4 + int'(LIVE_MAX + oc_lsu_pkg::LSU_KILL_CREDITS) - 1;
+    int ids[$];
+    int live = 0;
+    int waited;
+    int worst;
+    longint open_at;
+    stim_on       = 1'b0;
+    p_l1_ready    = 100;
+    p_sc_ready    = 100;
+    p_err         = 0;
+    min_delay     = 1;
+    max_delay     = 8;
+    held_ports    = '0;
+    held_ports[0] = 1'b1;
+
+    // ---- live loads on every live credit ----
+    while (u_dut.ret_arb_credit_ok_m0[0] && live < int'(SLICE)) begin
+      int id;
+      directed_q.push_back(load_req(2, live % 8, 128 * live, id));
+      ids.push_back(id);
+      live++;
+      waited = 0;
+      while (!accept_cycle.exists(
+          id
+      ) && waited < 50) begin
+        @(posedge clk);
+        waited++;
+      end
+      @(posedge clk);
+    end
+    waited = 0;
+    while (answered_loads(
+        ids
+    ) < live && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (answered_loads(ids) != live)
+      fail($sformatf(
+           "kill backlog: %0d of %0d loads answered behind the held port", answered_loads(ids), live
+           ));
+
+    // ---- kill, then dropped loads on the killed-instruction credits ----
+    lc_all_kill_l[2] <= 1'b1;
+    @(posedge clk);
+    for (int i = 0; i < int'(oc_lsu_pkg::LSU_KILL_CREDITS); i++) begin
+      int id;
+      directed_q.push_back(load_req(2, 7, 8192 + 128 * i, id));
+      drop_ids[id] = 1'b1;
+      ids.push_back(id);
+    end
+    waited = 0;
+    while (!accept_cycle.exists(
+        ids[$]
+    ) && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!accept_cycle.exists(ids[$])) fail("kill backlog: a dropped load was not taken");
+    repeat (20) @(posedge clk);
+
+    // ---- open the port ----
+    held_ports = '0;
+    open_at    = cycle;
+    waited     = 0;
+    while (waited < 500) begin
+      bit all_back = 1'b1;
+      foreach (ids[i]) all_back &= last_return_cycle.exists(ids[i]);
+      if (all_back) break;
+      @(posedge clk);
+      waited++;
+    end
+    worst = 0;
+    foreach (ids[i]) begin
+      if (!last_return_cycle.exists(ids[i])) begin
+        fail($sformatf("kill backlog: id %0d did not return", ids[i]));
+      end else if (int'(last_return_cycle[ids[i]] - open_at) > worst) begin
+        worst = int'(last_return_cycle[ids[i]] - open_at);
+      end
+    end
+    $display(
+        "kill backlog: %0d live and %0d dropped loads of a killed CTA returned within %0d cycles of the port opening, bound %0d",
+        live, oc_lsu_pkg::LSU_KILL_CREDITS, worst, BOUND);
+    if (worst > BOUND)
+      fail($sformatf("kill backlog: a return took %0d cycles, bound %0d", worst, BOUND));
+
+    wait_drain("kill backlog");
+    lc_all_kill_l <= '0;
+    repeat (5) @(posedge clk);
+    max_delay = 30;
+  endtask
+
   // A killed load waits in the port drop register while the other ports
   // stream live shared loads at full rate. No request is accepted behind it,
   // so it must leave within a few cycles of the L1 taking requests again.
@@ -2360,6 +2469,38 @@ module oc_lsu_tb;
     program_ctas();
   endtask
 
+  // ---- final memories and summary ----
+  task automatic finish_run(int seed);
+    foreach (gmem_ref[addr]) begin
+      if (l1_read(addr) != gmem_ref[addr]) begin
+        fail($sformatf("global word %h: L1 %h, model %h", addr << 2, l1_read(addr), gmem_ref[addr]
+             ));
+      end
+    end
+    foreach (gmem_l1[addr]) begin
+      if (gmem_l1[addr] != ref_read(addr))
+        fail($sformatf("global word %h written unexpectedly", addr << 2));
+    end
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
+        if (smem_l1[row][bank] != smem_ref[row][bank])
+          fail($sformatf("shared row %0d bank %0d differs", row, bank));
+      end
+    end
+    if (exp_faults.size() != 0)
+      fail($sformatf("%0d expected faults not reported", exp_faults.size()));
+
+    $display("most store credits in use on one port: %0d", max_credit);
+    $display("accepted %0d, faults %0d, lines %0d, passes %0d, fill errors %0d, write errors %0d",
+             n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
+    $display("bus-error faults over several lines %0d, with DECERR among them %0d", n_multi_err,
+             n_mixed_err);
+    if ((n_multi_err < 10) || (n_mixed_err < 5)) fail("too few faults over several lines");
+    if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
+    else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  endtask
+
   initial begin
     int seed;
     int count;
@@ -2399,6 +2540,25 @@ module oc_lsu_tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     program_ctas();
+
+    // ---- pnr configuration: one sub-core ----
+    if (NUM_SUBCORES == 1) begin
+      kill_backlog_phase();
+      p_excl_fail = 20;
+      mode        = "random";
+      p_issue     = 50;
+      p_l1_ready  = 70;
+      p_sc_ready  = 80;
+      p_err       = 2;
+      run_phase("random", count / 2);
+      p_issue    = 70;
+      p_l1_ready = 80;
+      p_sc_ready = 80;
+      max_delay  = 30;
+      p_err      = 35;
+      run_phase("bus errors", count / 4);
+      finish_run(seed);
+    end
 
     // ---- directed: passes and lines of one instruction ----
     p_l1_ready = 100;
@@ -2548,35 +2708,7 @@ module oc_lsu_tb;
     max_delay  = 30;
     run_phase("after reset", count / 2);
 
-    // ---- final memories ----
-    foreach (gmem_ref[addr]) begin
-      if (l1_read(addr) != gmem_ref[addr]) begin
-        fail($sformatf("global word %h: L1 %h, model %h", addr << 2, l1_read(addr), gmem_ref[addr]
-             ));
-      end
-    end
-    foreach (gmem_l1[addr]) begin
-      if (gmem_l1[addr] != ref_read(addr))
-        fail($sformatf("global word %h written unexpectedly", addr << 2));
-    end
-    for (int row = 0; row < ARRAY_ROWS; row++) begin
-      for (int bank = 0; bank < OC_SMEM_BANKS; bank++) begin
-        if (smem_l1[row][bank] != smem_ref[row][bank])
-          fail($sformatf("shared row %0d bank %0d differs", row, bank));
-      end
-    end
-    if (exp_faults.size() != 0)
-      fail($sformatf("%0d expected faults not reported", exp_faults.size()));
-
-    $display("most store credits in use on one port: %0d", max_credit);
-    $display("accepted %0d, faults %0d, lines %0d, passes %0d, fill errors %0d, write errors %0d",
-             n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
-    $display("bus-error faults over several lines %0d, with DECERR among them %0d", n_multi_err,
-             n_mixed_err);
-    if ((n_multi_err < 10) || (n_mixed_err < 5)) fail("too few faults over several lines");
-    if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
-    else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
-    $finish;
+    finish_run(seed);
   end
 
   // ---- store credits used, for the summary ----
