@@ -72,16 +72,6 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
-K8    In the pnr configuration the load-       Each sub-core has its own return credits and return queue, and a killed
-      return path's share of a drain has no    CTA's return never waits for the buffer read port (microarchitecture
-      bound below 64 cycles.                   specification, section 6.1.1). Such a return waits only for returns of
-                                               its own sub-core that are picked ahead of it, and each of those holds
-                                               one of the sub-core's credits. This gives at most 23 cycles in the full
-                                               configuration, with 16 live and 4 killed-instruction credits per sub-
-                                               core. In the pnr configuration the one sub-core holds all 64 live
-                                               credits, and the same count gives 71 cycles. The count needs a backlog
-                                               of completed loads that only a held return port builds, and no test
-                                               has shown it. Found by reasoning.
 K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
       half-hour aim, the eight-core figure is  compiler cache) of commit 0985092 ended every step in 4,454 s (74
       not measured this round, and the race    minutes) and passed, inside the 120-minute limit, on a machine at load
@@ -273,6 +263,13 @@ K35   A load-return valid may be set in the    With random initial values, seed 
                                                load-return valid may come from a register that reset has not yet
                                                reached. It was seen in a gate-level preparation run and not traced.
                                                make test runs every case with its fixed seed, which does not show it.
+K36   A killed CTA's return can wait longer    The count of the load-return path's share (microarchitecture
+      than the return path's share when        specification, section 6.1.1) takes in only returns that hold a credit
+      another CTA of its sub-core is killed    when the killed CTA's return becomes ready. A load accepted after that
+      while it waits.                          whose CTA is killed before its return is picked goes ahead of it, so
+                                               kills in quick succession on one sub-core can lengthen the wait past
+                                               39 cycles (23 in the full configuration). No test has shown it. Found
+                                               by reasoning.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -285,6 +282,11 @@ and pass.
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
 ===== ======================================== ======================================================================
+K8    In the pnr configuration the load-       Live return credits are now capped at 32 per sub-core, so a killed
+      return path's share of a drain had no    CTA's return waits behind at most 35 others and reaches its port within
+      bound below 64 cycles.                   39 cycles, which the return checker asserts and make test-lsu shows in
+                                               the pnr configuration behind a held return port (microarchitecture
+                                               specification, section 6.1.1).
 K26   Random kernels compared results on paths rand_long_inference_1001 (seed 1001 of make long, full inference)
       that special-function results chose.     stored 0x7FC00000 for R18 of thread 61 of CTA 0xA3E92 (warp 1, lane
                                                29) where the model gave +inf, and the design stayed within the

@@ -496,8 +496,9 @@ The return storage and credits have the sizes in the following table.
 =============================== ================================================
 Item                            Size
 =============================== ================================================
-return credits per sub-core     64 divided by the sub-cores (16 in the full
-                                configuration, 64 in the pnr configuration)
+return credits per sub-core     64 divided by the sub-cores, at most 32 (16 in
+                                the full configuration, 32 in the pnr
+                                configuration)
 killed-instruction credits      LSU_KILL_CREDITS, 4 per sub-core
 return buffer                   64 rows of 32 lanes by 32 bits, one per
                                 load-table entry, behind the RAM wrapper
@@ -530,11 +531,28 @@ other completed loads of killed CTAs, the two returns already in the return
 queue and, for an empty return, the empty returns queued before it. A live
 load waiting for the read port is never among them. Every one of them holds a
 credit of the sub-core, so at most 19 are ahead in the full configuration and
-the share is at most 23 cycles. In the pnr configuration one sub-core holds
-all 68 credits, and the same count gives 71 cycles, which is listed as a
-known issue. The unit test (make test-lsu) measures a killed atomic and a
-killed load that arrive at a port whose credits are all held by live loads in
-300-cycle misses. Each is taken within two cycles of the kill and returns eight cycles after it is taken.
+the share is at most 23 cycles. Live credits are capped at 32 per sub-core,
+below the pnr configuration's slice of 64 entries, so that one sub-core there
+holds at most 36 credits and the share is at most 39 cycles. Half of that
+slice is therefore never used by live loads. The count assumes that no other
+CTA of the sub-core is killed while the return waits, because a load accepted
+after the return became ready could then be picked ahead of it.
+
+The return checker asserts the count for every completed load of a killed CTA
+and for every empty return. It counts only the cycles in which the sub-core's
+return queue is empty or hands a return on, starts when the return can first
+be picked (for a load, two cycles after the L1 answer of its last line), and
+allows the sub-core's credits plus one cycle (21 cycles in the full
+configuration, 37 in the pnr configuration).
+
+The unit test (make test-lsu) measures a killed atomic and a killed load that
+arrive at a port whose credits are all held by live loads in 300-cycle misses.
+Each is taken within two cycles of the kill and returns eight cycles after it
+is taken. Its pnr configuration holds the return port while 32 loads of one
+CTA take every live credit and complete, kills the CTA, adds four loads that
+the kill drops, and then opens the port. All 36 returns reached the port
+within 36 cycles of its opening with seeds 1 to 3. The same test on the return
+path without the cap, where 64 loads took the credits, stopped on the checker.
 
 6.1.2 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
