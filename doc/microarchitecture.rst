@@ -551,8 +551,10 @@ Each is taken within two cycles of the kill and returns eight cycles after it
 is taken. Its pnr configuration holds the return port while 32 loads of one
 CTA take every live credit and complete, kills the CTA, adds four loads that
 the kill drops, and then opens the port. All 36 returns reached the port
-within 36 cycles of its opening with seeds 1 to 3. The same test on the return
-path without the cap, where 64 loads took the credits, stopped on the checker.
+within 36 cycles of its opening with seeds 1 to 3. On a copy with the return
+path from before the cap (seed 1), 64 loads took the credits, the last of the
+68 returns came 68 cycles after the port opened, and 30 of them waited longer
+than the checker allows (67 counted cycles at most, against 37).
 
 6.1.2 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
