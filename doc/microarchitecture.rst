@@ -607,6 +607,8 @@ beat, and its index passes to a serve queue that reads the line once into
 one of two 1024-bit line buffers and serves every target from it, one a
 cycle. The next line is read into the other buffer while the current line's
 targets leave, so a line with up to four targets is served in four cycles.
+A buffer is read into again only from the cycle after its last response was
+taken, so the ready of the response port never reaches the bank arbitration.
 The serve queue has an entry for every MSHR, so it never refuses a last beat.
 
 Fills have priority at the banks. The serve read takes, in each cycle, every
@@ -618,8 +620,9 @@ fill in two cycles in a row, ``rready`` is held low for one cycle. This is
 the only time ``rready`` drops.
 
 The L1 is built from the modules in the following table. The top module
-``oc_l1`` holds the request port, the m2, m3 and m4 registers, the set and row
-mapping, the read address arbiter and the status outputs.
+``oc_l1`` holds the request port and its hold register, the m2, m3 and m4
+registers, the set and row mapping, the read address arbiter and the status
+outputs.
 
 =================  ============================================================
 Module             Job
@@ -646,6 +649,15 @@ its last beat, and its index is reused after the serve queue has read its last
 target.
 Every line write sends all four W beats, with zero strobes on unused words.
 Read addresses alternate between MSHRs and instruction refills.
+
+The request ready is a flop. It is low only while a one-entry hold register in
+front of m2 is full. A request taken while m2 waits goes into the hold
+register and enters m2 when m2 moves, so the ready never depends on the m2
+decision or on the bank arbitration of the same cycle. When the hold register
+has a load line or shared pass of a killed CTA and m2 waits with any other
+request, the two change places, so that the killed CTA's request waits behind
+a live CTA's request for at most one cycle. A store, an atomic access or a live
+CTA's request never passes another request.
 
 A load that misses while a write to its line is outstanding waits for the
 write response. A store to a line with an MSHR or a pending serve waits until

@@ -34,6 +34,8 @@ bind oc_l1 oc_l1_chk u_l1_chk (
     .rsp_in_ready       (u_rsp.rsp_in_ready),
     .valid_m2           (valid_m2),
     .reserved_m2        (reserved_m2),
+    .hold_valid_q       (hold_valid_q),
+    .m2_swap            (m2_swap),
     .m2_valid_q         (m2_valid_q),
     .m2_go              (m2_go),
     .m2_alloc           (m2_alloc),

@@ -45,6 +45,8 @@ module oc_l1_chk
     input logic                           rsp_in_ready,
     input logic       [              3:0] valid_m2,
     input logic       [              3:0] reserved_m2,
+    input logic                           hold_valid_q,
+    input logic                           m2_swap,
     input logic                           m2_valid_q,
     input logic                           m2_go,
     input logic                           m2_alloc,
@@ -96,6 +98,20 @@ module oc_l1_chk
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) id_busy_q[m_axi_rid] <= 1'b0;
     end
   end
+
+  // ---- request hold register ----
+  a_req_ready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_req_ready_m1 == !hold_valid_q);
+
+  a_hold_behind_m2 :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q |-> m2_valid_q);
+
+  a_hold_to_m2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid_q && m2_go |=> m2_valid_q && !hold_valid_q);
+
+  a_swap_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) m2_swap |-> !m2_go && hold_valid_q);
 
   // ---- response port ----
   a_rsp_hold :
@@ -365,6 +381,12 @@ module oc_l1_chk
 
   c_ready_port :
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
+
+  c_hold_full :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_valid_q && !m2_go);
+
+  c_hold_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) m2_swap);
 
   c_mshr_full :
   cover property (@(posedge clk) disable iff (!rst_n) m2_valid_q && mshr_full_m2);

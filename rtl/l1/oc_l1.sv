@@ -156,6 +156,14 @@ module oc_l1
   oc_l1_access_e                                m2_access;
   logic          [        SET_W-1:0]            set_m1;
   logic          [        SET_W-1:0]            tag_rd_set;
+  logic                                         m2_take;
+  logic                                         m2_swap;
+  logic                                         m2_withdraw;
+  logic                                         req_take_m1;
+  logic                                         hold_valid_q;
+  oc_l1_req_t                                   hold_req_q;
+  logic          [        SET_W-1:0]            hold_set_q;
+  logic                                         hold_withdraw;
 
   logic          [              3:0][TAG_W-1:0] tags_m2;
   logic          [              3:0]            valid_m2;
@@ -256,20 +264,66 @@ module oc_l1
   // ==========================================================================
 
   assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
-  assign l1_lsu_req_ready_m1 = !m2_valid_q || m2_go;
+
+  // ---- request hold register ----
+  // The ready comes from a flop, so that the load-store unit's request stream
+  // does not wait on the m2 decision and the bank arbitration in one cycle.
+  // A request taken while m2 waits is held here until m2 moves.
+  assign l1_lsu_req_ready_m1 = !hold_valid_q;
+  assign req_take_m1 = lsu_l1_req_valid_m1 && !hold_valid_q;
+  assign m2_take = !m2_valid_q || m2_go;
+
+  // A killed CTA's load line or shared pass in the hold register changes
+  // place with a waiting request in m2, so it never waits for a request of
+  // another CTA. Only such kinds pass, and the two are of different CTAs or
+  // the one in m2 is not of these kinds, so the order of stores, atomics and
+  // a live CTA's requests is kept.
+  function automatic logic withdrawable(oc_l1_kind_e kind, oc_cta_t cta,
+                                        logic [OC_CTA_SLOTS-1:0] kill);
+    return kill[cta] && (kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+  endfunction
+
+  assign hold_withdraw = withdrawable(hold_req_q.kind, hold_req_q.cta, lc_l1_kill_l);
+  assign m2_withdraw = withdrawable(m2_req_q.kind, m2_req_q.cta, lc_l1_kill_l);
+  assign m2_swap = m2_valid_q && !m2_go && hold_valid_q && hold_withdraw && !m2_withdraw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_valid_q <= 1'b0;
+    else if (m2_take) hold_valid_q <= 1'b0;
+    else if (req_take_m1) hold_valid_q <= 1'b1;
+  end
+
+  // Held fields are read only while hold_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (m2_swap) begin
+      hold_req_q <= m2_req_q;
+      hold_set_q <= m2_set_q;
+    end else if (!m2_take && req_take_m1) begin
+      hold_req_q <= lsu_l1_req_m1;
+      hold_set_q <= set_m1;
+    end
+  end
 
   // A waiting request reads its tags again every cycle, so it never decides on
   // a tag that m2 rewrote in the cycle it was read.
-  assign tag_rd_set = (m2_valid_q && !m2_go) ? m2_set_q : set_m1;
+  always_comb begin
+    if (m2_swap || (m2_take && hold_valid_q)) tag_rd_set = hold_set_q;
+    else if (!m2_take) tag_rd_set = m2_set_q;
+    else tag_rd_set = set_m1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) m2_valid_q <= 1'b0;
-    else if (l1_lsu_req_ready_m1) m2_valid_q <= lsu_l1_req_valid_m1;
+    else if (m2_take) m2_valid_q <= hold_valid_q || lsu_l1_req_valid_m1;
   end
 
   // Request fields are read only while m2_valid_q is set.
   always_ff @(posedge clk) begin
-    if (l1_lsu_req_ready_m1 && lsu_l1_req_valid_m1) begin
+    if (m2_swap || (m2_take && hold_valid_q)) begin
+      m2_req_q <= hold_req_q;
+      m2_set_q <= hold_set_q;
+      m2_tag_q <= hold_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_take && lsu_l1_req_valid_m1) begin
       m2_req_q <= lsu_l1_req_m1;
       m2_set_q <= set_m1;
       m2_tag_q <= lsu_l1_req_m1.line[OC_LINE_ADDR_W-1:SET_LO_W];
@@ -652,7 +706,7 @@ module oc_l1
   assign l1_lc_inval_done_m = inval_done_q;
   assign l1_lc_hit_m = hit_q;
   assign l1_lc_miss_m = miss_q;
-  assign l1_lc_idle_m = !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_busy && !mshr_busy
+  assign l1_lc_idle_m = !hold_valid_q && !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_busy && !mshr_busy
                       && !sv_busy && !wr_busy && !ex_busy;
 
 endmodule

@@ -107,8 +107,11 @@ module oc_l1_serve
   // Entries alternate between the buffers by queue position, and at most the
   // head and the one behind it hold a buffer. A buffer whose last response is
   // still offered is not overwritten, because the response reads it directly.
+  // The load waits even in the cycle in which that response is taken, so the
+  // response port's ready does not reach the bank arbitration and the request
+  // port's ready behind it.
   assign load_buf = load_q[0];
-  assign buf_held = out_valid_q && !out_accept && !out_dead_q && (out_buf_q == load_buf);
+  assign buf_held = out_valid_q && !out_dead_q && (out_buf_q == load_buf);
   assign load_active = (fill_q != (PTR_W + 1)'(ahead_q)) && (ahead_q != 2'd2) && !buf_held;
 
   // Word groups are read as the fill leaves their banks free. A failed fill
