@@ -61,10 +61,12 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                830 MB of C++ at the rate measured per cell, and gls-reset on it was
                                                stopped in its Icarus compile after 5.5 min at 13.2 GB, with less than
                                                1 GB of the machine left (about 23 GB expected).
-K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
-      64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
-                                               on the 64 KB array with seed 1, against the architecture's figure of
-                                               about 98%. The misses are the cycles in which rready is held low so
+K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.4% to
+      64 KB array in one split.                99.2% on the 128 KB array and 98.0%, 98.8% and 97.7% for splits 1 to 3
+                                               on the 64 KB array with seed 2, against the architecture's figure of
+                                               about 98%. Before the L1's request hold register and the later serve
+                                               buffer reuse (Ocotea-SM Synthesis and Timing, section 5) the same run
+                                               gave 97.7% in split 2 with seed 1 and no figure below 98% with seed 2. The misses are the cycles in which rready is held low so
                                                that a serve read refused by fills can proceed. The 64 KB array has
                                                two quarters per macro, so more serve reads are refused.
                                                Hits beside the fill stream cost up to 0.8 points more (known issue

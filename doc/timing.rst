@@ -395,9 +395,23 @@ RAM macros                  4 fakeram7_256x256, 64 fakeram7_256x32, 69
 =========================== ===================================================
 
 The netlist has 1.8 times the cell count that was estimated for it before
-(about 1,000,000 cells). The flow's slow-corner report
-(``syn/report_synth.tcl``) had not finished when this page was written, so
-the reduced configuration has no slack figure.
+(about 1,000,000 cells). Its slow-corner report (``syn/report_synth.tcl``)
+gives -1,144 ps as synthesized and -1,480 ps after pre-placement buffering.
+The 20 worst endpoints of both reports are flops of one load-return queue of
+the load-store unit, all at the end of the same path of about 60 cells. It
+starts at the read pointer of the write-tracking queue of the load-store
+unit, which decides the response ready towards the L1
+(``lsu_l1_rsp_ready_m4``, reached after 1,212 ps). In the L1 that ready
+passes the response port select, the serve queue's buffer check and the bank
+arbitration into the m3 grant and the m2 advance, and so reaches the request
+ready (``l1_lsu_req_ready_m1``, 2,118 ps). In the load-store unit the
+request ready then runs back through the request register, the coalescer,
+the AGU and the arbiter into the return queue (3,921 ps). No unit run sees
+this path, because each gives its ports a fifth of the cycle, while here the
+two units make a combinational round trip through both handshakes. The
+report lists no other path, because its 20 endpoints are all on this one.
+Section 5 gives the change that cuts the loop, and section 4.5 the
+synthesis of the two units together.
 
 A second run of the reduced configuration tried a faster route, with
 ``ABC_AREA=1`` (the flow's area script in ABC) and
@@ -579,6 +593,28 @@ the mismatch report. Arrivals that the order compares share a CTA and so
 its liveness, so the results are unchanged. This takes both inputs off the
 order chain. The unit has not been synthesized since this change, so its
 figure is still that of commit 3b3eb46.
+
+The path of the reduced configuration (section 4.4) is cut in the L1 in two
+places, and neither adds a cycle to a hit or a miss.
+
+- The request ready of the L1 is a flop. It is low only while a one-entry
+  hold register in front of m2 is full, and a request taken while m2 waits
+  is held there until m2 moves (Microarchitecture Specification, section
+  6.2). The load-store unit's request stream therefore starts its cycle
+  from a flop, and the m2 decision, the MSHR lookup and the bank arbitration
+  no longer reach it. A killed CTA's load line or shared pass in the hold
+  register changes place with the request in m2, so the hold register does
+  not make it wait behind a live CTA's request.
+- The serve queue reads a line into a buffer only from the cycle after the
+  buffer's last response was taken, not already in the cycle in which it is
+  taken. The response ready of the load-store unit then ends at the serve
+  queue, the MSHR release and the response queue, and does not reach the
+  bank arbitration.
+
+The R acceptance of ``make test-l1-rate`` with these changes is 98.4% to
+99.2% on the 128 KB array and 97.7% to 100.0% on the 64 KB array (seeds 1
+and 2, splits 1 to 3). The tree before them gave 98.0% to 99.6% and 97.7% to
+99.2% in the same run, so the lowest figure is unchanged (known issue K5).
 
 6 Layout
 ========

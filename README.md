@@ -113,7 +113,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
-| L1 R acceptance, 64 misses of four targets, latency 256 | 98.0% to 99.6% (128 KB array), 97.7% to 98.8% (64 KB array), target 98% | `make test-l1-rate` |
+| L1 R acceptance, 64 misses of four targets, latency 256 | 98.4% to 99.2% (128 KB array), 97.7% to 100.0% (64 KB array), target 98% | `make test-l1-rate` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
 | Drain after kill, every passing top-level case of make test | at most 36 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); three cases drain in 67, 118 and 811 cycles (known issue K30) | `make test` |
