@@ -17,22 +17,26 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
       or have no figure since their last       placement buffering (make -C syn synth TOP=unit). oc_issue at commit
       change.                                  2e6afac has +423 ps buffered (-316 ps at commit 2741e01), after its
                                                picked warp's terms were registered at select and the stack's split
-                                               write was delayed a cycle. oc_launch_barrier has +153 ps buffered
-                                               with its mismatch report registered (-65 ps before), below the 300
-                                               ps margin. Its arrival order was taken off the CTA state and kill
-                                               inputs at commit 22eba10, which has not been synthesized. oc_lsu has
-                                               no figure since the kill drop and the global-atomic queue, because
-                                               its full-size run was still in technology mapping.
-                                               oc_variant (compute) has +338 ps buffered after its request
-                                               register, and oc_alu +421 ps. doc/timing.rst has every unit. The
-                                               netlist of the reduced configuration (make -C syn synth TOP=oc_sm
-                                               RUN=pnr, commit 0985092) has -1,144 ps before and -1,480 ps after
-                                               pre-placement buffering at WC. Its worst path, about 3.57 ns, runs
-                                               from the read pointer of the load-store unit's write-tracking queue
-                                               through the L1's response, serve and bank logic and back through the
-                                               load-store unit's request, coalescer, AGU and arbiter into its return
-                                               queue, so it crosses unit boundaries that the per-unit runs do not
-                                               see. It was read from the timing report and not analyzed further.
+                                               write was delayed a cycle. oc_launch_barrier has +153 ps buffered with
+                                               its mismatch report registered (-65 ps before), below the 300 ps
+                                               margin. Its arrival order was taken off the CTA state and kill inputs
+                                               at commit 22eba10, and a full-size synthesis of that change was
+                                               stopped in ABC mapping after 30 minutes, so it has no figure. oc_lsu
+                                               has no figure since the kill drop and the global-atomic queue, because
+                                               its full-size run was still in technology mapping. oc_variant
+                                               (compute) has +338 ps buffered after its request register (commit
+                                               2741e01, sources unchanged since), and oc_alu +421 ps. Ocotea-SM
+                                               Synthesis and Timing has every unit. The netlist of the reduced
+                                               configuration (make -C syn synth TOP=oc_sm RUN=pnr, commit 0985092)
+                                               has -1,144 ps before and -1,480 ps after pre-placement buffering at
+                                               WC. Its worst path runs from the load-store unit's response ready
+                                               through the L1's serve and bank logic into the L1's request ready and
+                                               back through the load-store unit into its return queue, a round trip
+                                               through both handshakes that the per-unit runs do not see. From commit
+                                               0ef9525 the L1's request ready is a flop behind a hold register and
+                                               the response ready no longer reaches the bank arbitration, which cuts
+                                               the loop. The two units synthesized together had no figure yet
+                                               (Ocotea-SM Synthesis and Timing, section 4.5).
 K4    make pnr has finished for six units      The layout configuration synthesizes to 1,799,342 cells, 45 times the
       only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for

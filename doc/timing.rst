@@ -154,6 +154,9 @@ The execution units were synthesized from the working tree after the first
 round of fixes of section 5. The oc_alu row is from commit 071c63b, after the
 third round. The oc_variant (compute) row is from commit 2741e01, in which
 the unit is as after the second round (``make -C syn synth TOP=oc_variant``).
+The execution units, the shared package and the common modules have not
+changed since that commit, so the row stands for the current unit, and it
+was not synthesized again.
 The results are given in the following table.
 
 =================== ========= ======= ======== =================================
@@ -424,6 +427,28 @@ netlist and was not compared with the first. The flow's settings were the
 faster of the two.
 
 
+4.5 Load-store unit and L1 together
+-----------------------------------
+
+The loop of section 4.4 crosses the boundary between oc_lsu and oc_l1, so
+it is measured on the two units synthesized together, with the parameters
+of the reduced configuration (NUM_SUBCORES=1, ARRAY_KB=64). A small wrapper
+instantiates both and connects their request, response, write-response and
+atomic-response ports as oc_sm does. Every other port of the two units is a
+port of the wrapper, with the budgets of section 2, and the L1's kill and
+atomic-retry inputs share the load-store unit's inputs. The wrapper is a
+measurement and not part of the design, so it is kept outside the
+repository. The run was started from commit 0ef9525 with
+``make -C syn synth TOP=<wrapper> PARAMS="NUM_SUBCORES 1 ARRAY_KB 64"`` and
+``FILES`` naming the package, common, load-store and L1 lists, the wrapper
+and the macro port lists.
+
+The run had not finished when this page was written. It reached ABC
+mapping after about 30 minutes and was still mapping the load-store unit's
+atomic sequencer (oc_lsu_atom) after 70 minutes, on a machine at a load
+average of about 27, so the two units have no figure yet. The reduced
+configuration was not synthesized again.
+
 5 Changes made for timing
 =========================
 
@@ -587,12 +612,15 @@ from the state flops of oc_launch_alloc, and oc_launch was not synthesized
 again.
 
 From commit 22eba10 the arrival order is formed from the valid bits of the
-arrivals, and the liveness of the CTA (its state and kill inputs) gates
-only the results of the order, which are the table write, the release and
-the mismatch report. Arrivals that the order compares share a CTA and so
-its liveness, so the results are unchanged. This takes both inputs off the
-order chain. The unit has not been synthesized since this change, so its
-figure is still that of commit 3b3eb46.
+arrivals, and the liveness of the CTA (its state and kill inputs) gates only
+the results of the order, which are the table write, the release and the
+mismatch report. Arrivals that the order compares share a CTA and so its
+liveness, so the results are unchanged. This takes both inputs off the order
+chain. A full-size synthesis of the unit at this commit (``make -C syn synth
+TOP=oc_launch_barrier``) was stopped in ABC mapping after 30 minutes, on a
+machine at a load average of about 27, so that the synthesis of section 4.5
+could run in its place. Its figure is therefore still that of commit
+3b3eb46.
 
 The path of the reduced configuration (section 4.4) is cut in the L1 in two
 places, and neither adds a cycle to a hit or a miss.
@@ -925,8 +953,10 @@ The following were not run.
   routed timing, router violations and unrouted nets do not exist.
 - ``make -C syn synth TOP=oc_lsu`` after the kill drop and the
   global-atomic queue to a timing report (section 4.2), and
-  ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10
-  (section 5).
+  ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10 to its
+  end (section 5).
+- The reduced configuration after the L1 change of section 5. Section 4.5
+  gives the two units that the path crossed, synthesized together.
 - ``gls-top`` on the netlist of the reduced configuration (section 7).
 - ``gls-reset`` on the netlist of the reduced configuration to its end
   (section 7). Its compile was stopped after 5.5 minutes at 13.2 GB.
