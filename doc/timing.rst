@@ -443,11 +443,12 @@ repository. The run was started from commit 0ef9525 with
 ``FILES`` naming the package, common, load-store and L1 lists, the wrapper
 and the macro port lists.
 
-The run had not finished when this page was written. It reached ABC
-mapping after about 30 minutes and was still mapping the load-store unit's
-atomic sequencer (oc_lsu_atom) after 70 minutes, on a machine at a load
-average of about 27, so the two units have no figure yet. The reduced
-configuration was not synthesized again.
+The run had not finished when this page was written. On a machine at a
+load average of about 27 it reached ABC mapping after about 30 minutes, and
+after 94 minutes it had mapped 21 kept modules and was in the load table.
+The load-store unit's atomic sequencer (oc_lsu_atom) alone took about 27
+minutes of it. The two units therefore have no figure yet, and the cut is
+not yet measured. The reduced configuration was not synthesized again.
 
 5 Changes made for timing
 =========================
