@@ -35,8 +35,12 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                through both handshakes that the per-unit runs do not see. From commit
                                                0ef9525 the L1's request ready is a flop behind a hold register and
                                                the response ready no longer reaches the bank arbitration, which cuts
-                                               the loop. The two units synthesized together had no figure yet
-                                               (Ocotea-SM Synthesis and Timing, section 4.5).
+                                               the loop. oc_l1 and oc_lsu synthesized together have -617 ps before
+                                               buffering, on a path inside the load-store unit from the recorded-
+                                               sequence input through the coalescer and the unit's own ready chain
+                                               into the return queue, which no longer passes the L1 (Ocotea-SM
+                                               Synthesis and Timing, section 4.5). Their buffered figure and the
+                                               reduced configuration after the cut were not measured.
 K4    make pnr has finished for six units      The layout configuration synthesizes to 1,799,342 cells, 45 times the
       only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for

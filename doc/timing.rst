@@ -443,12 +443,19 @@ repository. The run was started from commit 0ef9525 with
 ``FILES`` naming the package, common, load-store and L1 lists, the wrapper
 and the macro port lists.
 
-The run had not finished when this page was written. On a machine at a
-load average of about 27 it reached ABC mapping after about 30 minutes, and
-after 94 minutes it had mapped 21 kept modules and was in the load table.
-The load-store unit's atomic sequencer (oc_lsu_atom) alone took about 27
-minutes of it. The two units therefore have no figure yet, and the cut is
-not yet measured. The reduced configuration was not synthesized again.
+Synthesis took about 1 hour 40 minutes on a machine at a load average of
+about 27, of which the load-store unit's atomic sequencer (oc_lsu_atom)
+took about 27 minutes of ABC mapping. The netlist has 727,752 cells. As
+synthesized it has -617 ps at WC. The 20 worst endpoints are again flops of
+the load-return queue, but the worst path no longer passes the L1. It
+starts at the recorded-sequence input (``lc_all_rec_seq_l``, 500 ps of
+input delay), passes the coalescer's check of a killed CTA's recorded warp
+(1,295 ps), the return unit, and then the load-store unit's own ready chain
+through the request register (1,541 ps), the coalescer, the AGU and the
+arbiter into the return queue (3,048 ps). The path lies inside oc_lsu, so a
+synthesis of oc_lsu alone would show it too. The buffered figure had not
+been reported when this page was written, and the reduced configuration was
+not synthesized again.
 
 5 Changes made for timing
 =========================
