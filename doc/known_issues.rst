@@ -24,26 +24,43 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                no figure since the kill drop and the global-atomic queue, because
                                                its full-size run was still in technology mapping.
                                                oc_variant (compute) has +338 ps buffered after its request
-                                               register, and oc_alu +421 ps. doc/timing.rst has every unit.
-K4    make pnr has finished for four units     The layout configuration synthesizes to about 1,000,000 cells, 25
-      only, make synth has not completed on    times the size that the flow routes, so make pnr runs it unit by unit
-      the whole block, and no netlist of oc_sm (Ocotea-SM Synthesis and Timing, section 6). make -C syn pnr-unit
-      has been simulated.                      passes for lsu_event, launch_smem, fetch and icache: routed, no router
-                                               violation, no negative setup or hold slack at WC and BC (worst hold
-                                               +0.8 ps at BC, icache). l1_excl and launch_intake had not finished,
-                                               rf_bank and launch_alloc were in their second attempts, and the other
-                                               28 units of the list had not started. oc_dispatch has 48,086 cells and
-                                               neither a size parameter nor a submodule, so it has no layout run. The
-                                               input delays start at the clock pin of a register of the unit, and the
-                                               skew between that register and the others is not modelled. The minimum
-                                               output delay of 0 ps from the ideal edge does not check the 50 ps
-                                               after the clock that the receiving unit's minimum input delay assumes.
-                                               make synth on oc_sm (compute) ran 148 minutes on a shared machine,
-                                               passed the generic technology mapping and was stopped in the
-                                               optimization after it, at 9.96 GB resident and 12.2 GB virtual memory,
-                                               before ABC mapping. The reduced configuration's synthesis was stopped
-                                               in ABC mapping after 160 minutes, so make gls has run only on the
-                                               oc_variant netlist (reset from unknown values in Icarus passes).
+                                               register, and oc_alu +421 ps. doc/timing.rst has every unit. The
+                                               netlist of the reduced configuration (make -C syn synth TOP=oc_sm
+                                               RUN=pnr, commit 0985092) has -1,144 ps before and -1,480 ps after
+                                               pre-placement buffering at WC. Its worst path, about 3.57 ns, runs
+                                               from the read pointer of the load-store unit's write-tracking queue
+                                               through the L1's response, serve and bank logic and back through the
+                                               load-store unit's request, coalescer, AGU and arbiter into its return
+                                               queue, so it crosses unit boundaries that the per-unit runs do not
+                                               see. It was read from the timing report and not analyzed further.
+K4    make pnr has finished for six units      The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for
+      reduced configuration has not been       lsu_event, launch_smem, launch_intake, l1_excl, fetch and icache:
+      simulated.                               routed, no router violation, no negative setup or hold slack at WC and
+                                               BC (worst hold +0.8 ps at BC, icache). The second attempt of rf_bank
+                                               was stopped in global routing with overflow left, and the second
+                                               attempt of launch_alloc and the other 28 units of the list were not
+                                               started. oc_dispatch has 48,086 cells and neither a size parameter nor
+                                               a submodule, so it has no layout run. The input delays start at the
+                                               clock pin of a register of the unit, and the skew between that
+                                               register and the others is not modelled. The minimum output delay of 0
+                                               ps from the ideal edge does not check the 50 ps after the clock that
+                                               the receiving unit's minimum input delay assumes. make synth on oc_sm
+                                               (compute) does not finish on the project's machine. The latest attempt
+                                               was stopped before ABC mapping after 2 h 3 min, at 10.12 GB peak
+                                               resident and 12.76 GB virtual memory, so the units' own synthesis
+                                               figures stand for the whole block (about 4.9 million cells, Ocotea-SM
+                                               Synthesis and Timing, section 4.3). The reduced configuration
+                                               synthesizes in 2 h 58 min (3.78 GB peak, 2 h 20 min of it in ABC) to
+                                               1,799,342 cells and 282,805 um2. Its slow-corner timing report had not
+                                               finished. make gls has passed on unit netlists only: gls-top with the
+                                               oc_fetch netlist inside the RTL (rand_pnr_1 matches the model) and
+                                               gls-reset of oc_variant. On the reduced configuration's netlist
+                                               gls-top was not run, because its Verilator build needs about 26 GB and
+                                               830 MB of C++ at the rate measured per cell, and gls-reset on it was
+                                               stopped in its Icarus compile after 5.5 min at 13.2 GB, with less than
+                                               1 GB of the machine left (about 23 GB expected).
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
       64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
                                                on the 64 KB array with seed 1, against the architecture's figure of
@@ -65,15 +82,16 @@ K8    In the pnr configuration the load-       Each sub-core has its own return 
                                                credits, and the same count gives 71 cycles. The count needs a backlog
                                                of completed loads that only a held return port builds, and no test
                                                has shown it. Found by reasoning.
-K9    CI misses the half-hour aim on two       A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
-      cores, and the eight-core figure is not  compiler cache) of commit 0985092 ended every step in 4,454 s (74
-      measured this round.                     minutes) and passed, inside the 120-minute limit. It shared a machine
-                                               at load averages of 28 to 42 that was paging. The half-hour aim is not
-                                               met on two cores, where the run took 7,950 s of CPU time, 4,967 s of
-                                               it in make test. The warm two-core run of this round has no figure in
-                                               this document. The last eight-core run (commit a12ae00, warm, no other
-                                               build) passed in 1,116 s, and no eight-core run was made in this round
-                                               (Verification Plan, section 2.4).
+K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
+      half-hour aim, the eight-core figure is  compiler cache) of commit 0985092 ended every step in 4,454 s (74
+      not measured this round, and the race    minutes) and passed, inside the 120-minute limit, on a machine at load
+      check is not complete.                   averages of 28 to 42 that was paging. A warm run on two cores of
+                                               commit 75354c4, whose design and tests are those of the landed tree,
+                                               passed in 1,941 s (32 minutes), inside the 90-minute target. The
+                                               half-hour aim is met there but not in the cold run, which took 7,950 s
+                                               of CPU time, 4,967 s of it in make test. No eight-core run was made in
+                                               this round, and the five clean make test runs of the race check were
+                                               not completed (Verification Plan, sections 2.4 and 2.5).
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs
@@ -160,9 +178,10 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
 K30   Some kills drain in more than 64         rand_long_inference_1032 and rand_long_compute_1039 (seeds of make
-      cycles, because an older instruction of  long) stop on the drain checker's bound, 106 and 115 cycles after the
-      the recorded warp keeps its place behind kill with no response outstanding. In both, the instruction that holds
-      live work.                               the drain is an older instruction of the recorded warp, which the
+      cycles, because an older instruction of  long) stopped on the drain checker's bound, 106 and 115 cycles after
+      the recorded warp keeps its place behind the kill with no response outstanding, when they were traced. In
+      live work.                               both, the instruction that holds the drain is an older instruction
+                                               of the recorded warp, which the
                                                load-store unit does not drop because its fault could still replace
                                                the record (Ocotea-SM Interface Specification, section 5.2). It
                                                therefore waits at its sub-core port, in the arbiter and behind the
@@ -223,7 +242,13 @@ K30   Some kills drain in more than 64         rand_long_inference_1032 and rand
                                                memory instruction entered the load-store unit at cycle 876, the fault
                                                was taken at cycle 877, its L1 load request went out at cycle 960, and
                                                it was released at cycle 972, 67 cycles after the count started at a
-                                               read answer at cycle 905. The other cases were not reduced.
+                                               read answer at cycle 905. The other cases were not reduced. In the
+                                               make test run of commit 20a0fc1, which holds the arbiter change of K33
+                                               and the scheduler change of K32, 1032 drains in 811 cycles, 1039 in
+                                               118 and fault_drain_scratch_load in 67. 1057, 2008 and 2011 pass
+                                               there, with drains of 6, 16 and 36 cycles, because their timing
+                                               changed, so they left the known-failures list. Their cause is not
+                                               removed.
 K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
       fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
       lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
@@ -233,7 +258,21 @@ K34   A global atomic older than a recorded    gatom_retry_last: one warp execut
                                                the recorded warp that is older than the recorded fault must make its
                                                accesses so that its fault can replace the record (Ocotea-SM Interface
                                                Specification, section 5.2). Found while cutting down seed 1057 of
-                                               make long, where the same atomic stood alone in its CTA.
+                                               make long, where the same atomic stood alone in its CTA. The cause,
+                                               found by reading the RTL, is that the exclusive sequencer
+                                               (oc_lsu_atom) stops its sequence and returns its queue's entered
+                                               entries for every instruction of a killed CTA, without the exception
+                                               for the recorded warp's older instructions that the arbiter, the AGU
+                                               and the coalescer make. A change that gives the sequencer and its
+                                               queue that exception, with the same exception in the checker's rule
+                                               that a killed CTA starts no exclusive access, passes make lint but
+                                               was not run against any test, so the design does not hold it.
+K35   A load-return valid may be set in the    With random initial values, seed 3 of rand_pnr_1 stops on the
+      first cycle of reset from a random       assertion a_no_return_in_reset of the load-store unit's checker at
+      initial value.                           time 1, when the testbench's reset falls at time zero, so a
+                                               load-return valid may come from a register that reset has not yet
+                                               reached. It was seen in a gate-level preparation run and not traced.
+                                               make test runs every case with its fixed seed, which does not show it.
 ===== ======================================== ======================================================================
 
 2 Closed issues

@@ -287,11 +287,28 @@ Cache       Commit    Cores       Whole run    Result
 cold        0985092   0 and 1     4,454 s      passed
 cold        9543daf   0 and 1     no figure    stopped after 25 minutes to free
                                                the cores for the warm run
-warm        e2451f3   0 and 1     no figure    not ended before this document was
-                                               committed
+warm        e2451f3   0 and 1     no figure    broken after 3,894 s by a full disk
+                                               in make test, after lint, elab,
+                                               formal, mutants and equiv had passed
+warm        20a0fc1   2 to 7      2,540 s      every step passed, but make coverage
+                                               failed, because the coverage line of
+                                               the known failures had been lost
+warm        fb64590   2 to 7      999 s        passed
+warm        75354c4   0 and 1     1,941 s      passed
 cold        any       0 to 7      not measured
 warm        any       0 to 7      not measured
 =========== ========= =========== ============ ====================================
+
+The run of commit fb64590 found every compile in the cache (1,199 of
+1,199) and shared the machine only with a synthesis timing report. Its
+steps ended at lint 164 s (119 s of CPU time), elab 605 s (327 s), formal
+869 s (249 s), equiv 999 s (121 s), mutants 574 s (753 s, 29 killed, M06
+survived and waived), make test 975 s (2,317 s, 119 passed, 0 failed, 5
+known failures) and coverage 982 s. Commit 75354c4 has the design and
+tests of commit fb64590 with documents only added. Its warm two-core run
+found every compile in the cache and passed in 1,941 s, inside the
+90-minute target, with make test at 1,935 s (2,239 s of CPU time, 119
+passed, 0 failed, 5 known failures).
 
 Cores 2 to 7 were shared with other verification jobs, three syntheses and
 layout runs at load averages of 28 to 42. From about 40 minutes into the
@@ -440,17 +457,22 @@ Run       Commit    Wall time        Result
                     minutes          test-l1-rate failed as a listed known
                                      failure. Stopped to move to the merged
                                      tree
-1         e2451f3   no figure        not ended before this document was
-                                     committed
-2 to 5    e2451f3   no figure        not started
+1         e2451f3   stopped at 33    11 of 120 targets ended, 10 passed.
+                    minutes          test-icache was ended by the stop in
+                                     its last testbench, after its earlier
+                                     runs had passed. Stopped to give the
+                                     cores to the final CI run
 ========= ========= ================ =========================================
 
-No full make test run has ended in this round, so the five runs at six jobs
-are not done and the check has no result. At load averages of 40 to 47 and
-with up to 20 GB of swap in use, one unit test took up to 55 minutes of
-wall time at six jobs (test-icache). In the stopped run of commit 9543daf,
-test-l1-rate ran the two binaries that test-l1 had built, in 7.1 s of CPU
-time.
+No full make test run of these has ended, so the five runs at six jobs are
+not done and the check has no result of its own. The targets that ended
+showed no failure other than a listed known failure and the one ended by a
+stop. The final CI run of the merged tree on cores 2 to 7 also runs make
+test from an empty build folder at six jobs, and its result is not in this
+document. At load averages of 40 to 47 and with up to 20 GB of swap in use,
+one unit test took up to 55 minutes of wall time at six jobs (test-icache).
+In the stopped run of commit 9543daf, test-l1-rate ran the two binaries
+that test-l1 had built, in 7.1 s of CPU time.
 
 3 Fault causes at the top level
 ===============================
