@@ -295,10 +295,7 @@ short as follows.
   release bound is then counted from the last of these write responses.
 * A global atomic sends no further exclusive read or write. An exclusive
   access that was already sent is answered, and the line it names is then
-  either fully written or unchanged. A global atomic of the recorded warp
-  that is older than the recorded fault is not cut short. It runs its
-  exclusive sequence to the end, so a bus error or an ATOMIC fault of it
-  replaces the record.
+  either fully written or unchanged.
 
 Accesses that the L1 has accepted run to completion, so no response is lost
 and no other CTA's request is disturbed. A global atomic's lanes write no

@@ -249,24 +249,6 @@ K30   Some kills drain in more than 64         rand_long_inference_1032 and rand
                                                there, with drains of 6, 16 and 36 cycles, because their timing
                                                changed, so they left the known-failures list. Their cause is not
                                                removed.
-K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
-      fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
-      lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
-                                               because the atomic is the first fault in program order. The design
-                                               records PC_RANGE at PC 0x8 and makes none of the atomic's exclusive
-                                               writes (0 of the 17 forced failures used), although an instruction of
-                                               the recorded warp that is older than the recorded fault must make its
-                                               accesses so that its fault can replace the record (Ocotea-SM Interface
-                                               Specification, section 5.2). Found while cutting down seed 1057 of
-                                               make long, where the same atomic stood alone in its CTA. The cause,
-                                               found by reading the RTL, is that the exclusive sequencer
-                                               (oc_lsu_atom) stops its sequence and returns its queue's entered
-                                               entries for every instruction of a killed CTA, without the exception
-                                               for the recorded warp's older instructions that the arbiter, the AGU
-                                               and the coalescer make. A change that gives the sequencer and its
-                                               queue that exception, with the same exception in the checker's rule
-                                               that a killed CTA starts no exclusive access, passes make lint but
-                                               was not run against any test, so the design does not hold it.
 K35   A load-return valid may be set in the    With random initial values, seed 3 of rand_pnr_1 stops on the
       first cycle of reset from a random       assertion a_no_return_in_reset of the load-store unit's checker at
       initial value.                           time 1, when the testbench's reset falls at time zero, so a
@@ -356,4 +338,18 @@ K33   A killed instruction held at the         rand_long_compute_1003, rand_long
                                                beside a held drop, and the three cases pass (make
                                                top-rand_long_compute_1003, top-rand_long_compute_1005 and
                                                top-rand_long_inference_1006).
+K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
+      fault was dropped, so its own fault was  17 exclusive writes are answered OKAY and write nothing, as the last
+      lost.                                    instruction of its code window. The model records ATOMIC at PC 0, and
+                                               the design recorded PC_RANGE at PC 0x8 and made no exclusive access
+                                               (0 of the 17 forced failures used). The coalescer dropped a killed
+                                               CTA's global atomic on the kill alone, and the exclusive sequencer and
+                                               its queue stopped or returned it the same way, without the exception
+                                               for the recorded warp's older instructions that the arbiter and the
+                                               AGU make. Both now drop only a global atomic whose fault can no
+                                               longer replace the record, so an older atomic of the recorded warp
+                                               runs its exclusive sequence after the kill. make test-lsu has two
+                                               cases for it, which fail with the old sequencer, and the case passes
+                                               with all 17 forced failures used and a drain of 11 cycles (make
+                                               top-gatom_retry_last).
 ===== ======================================== ======================================================================

@@ -803,7 +803,12 @@ line whose write was answered EXOKAY. A killed CTA's global atomic that waits
 for the sequencer does not wait for another CTA's exclusive sequence. In the
 queue it returns its lanes without data as soon as its marker has entered.
 In the coalescer its marker enters the stream alone, and its lanes are then
-aborted like those of a killed load. No
+aborted like those of a killed load. A global atomic of the recorded warp
+that is older than the recorded fault is the exception. The sequencer and
+its queue test it against the record as the arbiter, the AGU and the
+coalescer do, and it keeps its place and runs its exclusive sequence to the
+end, because a bus error or an ATOMIC fault of it replaces the record. Only
+its lane results are returned without data. No
 MSHR is cancelled and no response is dropped, so a live CTA that shares an
 MSHR with a killed one is served as usual. The L1 answers the killed CTA's
 loads and hits ahead of other responses (section 6.2), so the lines that

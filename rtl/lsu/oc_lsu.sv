@@ -204,13 +204,8 @@ module oc_lsu
     logic dead;
 
     assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    assign dead = oc_lsu_dead(
-        lc_all_kill_l[sc_lsu_req_c[sc].cta],
-        rec_l[sc_lsu_req_c[sc].cta],
-        oc_sc_t'(sc),
-        sc_lsu_req_c[sc].wslot,
-        sc_lsu_req_c[sc].seq
-    );
+    assign dead = oc_lsu_dead(lc_all_kill_l[sc_lsu_req_c[sc].cta], rec_l[sc_lsu_req_c[sc].cta],
+                              oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].seq);
     assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] &&
         (!returns || (dead ? ret_arb_kill_ok_m0[sc] : ret_arb_credit_ok_m0[sc]));
     assign arb_ret_credit_take_m0[sc] = arb_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;

@@ -119,7 +119,8 @@ module oc_lsu_coalesce
   // A killed CTA's global atomic does not wait for room at the sequencer. Its
   // marker enters the stream alone and its lanes are then aborted like a
   // shared atomic's, so its drain never waits for another CTA's sequence.
-  assign gatom_drop_m3 = valid_m3_q && instr_m3_q.gatom && lc_all_kill_l[instr_m3_q.id.cta];
+  // One whose fault could still replace the record goes to the sequencer.
+  assign gatom_drop_m3 = dead_m3 && instr_m3_q.gatom;
   assign abort_m3 = (cut_load_m3 || gatom_drop_m3) && !first_m3_q;
   assign atom_data_m3   = valid_m3_q && instr_m3_q.atomic && (atom_state_q == ATOM_WAIT) &&
                           ret_co_valid_m5 && (ret_co_idx_m5 == ldt_idx_m3_q);

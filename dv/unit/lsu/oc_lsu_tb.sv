@@ -646,19 +646,22 @@ module oc_lsu_tb;
            ));
       return;
     end
-    // A killed CTA's atomic starts no exclusive access, and one that is
-    // still in the queue can sit ahead of the live sequence.
-    if (lc_all_kill_l[req.cta])
-      fail($sformatf("exclusive access kind %0d of killed CTA %0d", req.kind, req.cta));
+    // A killed atomic starts no exclusive access, and one that is still in
+    // the queue can sit ahead of the live sequence. An atomic of a killed
+    // CTA that is older than the recorded fault is not marked killed and
+    // keeps its place.
     g = null;
     foreach (gatom_q[i]) begin
-      if (g == null && !lc_all_kill_l[gatom_q[i].req.cta]) g = gatom_q[i];
+      if (g == null && !(gatom_q[i].killed && lc_all_kill_l[gatom_q[i].req.cta])) g = gatom_q[i];
     end
     if (g == null) begin
       fail($sformatf(
            "exclusive access kind %0d line %h of no live global atomic", req.kind, req.line));
       return;
     end
+    if (req.cta != g.req.cta)
+      fail($sformatf(
+           "exclusive access kind %0d of CTA %0d, expected CTA %0d", req.kind, req.cta, g.req.cta));
     if ($test$plusargs("atom_debug"))
       $display(
           "@%0d excl kind %0d line %h lanes %h id %0d lines left %0d",
@@ -1936,6 +1939,104 @@ module oc_lsu_tb;
     else $display("directed %s: a load passed the waiting atomic", name);
   endtask
 
+  // The recorded warp's atomic, older than the recorded fault, is killed
+  // after its first exclusive read. It must still retry up to ATOM_RETRY and
+  // fault with ATOMIC, because that fault replaces the record.
+  task automatic gatom_kill_older(string name);
+    oc_lsu_req_t req;
+    int id;
+    int reads_before;
+    int writes_before;
+    reads_before        = n_excl_reads;
+    writes_before       = n_excl_writes;
+    p_l1_ready          = 100;
+    lc_lsu_atom_retry_l = 8'd2;
+    force_excl_fail     = 3;
+    req                 = gatom_req(2, 6, OC_ATOM_ADD, 9216, 0, id);
+    directed_q.push_back(req);
+
+    // kill with a record two instructions younger
+    while (n_excl_reads == reads_before) @(posedge clk);
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= req.seq + 8'd2;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    repeat (2) @(posedge clk);
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    lc_lsu_atom_retry_l = 8'd16;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 3 || n_excl_writes - writes_before != 3)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 3 and 3",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else if (exp_faults.size() != 0) fail($sformatf("%s: ATOMIC fault not reported", name));
+    else $display("directed %s: sequence ran to its ATOMIC fault after the kill", name);
+    gatom_forget(recs[id]);
+  endtask
+
+  // A live CTA's atomic retries while two atomics of the recorded warp wait
+  // in the queue, one older and one younger than the recorded fault. At the
+  // kill the younger one must return at once without access, and the older
+  // one must keep its place and run its sequence after the live one.
+  task automatic gatom_kill_queue_older(string name);
+    oc_lsu_req_t older;
+    oc_lsu_req_t younger;
+    int live_id;
+    int older_id;
+    int younger_id;
+    int reads_before;
+    int writes_before;
+    reads_before    = n_excl_reads;
+    writes_before   = n_excl_writes;
+    p_l1_ready      = 100;
+    force_excl_fail = 6;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    older = gatom_req(2, 6, OC_ATOM_MAX, 10240, 1, older_id);
+    directed_q.push_back(older);
+
+    // the recorded fault takes the sequence number between the two
+    seq_q[0][6]++;
+    younger = gatom_req(2, 6, OC_ATOM_XOR, 11264, 1, younger_id);
+    directed_q.push_back(younger);
+    while (!recs.exists(younger_id)) @(posedge clk);
+    recs[younger_id].killed = 1'b1;
+    repeat (20) @(posedge clk);
+    if (recs[live_id].last_seen) fail($sformatf("%s: the live sequence ended too early", name));
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= older.seq + 8'd1;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    while (!recs[younger_id].last_seen && !recs[live_id].last_seen) @(posedge clk);
+    if (!recs[younger_id].last_seen || recs[live_id].last_seen)
+      fail($sformatf("%s: the younger atomic waited for the live sequence", name));
+    if (recs[older_id].last_seen)
+      fail($sformatf("%s: the older atomic returned before its sequence", name));
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 8 || n_excl_writes - writes_before != 8)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 8 and 8",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else if (recs[younger_id].returned != 0)
+      fail($sformatf(
+           "%s: lanes %h of the younger atomic returned data", name, recs[younger_id].returned));
+    else $display("directed %s: the older atomic ran its sequence after the kill", name);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+    gatom_forget(recs[younger_id]);
+  endtask
+
   // Store-done events of one warp pile up while another warp's entered
   // events hold the port: 24 single-line stores answered in a burst while
   // a stream of shared loads of another warp retires one per cycle.
@@ -2282,13 +2383,13 @@ module oc_lsu_tb;
   function automatic void clear_state();
     recs.delete();
     l1_order.delete();
-    exp_faults.delete();
     glob_pending.delete();
     smem_pending.delete();
     wr_pending.delete();
     gatom_q.delete();
     atom_pending.delete();
     directed_q.delete();
+    exp_faults.delete();
     rsp_hold = null;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
       for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
@@ -2312,6 +2413,11 @@ module oc_lsu_tb;
     longint unsigned saved_size[NUM_CTAS][NUM_WIN];
     int unsigned saved_smem[NUM_CTAS];
     oc_lsu_req_t req;
+
+    // Faults still due when reset falls are lost with it, so every earlier
+    // fault must have been reported by now.
+    if (exp_faults.size() != 0)
+      fail($sformatf("%0d expected faults not reported before the reset phase", exp_faults.size()));
     mode       = "random";
     p_issue    = 80;
     p_l1_ready = 60;
@@ -2468,6 +2574,8 @@ module oc_lsu_tb;
     gatom_kill_waiting("global atomic killed behind a waiting atomic", 1);
     gatom_kill_waiting("global atomic killed with the waiting atomics full", 2);
     gatom_queue_pass("global atomic waits beside the stream");
+    gatom_kill_older("global atomic older than the recorded fault");
+    gatom_kill_queue_older("global atomics of the recorded warp in the queue");
 
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();
