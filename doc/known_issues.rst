@@ -348,8 +348,11 @@ K34   A global atomic older than a recorded    gatom_retry_last: one warp execut
                                                for the recorded warp's older instructions that the arbiter and the
                                                AGU make. Both now drop only a global atomic whose fault can no
                                                longer replace the record, so an older atomic of the recorded warp
-                                               runs its exclusive sequence after the kill. make test-lsu has two
-                                               cases for it, which fail with the old sequencer, and the case passes
-                                               with all 17 forced failures used and a drain of 11 cycles (make
-                                               top-gatom_retry_last).
+                                               runs its exclusive sequence after the kill. make test-lsu has cases
+                                               for the coalescer, the queue and the sequencer, which fail with the
+                                               old coalescer or the old sequencer. The case passes with all 17
+                                               forced failures used and a drain of 11 cycles (make
+                                               top-gatom_retry_last), and fault_drain_global_atomic, with two such
+                                               atomics behind a live CTA's sequences, passes with all 22 forced
+                                               failures used and a drain of 12 cycles.
 ===== ======================================== ======================================================================

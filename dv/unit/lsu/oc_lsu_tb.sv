@@ -2037,6 +2037,57 @@ module oc_lsu_tb;
     gatom_forget(recs[younger_id]);
   endtask
 
+  // The recorded warp's atomic, older than the recorded fault, waits in the
+  // coalescer behind a full queue when its CTA is killed. It must stay and
+  // run its sequence after the live ones.
+  task automatic gatom_kill_coalesce_older(string name);
+    oc_lsu_req_t older;
+    int live_id;
+    int other_id;
+    int older_id;
+    int reads_before;
+    int writes_before;
+    int waited;
+    reads_before    = n_excl_reads;
+    writes_before   = n_excl_writes;
+    p_l1_ready      = 100;
+    force_excl_fail = 6;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    for (int i = 0; i < 2; i++)
+      directed_q.push_back(gatom_req(2 * i + 1, 9 + i, OC_ATOM_MAX, 8192 + 256 * i, 1, other_id));
+    older = gatom_req(2, 6, OC_ATOM_MIN, 13312, 1, older_id);
+    directed_q.push_back(older);
+
+    // kill once the older atomic waits in the coalescer
+    waited = 0;
+    while (!(u_dut.u_coalesce.valid_m3_q && (u_dut.u_coalesce.instr_m3_q.id.cta == 2)) &&
+           waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: the older atomic never reached the coalescer", name));
+    repeat (4) @(posedge clk);
+    if (recs[live_id].last_seen) fail($sformatf("%s: the live sequence ended too early", name));
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= older.seq + 8'd1;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 10 || n_excl_writes - writes_before != 10)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 10 and 10",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else $display("directed %s: the older atomic left the coalescer for its sequence", name);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+  endtask
+
   // Store-done events of one warp pile up while another warp's entered
   // events hold the port: 24 single-line stores answered in a burst while
   // a stream of shared loads of another warp retires one per cycle.
@@ -2576,6 +2627,7 @@ module oc_lsu_tb;
     gatom_queue_pass("global atomic waits beside the stream");
     gatom_kill_older("global atomic older than the recorded fault");
     gatom_kill_queue_older("global atomics of the recorded warp in the queue");
+    gatom_kill_coalesce_older("global atomic of the recorded warp in the coalescer");
 
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();
