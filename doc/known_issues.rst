@@ -249,12 +249,22 @@ K30   Some kills drain in more than 64         rand_long_inference_1032 and rand
                                                there, with drains of 6, 16 and 36 cycles, because their timing
                                                changed, so they left the known-failures list. Their cause is not
                                                removed.
-K35   A load-return valid may be set in the    With random initial values, seed 3 of rand_pnr_1 stops on the
-      first cycle of reset from a random       assertion a_no_return_in_reset of the load-store unit's checker at
-      initial value.                           time 1, when the testbench's reset falls at time zero, so a
-                                               load-return valid may come from a register that reset has not yet
-                                               reached. It was seen in a gate-level preparation run and not traced.
-                                               make test runs every case with its fixed seed, which does not show it.
+K35   Reset checks fire at the first clock     With random initial values (+verilator+rand+reset+2, the values chosen
+      edge of a run with random initial        by +verilator+seed), the reset synchronizer can start with its output
+      values when the synchronized reset       low. The internal reset then has no falling edge at time zero, so the
+      starts low.                              simulator clears the asynchronous-reset flops only at the first clock
+                                               edge, and a check that samples that edge sees random values. Over
+                                               +verilator+seed 1 to 10 of rand_pnr_1 this happens for seeds 3 and 5
+                                               and for no other. It is not a design fault. Every register behind the
+                                               load-store unit's return and event valids has an asynchronous reset,
+                                               and where the reset falls at time zero (seed 2) a return valid that
+                                               started at 1 is cleared before the first clock edge. The load-store
+                                               unit's checker now skips only that edge in its three reset rules, so
+                                               seed 3 no longer stops on a_no_return_in_reset. Seed 3 still fails the
+                                               testbench's own check that no port is active in reset, and seed 5
+                                               stops on a_reset_quiet of the launch unit's checker. Both need the
+                                               same exception. make test runs without random initial values and does
+                                               not show it.
 ===== ======================================== ======================================================================
 
 2 Closed issues

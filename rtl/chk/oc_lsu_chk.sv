@@ -136,6 +136,17 @@ module oc_lsu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       at_ret_valid_m4 |-> ldt_busy_q[at_ret_m4.ldt_idx] && (at_ret_m4.lanes != '0));
 
+  // ---- nothing transfers in reset ----
+  // A reset that is already low at time zero has no falling edge, so the
+  // simulator clears the asynchronous-reset flops only at the first clock
+  // edge, from random initial values. The reset rules skip that one edge. A
+  // reset that falls later sets the flag at its edge and is checked at once.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) reset_seen <= 1'b1;
+
   // ---- sub-core returns and events ----
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
     a_ld_rsp_hold :
@@ -151,13 +162,15 @@ module oc_lsu_chk
                                      lsu_sc_event_m[sc].store_done);
 
     a_no_accept_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !lsu_sc_req_ready_m0[sc]);
+    assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_sc_req_ready_m0[sc]);
 
     a_no_return_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !lsu_sc_ld_rsp_valid_m7[sc] && !lsu_sc_event_valid_m[sc]);
+    assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_sc_ld_rsp_valid_m7[sc] &&
+                                                           !lsu_sc_event_valid_m[sc]);
   end
 
   a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !lsu_l1_req_valid_m1 && !lsu_l1_rsp_ready_m4);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_l1_req_valid_m1 &&
+                                                         !lsu_l1_rsp_ready_m4);
 
 endmodule
