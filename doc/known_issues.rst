@@ -245,22 +245,6 @@ K30   Some kills drain in more than 64         rand_long_inference_1032 and rand
                                                there, with drains of 6, 16 and 36 cycles, because their timing
                                                changed, so they left the known-failures list. Their cause is not
                                                removed.
-K35   Reset checks fire at the first clock     With random initial values (+verilator+rand+reset+2, the values chosen
-      edge of a run with random initial        by +verilator+seed), the reset synchronizer can start with its output
-      values when the synchronized reset       low. The internal reset then has no falling edge at time zero, so the
-      starts low.                              simulator clears the asynchronous-reset flops only at the first clock
-                                               edge, and a check that samples that edge sees random values. Over
-                                               +verilator+seed 1 to 10 of rand_pnr_1 this happens for seeds 3 and 5
-                                               and for no other. It is not a design fault. Every register behind the
-                                               load-store unit's return and event valids has an asynchronous reset,
-                                               and where the reset falls at time zero (seed 2) a return valid that
-                                               started at 1 is cleared before the first clock edge. The load-store
-                                               unit's checker now skips only that edge in its three reset rules, so
-                                               seed 3 no longer stops on a_no_return_in_reset. Seed 3 still fails the
-                                               testbench's own check that no port is active in reset, and seed 5
-                                               stops on a_reset_quiet of the launch unit's checker. Both need the
-                                               same exception. make test runs without random initial values and does
-                                               not show it.
 K36   A killed CTA's return can wait longer    The count of the load-return path's share (microarchitecture
       than the return path's share when        specification, section 6.1.1) takes in only returns that hold a credit
       another CTA of its sub-core is killed    when the killed CTA's return becomes ready. A load accepted after that
@@ -373,4 +357,23 @@ K34   A global atomic older than a recorded    gatom_retry_last: one warp execut
                                                top-gatom_retry_last), and fault_drain_global_atomic, with two such
                                                atomics behind a live CTA's sequences, passes with all 22 forced
                                                failures used and a drain of 12 cycles.
+K35   Reset checks fired at the first clock    With random initial values (+verilator+rand+reset+2, the values chosen
+      edge of a run with random initial        by +verilator+seed), the reset synchronizer can start with its output
+      values.                                  low. The internal reset then has no falling edge at time zero, so the
+                                               simulator clears the asynchronous-reset flops only at the first clock
+                                               edge, and a check that samples that edge sees random values. Over
+                                               +verilator+seed 1 to 10 of rand_pnr_1 this happened for seeds 3 and 5
+                                               and for no other. Seed 3 stopped on a_no_return_in_reset of the
+                                               load-store unit's checker and then failed the testbench's own check
+                                               that no port is active in reset, and seed 5 stopped on a_reset_quiet
+                                               of the launch unit's checker. It was not a design fault. Every
+                                               register behind the load-store unit's return and event valids has an
+                                               asynchronous reset, and where the reset falls at time zero (seed 2) a
+                                               return valid that started at 1 is cleared before the first clock edge.
+                                               The reset rules of both checkers now skip the first edge of a reset
+                                               that starts low, and the testbench's check skips the first edge of the
+                                               run. Verilator draws each initial value from the seed and the
+                                               variable's own scope and name, so the two seeds keep this start when
+                                               other RTL changes. make test runs them as rand_pnr_1_init3 and
+                                               rand_pnr_1_init5, which pass.
 ===== ======================================== ======================================================================

@@ -500,8 +500,12 @@ module oc_tb_top;
   int unsigned edges_since_reset;
   bit          reset_in_traffic;
 
+  // The first edge of the run is not checked. The synchronized reset inside
+  // the block can start low without a falling edge, and its flops then hold
+  // random initial values until that edge.
   always @(posedge clk) begin
-    if (!rst_n && (s_axis_cta_tready || m_axis_done_tvalid || awvalid || wvalid || arvalid)) begin
+    if (!rst_n && (cycle != 0) &&
+        (s_axis_cta_tready || m_axis_done_tvalid || awvalid || wvalid || arvalid)) begin
       $display("TB ERROR: port active during reset at cycle %0d", cycle);
       errors++;
     end

@@ -42,8 +42,17 @@ module oc_launch_chk
 );
 
   // ---- nothing transfers in reset ----
+  // A reset that is already low at time zero has no falling edge, so the
+  // simulator clears the asynchronous-reset flops only at the first clock
+  // edge, which the rule skips.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_cta_tready && !s_apb_pready
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !s_axis_cta_tready && !s_apb_pready
       && !m_axis_done_tvalid && (lc_sc_warp_init_valid_l == '0) && (lc_sc_rf_zero_valid_l == '0)
       && !lc_l1_zero_valid_l && !lc_all_cta_cfg_valid_l);
 
