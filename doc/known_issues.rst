@@ -249,30 +249,6 @@ K30   Some kills drain in more than 64         rand_long_inference_1032 and rand
                                                there, with drains of 6, 16 and 36 cycles, because their timing
                                                changed, so they left the known-failures list. Their cause is not
                                                removed.
-K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
-      fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
-      lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
-                                               because the atomic is the first fault in program order. The design
-                                               records PC_RANGE at PC 0x8 and makes none of the atomic's exclusive
-                                               writes (0 of the 17 forced failures used), although an instruction of
-                                               the recorded warp that is older than the recorded fault must make its
-                                               accesses so that its fault can replace the record (Ocotea-SM Interface
-                                               Specification, section 5.2). Found while cutting down seed 1057 of
-                                               make long, where the same atomic stood alone in its CTA. The cause,
-                                               found by reading the RTL, is that the exclusive sequencer
-                                               (oc_lsu_atom) stops its sequence and returns its queue's entered
-                                               entries for every instruction of a killed CTA, without the exception
-                                               for the recorded warp's older instructions that the arbiter, the AGU
-                                               and the coalescer make. A change that gives the sequencer and its
-                                               queue that exception, with the same exception in the checker's rule
-                                               that a killed CTA starts no exclusive access, passes make lint but
-                                               was not run against any test, so the design does not hold it.
-K35   A load-return valid may be set in the    With random initial values, seed 3 of rand_pnr_1 stops on the
-      first cycle of reset from a random       assertion a_no_return_in_reset of the load-store unit's checker at
-      initial value.                           time 1, when the testbench's reset falls at time zero, so a
-                                               load-return valid may come from a register that reset has not yet
-                                               reached. It was seen in a gate-level preparation run and not traced.
-                                               make test runs every case with its fixed seed, which does not show it.
 K36   A killed CTA's return can wait longer    The count of the load-return path's share (microarchitecture
       than the return path's share when        specification, section 6.1.1) takes in only returns that hold a credit
       another CTA of its sub-core is killed    when the killed CTA's return becomes ready. A load accepted after that
@@ -368,4 +344,40 @@ K33   A killed instruction held at the         rand_long_compute_1003, rand_long
                                                beside a held drop, and the three cases pass (make
                                                top-rand_long_compute_1003, top-rand_long_compute_1005 and
                                                top-rand_long_inference_1006).
+K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
+      fault was dropped, so its own fault was  17 exclusive writes are answered OKAY and write nothing, as the last
+      lost.                                    instruction of its code window. The model records ATOMIC at PC 0, and
+                                               the design recorded PC_RANGE at PC 0x8 and made no exclusive access
+                                               (0 of the 17 forced failures used). The coalescer dropped a killed
+                                               CTA's global atomic on the kill alone, and the exclusive sequencer and
+                                               its queue stopped or returned it the same way, without the exception
+                                               for the recorded warp's older instructions that the arbiter and the
+                                               AGU make. Both now drop only a global atomic whose fault can no
+                                               longer replace the record, so an older atomic of the recorded warp
+                                               runs its exclusive sequence after the kill. make test-lsu has cases
+                                               for the coalescer, the queue and the sequencer, which fail with the
+                                               old coalescer or the old sequencer. The case passes with all 17
+                                               forced failures used and a drain of 11 cycles (make
+                                               top-gatom_retry_last), and fault_drain_global_atomic, with two such
+                                               atomics behind a live CTA's sequences, passes with all 22 forced
+                                               failures used and a drain of 12 cycles.
+K35   Reset checks fired at the first clock    With random initial values (+verilator+rand+reset+2, the values chosen
+      edge of a run with random initial        by +verilator+seed), the reset synchronizer can start with its output
+      values.                                  low. The internal reset then has no falling edge at time zero, so the
+                                               simulator clears the asynchronous-reset flops only at the first clock
+                                               edge, and a check that samples that edge sees random values. Over
+                                               +verilator+seed 1 to 10 of rand_pnr_1 this happened for seeds 3 and 5
+                                               and for no other. Seed 3 stopped on a_no_return_in_reset of the
+                                               load-store unit's checker and then failed the testbench's own check
+                                               that no port is active in reset, and seed 5 stopped on a_reset_quiet
+                                               of the launch unit's checker. It was not a design fault. Every
+                                               register behind the load-store unit's return and event valids has an
+                                               asynchronous reset, and where the reset falls at time zero (seed 2) a
+                                               return valid that started at 1 is cleared before the first clock edge.
+                                               The reset rules of both checkers now skip the first edge of a reset
+                                               that starts low, and the testbench's check skips the first edge of the
+                                               run. Verilator draws each initial value from the seed and the
+                                               variable's own scope and name, so the two seeds keep this start when
+                                               other RTL changes. make test runs them as rand_pnr_1_init3 and
+                                               rand_pnr_1_init5, which pass.
 ===== ======================================== ======================================================================

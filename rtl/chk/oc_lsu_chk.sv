@@ -11,6 +11,8 @@ module oc_lsu_chk
     input logic                                   clk,
     input logic                                   rst_n,
     input logic              [  OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input oc_lsu_rec_t       [  OC_CTA_SLOTS-1:0] rec_l,
+    input oc_lsu_id_t                             at_id,
     input logic              [  NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
     input logic              [  NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
     input logic              [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
@@ -112,20 +114,38 @@ module oc_lsu_chk
       !(l1_lsu_atom_rsp_valid_a && l1_lsu_atom_wr_rsp_valid_a));
 
   // An exclusive request is offered only in a cycle in which the L1 takes
-  // it, and a killed CTA's atomic starts none.
+  // it, and a killed CTA's atomic starts none unless its fault could still
+  // replace the record.
   a_atom_req_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 && (lsu_l1_req_m1.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE})
       |-> l1_lsu_req_ready_m1);
 
+  logic at_dead;
+
+  assign at_dead = oc_lsu_dead(
+      lc_all_kill_l[at_id.cta], rec_l[at_id.cta], at_id.sc, at_id.wslot, at_id.seq
+  );
+
   a_atom_no_req_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 && (lsu_l1_req_m1.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE})
-      |-> !lc_all_kill_l[lsu_l1_req_m1.cta]);
+      |-> (lsu_l1_req_m1.cta == at_id.cta) && !at_dead);
 
   a_atom_ret_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_ret_valid_m4 |-> ldt_busy_q[at_ret_m4.ldt_idx] && (at_ret_m4.lanes != '0));
+
+  // ---- nothing transfers in reset ----
+  // A reset that is already low at time zero has no falling edge, so the
+  // simulator clears the asynchronous-reset flops only at the first clock
+  // edge, from random initial values. The reset rules skip that one edge. A
+  // reset that falls later sets the flag at its edge and is checked at once.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) reset_seen <= 1'b1;
 
   // ---- sub-core returns and events ----
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
@@ -142,13 +162,15 @@ module oc_lsu_chk
                                      lsu_sc_event_m[sc].store_done);
 
     a_no_accept_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !lsu_sc_req_ready_m0[sc]);
+    assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_sc_req_ready_m0[sc]);
 
     a_no_return_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !lsu_sc_ld_rsp_valid_m7[sc] && !lsu_sc_event_valid_m[sc]);
+    assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_sc_ld_rsp_valid_m7[sc] &&
+                                                           !lsu_sc_event_valid_m[sc]);
   end
 
   a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !lsu_l1_req_valid_m1 && !lsu_l1_rsp_ready_m4);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !lsu_l1_req_valid_m1 &&
+                                                         !lsu_l1_rsp_ready_m4);
 
 endmodule

@@ -405,6 +405,7 @@ module oc_lsu
       .clk                       (clk),
       .rst_n                     (rst_n),
       .lc_all_kill_l             (lc_all_kill_l),
+      .lc_all_rec_l              (rec_l),
       .lc_lsu_atom_retry_l       (lc_lsu_atom_retry_l),
       .co_at_valid_m3            (co_at_valid_m3),
       .co_at_m3                  (co_at_m3),
