@@ -139,6 +139,7 @@ module oc_lsu
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic                                   at_busy;
+  logic                                   agu_side_m2;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---- kill drop ----
@@ -264,7 +265,8 @@ module oc_lsu
       .agu_dr_valid_m2 (agu_dr_valid_m2),
       .agu_dr_m2       (agu_dr_m2),
       .agu_dr_stall_m2 (agu_dr_stall_m2),
-      .dr_agu_fire_m2  (dr_agu_fire_m2)
+      .dr_agu_fire_m2  (dr_agu_fire_m2),
+      .agu_side_m2     (agu_side_m2)
   );
 
   // ==========================================================================

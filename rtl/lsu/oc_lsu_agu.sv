@@ -28,7 +28,9 @@ module oc_lsu_agu
     output logic                            agu_dr_valid_m2,
     output oc_lsu_drop_t                    agu_dr_m2,
     output logic                            agu_dr_stall_m2,
-    input  logic                            dr_agu_fire_m2
+    input  logic                            dr_agu_fire_m2,
+    // kept instruction of a killed CTA in the register
+    output logic                            agu_side_m2
 );
 
   // Array rows per bank and the offset bits that select one
@@ -161,6 +163,16 @@ module oc_lsu_agu
       acc_m2_q.sc,
       acc_m2_q.wslot,
       acc_m2_q.seq
+  );
+
+  assign agu_side_m2 = valid_m2_q && oc_lsu_side(
+      lc_all_kill_l[acc_m2_q.cta],
+      lc_all_rec_l[acc_m2_q.cta],
+      acc_m2_q.sc,
+      acc_m2_q.wslot,
+      acc_m2_q.seq,
+      acc_m2_q.op,
+      acc_m2_q.space
   );
 
   assign agu_dr_valid_m2 = valid_m2_q && killed_m2;

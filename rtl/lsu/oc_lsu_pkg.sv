@@ -249,6 +249,15 @@ package oc_lsu_pkg;
     return killed && !oc_lsu_kill_checks(rec, sc, wslot, seq);
   endfunction
 
+  // A killed CTA's instruction that is checked off the stream: every kind
+  // except a global store or spill, whose lines keep their place
+  function automatic logic oc_lsu_side(logic killed, oc_lsu_rec_t rec, oc_sc_t sc, oc_wslot_t wslot,
+                                       oc_seq_t seq, oc_mem_op_e op, oc_space_e space);
+    logic global_store;
+    global_store = (op inside {OC_MEM_STORE, OC_MEM_SPILL}) && (space != OC_SPACE_SHARED);
+    return killed && oc_lsu_kill_checks(rec, sc, wslot, seq) && !global_store;
+  endfunction
+
   // Drop record of an instruction that has sent nothing
   function automatic oc_lsu_drop_t oc_lsu_drop_of(oc_sc_t sc, oc_wslot_t wslot, oc_mem_op_e op,
                                                   oc_wb_tag_t tag);

@@ -1,0 +1,26 @@
+// ============================================================================
+// oc_lsu_kept_bind.sv : binds the kept-instruction checker
+// ============================================================================
+
+bind oc_lsu oc_lsu_kept_chk #(
+    .NUM_SUBCORES(NUM_SUBCORES)
+) u_lsu_kept_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lc_all_kill_l      (lc_all_kill_l),
+    .rec_l              (rec_l),
+    .sc_lsu_req_valid_c (sc_lsu_req_valid_c),
+    .sc_lsu_req_c       (sc_lsu_req_c),
+    .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
+    .arb_agu_valid_m1   (arb_agu_valid_m1),
+    .arb_agu_m1         (arb_agu_m1),
+    .arb_kp_valid_m1    (1'b0),
+    .arb_kp_m1          ('0),
+    .agu_side_m2        (agu_side_m2),
+    .agu_id_m2          (agu_co_m2.id),
+    .co_load_side_m2    (1'b0),
+    .kp_busy            (1'b0),
+    .kp_step            (1'b0),
+    .ret_ok_m5          (ret_ok_m5),
+    .l1_lsu_req_ready_m1(l1_lsu_req_ready_m1)
+);
