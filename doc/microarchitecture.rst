@@ -450,11 +450,74 @@ The recorded warp, its sequence number and the mode in which the record can
 be replaced come from the containment unit with the kill level. An
 instruction of the recorded warp that is older than the recorded fault is
 not dropped, because its check fault or a bus error on its global lines can
-replace the record. It goes on in stream order as for a live CTA, except
-that a shared access is cut in the coalescer, where its check is already
-done and no bus error can follow. Such an instruction can still wait behind
-live work in the stream before its checks. In the collector it passes a live
-instruction as every killed CTA's instruction does.
+replace the record. Such a kept instruction is checked off the stream, on a
+path that no live instruction uses, unless it is a global store or spill.
+
+* A one-entry kept register in the arbiter takes it from the main or skid
+  register while that register is held, or else from its sub-core port. A
+  port request that is kept never enters the stream, and it is accepted only
+  in a cycle in which no other port request is.
+* The kept register borrows the AGU's m1 stage in a cycle in which the kept
+  engine (``oc_lsu_kept``) is free, and the main register then waits one
+  cycle. A kept instruction in the AGU register moves to the engine instead
+  of the coalescer, ahead of the kept register.
+* The engine checks it with a second copy of the window checks
+  (``oc_lsu_check``). A check fault goes to the fault port, where it has the
+  lowest priority, together with the instruction's retirement through the
+  drop unit. An instruction without access (a shared access, a global
+  atomic, a check fault or an empty mask) retires through the drop unit in
+  one step, with the drop unit's highest priority. A shared access needs no
+  pass, because its data is discarded and no fault follows its check, and a
+  killed CTA's global atomic starts no exclusive sequence.
+* A global load or fill sends its entered event through the drop unit and
+  takes a load-table entry from the coalescer's allocation port, in the same
+  cycle when both are free. It then cuts its lanes into lines as the
+  coalescer does and offers one line a cycle to the L1 request port, only in
+  a cycle in which the L1 takes it. The exclusive sequencer goes first and a
+  stream request already offered stays until it is taken, and the kept line
+  goes ahead of every other stream request. It ignores the atomic line
+  hazard, because its data is discarded. Its responses return through the
+  load table like any killed CTA's load.
+
+A kept shared access or global atomic takes a return credit from those kept
+for killed work, as a dropped instruction does. A kept global load or fill
+needs a load-table entry, so it takes a live credit and waits for one at its
+port.
+
+With the L1 taking requests and the load-return path with room, a kept
+instruction is therefore bounded as follows, in cycles.
+
+============================== ====== ======================================
+Step                           Cycles Condition
+============================== ====== ======================================
+port, main or skid to kept     1      kept register empty
+register
+kept register or AGU register  1      kept engine free
+to the engine
+retirement without access      1      fault port, event port free
+entered event and load-table   1      event port free
+entry
+each load line                 1      no exclusive request, no held stream
+                                      request
+============================== ====== ======================================
+
+Kept instructions come from one warp per killed CTA. A kept instruction
+with L lines (at most 32) thus leaves the engine at most 2 + L cycles after
+it enters, and it enters within 3 cycles of the engine finishing the kept
+instructions ahead of it. A load that misses then counts the drain from its
+own AXI response, and one that hits is answered ahead of live loads (section
+6.2). ``oc_lsu_kept_chk`` states the bound. A kept instruction may wait at a
+port, in the main or kept register or in the AGU register for at most 6
+cycles in which the kept engine is empty, and each step of the engine
+follows the last within 6 cycles, counting only the cycles in which the L1
+is ready and the load-return path has room. The checker also asserts that
+no kept instruction enters the coalescer.
+
+The following kept instructions still keep their place: a global store or
+spill, an instruction that was in the coalescer or a later stage when the
+kill arrived, and a global load or fill that waits at its port for a live
+return credit. In the collector a kept instruction passes a live one as
+every killed CTA's instruction does.
 
 6.1.1 Load returns
 ~~~~~~~~~~~~~~~~~~

@@ -1,10 +1,12 @@
 oc_lsu_pkg.sv
 oc_lsu_arb.sv
 oc_lsu_cfg.sv
+oc_lsu_check.sv
 oc_lsu_agu.sv
 oc_lsu_coalesce.sv
 oc_lsu_l1req.sv
 oc_lsu_drop.sv
+oc_lsu_kept.sv
 oc_lsu_ldtable.sv
 oc_lsu_return.sv
 oc_lsu_wrtrack.sv

@@ -142,8 +142,12 @@ module oc_lsu
   logic                                   agu_side_m2;
   // verilator lint_on UNUSEDSIGNAL
 
-  // ---- kill drop ----
-  localparam int unsigned DROP_SOURCES = 5;
+  // ---- kill drop and kept instructions ----
+  localparam int unsigned DROP_SOURCES = 6;
+  localparam int unsigned DROP_KEPT = 0;
+  localparam int unsigned DROP_CO = 1;
+  localparam int unsigned DROP_AGU = 2;
+  localparam int unsigned DROP_ARB = 3;
 
   oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] rec_l;
   logic                             l1q_ret_own_m5;
@@ -183,6 +187,35 @@ module oc_lsu
   logic                             ev_valid_m5;
   oc_sc_t                           ev_sc_m5;
   oc_mem_event_t                    ev_m5;
+  logic          [DROP_SOURCES-1:0] src_dr_wait;
+  logic                             arb_kp_valid_m1;
+  oc_lsu_acc_t                      arb_kp_m1;
+  logic                             agu_kp_ready_m1;
+  logic                             kp_agu_free;
+  logic                             agu_kp_load;
+  oc_lsu_acc_t                      agu_kp_acc;
+  oc_lsu_win_t                      agu_kp_win;
+  logic                             kp_dr_valid;
+  oc_lsu_drop_t                     kp_dr;
+  logic                             kp_dr_wait;
+  logic                             kp_fault_ok;
+  logic                             kp_fault_fire;
+  oc_fault_t                        kp_fault;
+  logic                             kp_ldt_want;
+  logic                             kp_ldt_alloc;
+  oc_lsu_ldt_info_t                 kp_ldt_info;
+  oc_lane_mask_t                    kp_ldt_mask;
+  oc_lsu_wofs_t                     kp_ldt_wofs;
+  logic                             ldt_alloc_m2;
+  oc_lsu_ldt_info_t                 ldt_info_m2;
+  logic                             kp_l1q_req_valid;
+  oc_l1_req_t                       kp_l1q_req;
+  logic                             l1q_kp_req_ready;
+  // Read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             kp_busy;
+  logic                             kp_step;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // m0-m1: arbitration
@@ -199,16 +232,28 @@ module oc_lsu
 
   // A load, fill or atomic waits at its port until its sub-core has a return
   // credit, so it never holds up the in-order stream for want of one. A
-  // killed one that will be dropped uses the credits kept for killed work.
+  // killed one that will be dropped, or a kept one that needs no load-table
+  // entry (a shared access or a global atomic), uses the credits kept for
+  // killed work.
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit_gate
     logic returns;
     logic dead;
+    logic spare;
 
     assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
     assign dead = oc_lsu_dead(lc_all_kill_l[sc_lsu_req_c[sc].cta], rec_l[sc_lsu_req_c[sc].cta],
                               oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].seq);
+    assign spare = dead || (oc_lsu_side(
+        lc_all_kill_l[sc_lsu_req_c[sc].cta],
+        rec_l[sc_lsu_req_c[sc].cta],
+        oc_sc_t'(sc),
+        sc_lsu_req_c[sc].wslot,
+        sc_lsu_req_c[sc].seq,
+        sc_lsu_req_c[sc].op,
+        sc_lsu_req_c[sc].space
+    ) && ((sc_lsu_req_c[sc].space == OC_SPACE_SHARED) || (sc_lsu_req_c[sc].op == OC_MEM_ATOM)));
     assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] &&
-        (!returns || (dead ? ret_arb_kill_ok_m0[sc] : ret_arb_credit_ok_m0[sc]));
+        (!returns || (spare ? ret_arb_kill_ok_m0[sc] : ret_arb_credit_ok_m0[sc]));
     assign arb_ret_credit_take_m0[sc] = arb_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;
   end
 
@@ -228,7 +273,10 @@ module oc_lsu
       .arb_dr_valid_m1    (arb_dr_valid_m1),
       .arb_dr_m1          (arb_dr_m1),
       .arb_dr_stall_m1    (arb_dr_stall_m1),
-      .dr_arb_fire_m1     (dr_arb_fire_m1)
+      .dr_arb_fire_m1     (dr_arb_fire_m1),
+      .arb_kp_valid_m1    (arb_kp_valid_m1),
+      .arb_kp_m1          (arb_kp_m1),
+      .agu_kp_ready_m1    (agu_kp_ready_m1)
   );
 
   // ==========================================================================
@@ -266,32 +314,81 @@ module oc_lsu
       .agu_dr_m2       (agu_dr_m2),
       .agu_dr_stall_m2 (agu_dr_stall_m2),
       .dr_agu_fire_m2  (dr_agu_fire_m2),
-      .agu_side_m2     (agu_side_m2)
+      .arb_kp_valid_m1 (arb_kp_valid_m1),
+      .arb_kp_m1       (arb_kp_m1),
+      .agu_kp_ready_m1 (agu_kp_ready_m1),
+      .agu_side_m2     (agu_side_m2),
+      .kp_agu_free     (kp_agu_free),
+      .agu_kp_load     (agu_kp_load),
+      .agu_kp_acc      (agu_kp_acc),
+      .agu_kp_win      (agu_kp_win)
+  );
+
+  // ==========================================================================
+  // Kept instructions of killed CTAs
+  // ==========================================================================
+
+  oc_lsu_kept #(
+      .ARRAY_KB(ARRAY_KB)
+  ) u_kept (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .agu_kp_load     (agu_kp_load),
+      .agu_kp_acc      (agu_kp_acc),
+      .agu_kp_win      (agu_kp_win),
+      .kp_agu_free     (kp_agu_free),
+      .kp_dr_valid     (kp_dr_valid),
+      .kp_dr           (kp_dr),
+      .kp_dr_wait      (kp_dr_wait),
+      .dr_kp_fire      (dr_src_fire[DROP_KEPT]),
+      .kp_fault_ok     (kp_fault_ok),
+      .kp_fault_fire   (kp_fault_fire),
+      .kp_fault        (kp_fault),
+      .ldt_kp_free     (ldt_co_free_m2),
+      .ldt_kp_free_idx (ldt_co_free_idx_m2),
+      .kp_ldt_want     (kp_ldt_want),
+      .kp_ldt_alloc    (kp_ldt_alloc),
+      .kp_ldt_info     (kp_ldt_info),
+      .kp_ldt_mask     (kp_ldt_mask),
+      .kp_ldt_wofs     (kp_ldt_wofs),
+      .kp_l1q_req_valid(kp_l1q_req_valid),
+      .kp_l1q_req      (kp_l1q_req),
+      .l1q_kp_req_ready(l1q_kp_req_ready),
+      .kp_busy         (kp_busy),
+      .kp_step         (kp_step)
   );
 
   // ==========================================================================
   // Killed instructions that wait before the coalescer
   // ==========================================================================
 
-  // Sources oldest first: coalescer, AGU, arbiter main, skid, port drop register
+  // Sources in priority order: kept engine, then killed instructions oldest
+  // first (coalescer, AGU, arbiter main, skid, port drop register). The
+  // kept engine never moves otherwise, so it is always held.
   always_comb begin
-    src_dr_valid[0] = co_dr_valid_m3;
-    src_dr[0]       = co_dr_m3;
-    src_dr_stall[0] = co_dr_stall_m3;
-    src_dr_valid[1] = agu_dr_valid_m2;
-    src_dr[1]       = agu_dr_m2;
-    src_dr_stall[1] = agu_dr_stall_m2;
-    for (int src = 2; src < DROP_SOURCES; src++) begin
+    src_dr_valid           = '0;
+    src_dr_wait            = '0;
+    src_dr_valid[DROP_KEPT] = kp_dr_valid;
+    src_dr[DROP_KEPT]       = kp_dr;
+    src_dr_stall[DROP_KEPT] = 1'b1;
+    src_dr_wait[DROP_KEPT]  = kp_dr_wait;
+    src_dr_valid[DROP_CO]   = co_dr_valid_m3;
+    src_dr[DROP_CO]         = co_dr_m3;
+    src_dr_stall[DROP_CO]   = co_dr_stall_m3;
+    src_dr_valid[DROP_AGU]  = agu_dr_valid_m2;
+    src_dr[DROP_AGU]        = agu_dr_m2;
+    src_dr_stall[DROP_AGU]  = agu_dr_stall_m2;
+    for (int src = DROP_ARB; src < DROP_SOURCES; src++) begin
       src_dr_valid[src] = arb_dr_valid_m1[DROP_SOURCES-1-src];
       src_dr[src]       = arb_dr_m1[DROP_SOURCES-1-src];
       src_dr_stall[src] = arb_dr_stall_m1[DROP_SOURCES-1-src];
     end
   end
 
-  assign dr_co_fire_m3  = dr_src_fire[0];
-  assign dr_agu_fire_m2 = dr_src_fire[1];
+  assign dr_co_fire_m3  = dr_src_fire[DROP_CO];
+  assign dr_agu_fire_m2 = dr_src_fire[DROP_AGU];
 
-  for (genvar src = 2; src < DROP_SOURCES; src++) begin : g_drop_fire
+  for (genvar src = DROP_ARB; src < DROP_SOURCES; src++) begin : g_drop_fire
     assign dr_arb_fire_m1[DROP_SOURCES-1-src] = dr_src_fire[src];
   end
 
@@ -301,6 +398,7 @@ module oc_lsu
       .src_dr_valid(src_dr_valid),
       .src_dr(src_dr),
       .src_dr_stall(src_dr_stall),
+      .src_dr_wait(src_dr_wait),
       .dr_src_fire(dr_src_fire),
       .l1q_ev_valid_m5(l1q_ev_valid_m5),
       .dr_ev_valid(dr_ev_valid),
@@ -333,7 +431,7 @@ module oc_lsu
       .agu_co_valid_m2      (agu_co_valid_m2),
       .agu_co_m2            (agu_co_m2),
       .co_agu_ready_m2      (co_agu_ready_m2),
-      .ldt_co_free_m2       (ldt_co_free_m2),
+      .ldt_co_free_m2       (ldt_co_free_m2 && !kp_ldt_want),
       .ldt_co_free_idx_m2   (ldt_co_free_idx_m2),
       .co_ldt_alloc_m2      (co_ldt_alloc_m2),
       .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
@@ -380,6 +478,9 @@ module oc_lsu
       .at_l1q_req_valid   (at_l1q_req_valid),
       .at_l1q_req         (at_l1q_req),
       .l1q_at_req_ready   (l1q_at_req_ready),
+      .kp_l1q_req_valid   (kp_l1q_req_valid),
+      .kp_l1q_req         (kp_l1q_req),
+      .l1q_kp_req_ready   (l1q_kp_req_ready),
       .fault_ok_m5        (fault_ok_m5),
       .ret_ok_m5          (ret_ok_m5),
       .l1q_fault_fire_m5  (l1q_fault_fire_m5),
@@ -438,6 +539,10 @@ module oc_lsu
   assign co_ldt_info_m2.to_stack = agu_co_m2.to_stack;
   assign co_ldt_info_m2.tag      = agu_co_m2.tag;
 
+  // The kept engine takes the allocation port ahead of the coalescer.
+  assign ldt_info_m2  = kp_ldt_want ? kp_ldt_info : co_ldt_info_m2;
+  assign ldt_alloc_m2 = co_ldt_alloc_m2 || kp_ldt_alloc;
+
   oc_lsu_ldtable #(
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_ldtable (
@@ -445,10 +550,10 @@ module oc_lsu
       .rst_n               (rst_n),
       .ldt_co_free_m2      (ldt_co_free_m2),
       .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
-      .co_ldt_alloc_m2     (co_ldt_alloc_m2),
-      .co_ldt_info_m2      (co_ldt_info_m2),
-      .co_ldt_mask_m2      (agu_co_m2.mask),
-      .co_ldt_wofs_m2      (agu_co_m2.wofs),
+      .co_ldt_alloc_m2     (ldt_alloc_m2),
+      .co_ldt_info_m2      (ldt_info_m2),
+      .co_ldt_mask_m2      (kp_ldt_want ? kp_ldt_mask : agu_co_m2.mask),
+      .co_ldt_wofs_m2      (kp_ldt_want ? kp_ldt_wofs : agu_co_m2.wofs),
       .ret_ldt_valid_m4    (ret_ldt_valid_m4),
       .ret_ldt_idx_m4      (ret_ldt_idx_m4),
       .ret_ldt_lanes_m4    (ret_ldt_lanes_m4),
@@ -573,7 +678,8 @@ module oc_lsu
   // ==========================================================================
 
   // Write responses cannot wait, so the tracker wins, then fill errors, then
-  // atomic sequence faults, then the check faults of the in-order stream.
+  // atomic sequence faults, then the check faults of the in-order stream and
+  // last those of kept instructions.
   logic      fault_valid_q;
   oc_fault_t fault_q;
   logic      at_fault_fire;
@@ -581,17 +687,20 @@ module oc_lsu
   assign at_fault_ok   = !wt_fault_fire_a && !ret_fault_fire_m5;
   assign at_fault_fire = at_fault_valid && at_fault_ok;
   assign fault_ok_m5   = !wt_fault_fire_a && !ret_fault_fire_m5 && !at_fault_valid;
+  assign kp_fault_ok   = fault_ok_m5 && !l1q_fault_fire_m5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
     end else begin
-      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || at_fault_fire || l1q_fault_fire_m5;
+      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || at_fault_fire || l1q_fault_fire_m5 ||
+                       kp_fault_fire;
       if (wt_fault_fire_a) fault_q <= wt_fault_a;
       else if (ret_fault_fire_m5) fault_q <= ret_fault_m5;
       else if (at_fault_fire) fault_q <= at_fault;
       else if (l1q_fault_fire_m5) fault_q <= l1q_fault_m5;
+      else if (kp_fault_fire) fault_q <= kp_fault;
     end
   end
 

@@ -22,7 +22,11 @@ module oc_lsu_arb
     output logic         [             2:0] arb_dr_valid_m1,
     output oc_lsu_drop_t [             2:0] arb_dr_m1,
     output logic         [             2:0] arb_dr_stall_m1,
-    input  logic         [             2:0] dr_arb_fire_m1
+    input  logic         [             2:0] dr_arb_fire_m1,
+    // kept instruction of a killed CTA, checked off the stream
+    output logic                            arb_kp_valid_m1,
+    output oc_lsu_acc_t                     arb_kp_m1,
+    input  logic                            agu_kp_ready_m1
 );
 
   localparam int unsigned DROP_PORT = 0;
@@ -33,6 +37,13 @@ module oc_lsu_arb
     return oc_lsu_dead(lc_all_kill_l[cta], lc_all_rec_l[cta], sc, wslot, seq);
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic side(oc_lsu_acc_t acc);
+    return oc_lsu_side(lc_all_kill_l[acc.cta], lc_all_rec_l[acc.cta], acc.sc, acc.wslot, acc.seq,
+                       acc.op, acc.space);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // ==========================================================================
   // m0: round-robin grant
   // ==========================================================================
@@ -41,6 +52,29 @@ module oc_lsu_arb
   logic                           accept_m0;
   oc_lsu_acc_t                    in_m0;
   logic                           skid_valid_q;
+  logic        [NUM_SUBCORES-1:0] port_side_m0;
+  logic        [NUM_SUBCORES-1:0] stream_req_m0;
+  logic                           kp_load_port_m0;
+  logic        [NUM_SUBCORES-1:0] kp_take_m0;
+  logic                           kp_load_main_m1;
+  logic                           kp_load_skid_m1;
+
+  // A kept instruction never enters the stream from its port.
+  always_comb begin
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      port_side_m0[sc] = sc_lsu_req_valid_c[sc] && oc_lsu_side(
+          lc_all_kill_l[sc_lsu_req_c[sc].cta],
+          lc_all_rec_l[sc_lsu_req_c[sc].cta],
+          oc_sc_t'(sc),
+          sc_lsu_req_c[sc].wslot,
+          sc_lsu_req_c[sc].seq,
+          sc_lsu_req_c[sc].op,
+          sc_lsu_req_c[sc].space
+      );
+    end
+  end
+
+  assign stream_req_m0 = sc_lsu_req_valid_c & ~port_side_m0;
 
   if (NUM_SUBCORES > 1) begin : g_arb
     oc_rr_arb #(
@@ -48,12 +82,12 @@ module oc_lsu_arb
     ) u_rr_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .req    (sc_lsu_req_valid_c),
+        .req    (stream_req_m0),
         .advance(accept_m0),
         .grant  (grant_m0)
     );
   end else begin : g_single
-    assign grant_m0 = sc_lsu_req_valid_c;
+    assign grant_m0 = stream_req_m0;
   end
 
   // ---- out of reset ----
@@ -83,7 +117,7 @@ module oc_lsu_arb
     for (int sc = NUM_SUBCORES - 1; sc >= 0; sc--) begin
       if (port_dead_m0[sc]) port_take_m0 = NUM_SUBCORES'(1) << sc;
     end
-    port_take_m0 &= {NUM_SUBCORES{skid_valid_q && !port_valid_q}};
+    port_take_m0 &= {NUM_SUBCORES{skid_valid_q && !port_valid_q && !kp_load_port_m0}};
     port_load_m0 = port_take_m0 != '0;
     port_in_m0   = '0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
@@ -109,9 +143,9 @@ module oc_lsu_arb
   // registers ahead of it and never for instructions accepted after it.
   logic open_m0;
 
-  assign open_m0             = !skid_valid_q && !port_valid_q && live_q;
-  assign lsu_sc_req_ready_m0 = (grant_m0 & {NUM_SUBCORES{open_m0}}) | port_take_m0;
-  assign accept_m0           = (sc_lsu_req_valid_c & grant_m0 & {NUM_SUBCORES{open_m0}}) != '0;
+  assign open_m0             = !skid_valid_q && !port_valid_q && live_q && !kp_load_port_m0;
+  assign lsu_sc_req_ready_m0 = (grant_m0 & {NUM_SUBCORES{open_m0}}) | port_take_m0 | kp_take_m0;
+  assign accept_m0           = (stream_req_m0 & grant_m0 & {NUM_SUBCORES{open_m0}}) != '0;
 
   always_comb begin
     oc_lsu_req_t picked;
@@ -150,7 +184,8 @@ module oc_lsu_arb
 
   assign main_free = !main_valid_q || agu_arb_ready_m1;
 
-  // A killed instruction is dropped from a register that does not move.
+  // A killed instruction is dropped from a register that does not move, and
+  // a kept one moves from it to the kept register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid_q <= 1'b0;
@@ -159,9 +194,9 @@ module oc_lsu_arb
       main_valid_q <= skid_valid_q || accept_m0;
       skid_valid_q <= 1'b0;
     end else begin
-      if (dr_arb_fire_m1[DROP_MAIN]) main_valid_q <= 1'b0;
+      if (dr_arb_fire_m1[DROP_MAIN] || kp_load_main_m1) main_valid_q <= 1'b0;
       if (accept_m0) skid_valid_q <= 1'b1;
-      else if (dr_arb_fire_m1[DROP_SKID]) skid_valid_q <= 1'b0;
+      else if (dr_arb_fire_m1[DROP_SKID] || kp_load_skid_m1) skid_valid_q <= 1'b0;
     end
   end
 
@@ -176,6 +211,80 @@ module oc_lsu_arb
 
   assign arb_agu_valid_m1 = main_valid_q;
   assign arb_agu_m1 = main_q;
+
+  // ==========================================================================
+  // Kept register
+  // ==========================================================================
+
+  // An instruction of the recorded warp that is older than the recorded fault
+  // waits here for the AGU's kept path instead of behind live work. It is
+  // taken from the main or skid register while that register is held, else
+  // from a port, oldest first. The port side looks only at flops, so the
+  // port ready still never depends on the stream.
+  logic        kp_valid_q;
+  oc_lsu_acc_t kp_q;
+  logic        kp_open;
+  logic        main_side_q;
+  logic        skid_side_q;
+  oc_lsu_acc_t kp_in_m1;
+
+  assign kp_open         = !kp_valid_q;
+  assign main_side_q     = main_valid_q && side(main_q);
+  assign skid_side_q     = skid_valid_q && side(skid_q);
+  assign kp_load_main_m1 = kp_open && main_side_q && !agu_arb_ready_m1;
+  assign kp_load_skid_m1 = kp_open && skid_side_q && !main_free && !main_side_q;
+
+  always_comb begin
+    kp_take_m0 = '0;
+    for (int sc = NUM_SUBCORES - 1; sc >= 0; sc--) begin
+      if (port_side_m0[sc]) kp_take_m0 = NUM_SUBCORES'(1) << sc;
+    end
+    kp_take_m0 &= {NUM_SUBCORES{kp_open && !main_side_q && !skid_side_q && live_q}};
+  end
+
+  assign kp_load_port_m0 = kp_take_m0 != '0;
+
+  always_comb begin
+    oc_lsu_req_t picked;
+    picked = '0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      picked |= kp_take_m0[sc] ? sc_lsu_req_c[sc] : '0;
+    end
+    kp_in_m1.sc = '0;
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      kp_in_m1.sc |= kp_take_m0[sc] ? oc_sc_t'(sc) : '0;
+    end
+    kp_in_m1.op            = picked.op;
+    kp_in_m1.space         = picked.space;
+    kp_in_m1.atom          = picked.atom;
+    kp_in_m1.atom_unsigned = picked.atom_unsigned;
+    kp_in_m1.cta           = picked.cta;
+    kp_in_m1.wslot         = picked.wslot;
+    kp_in_m1.seq           = picked.seq;
+    kp_in_m1.pc            = picked.pc;
+    kp_in_m1.mask          = picked.mask;
+    kp_in_m1.offset        = picked.offset;
+    kp_in_m1.addr          = picked.addr;
+    kp_in_m1.data          = picked.data;
+    kp_in_m1.cmp           = picked.cmp;
+    kp_in_m1.tag           = picked.tag;
+    if (kp_load_main_m1) kp_in_m1 = main_q;
+    else if (kp_load_skid_m1) kp_in_m1 = skid_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kp_valid_q <= 1'b0;
+    else if (kp_open) kp_valid_q <= kp_load_main_m1 || kp_load_skid_m1 || kp_load_port_m0;
+    else if (agu_kp_ready_m1) kp_valid_q <= 1'b0;
+  end
+
+  // Payload is read only while kp_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (kp_open) kp_q <= kp_in_m1;
+  end
+
+  assign arb_kp_valid_m1 = kp_valid_q;
+  assign arb_kp_m1       = kp_q;
 
   // ---- drop candidates ----
   assign arb_dr_valid_m1[DROP_PORT] = port_valid_q;

@@ -12,6 +12,7 @@ module oc_lsu_drop
     input  logic          [SOURCES-1:0] src_dr_valid,
     input  oc_lsu_drop_t  [SOURCES-1:0] src_dr,
     input  logic          [SOURCES-1:0] src_dr_stall,
+    input  logic          [SOURCES-1:0] src_dr_wait,
     output logic          [SOURCES-1:0] dr_src_fire,
     // event port, free when the stream sends none
     input  logic                        l1q_ev_valid_m5,
@@ -45,7 +46,7 @@ module oc_lsu_drop
     end
   end
 
-  assign go = ((pick & src_dr_stall) != '0) && !l1q_ev_valid_m5 &&
+  assign go = ((pick & src_dr_stall) != '0) && ((pick & src_dr_wait) == '0) && !l1q_ev_valid_m5 &&
               (!picked.load || (!l1q_ret_own_m5 && ret_ok_m5));
   assign dr_src_fire = pick & {SOURCES{go}};
 

@@ -754,9 +754,20 @@ module oc_lsu_tb;
     return int'((g.eff[lane] >> 2) % 32);
   endfunction
 
-  // Check one accepted L1 request against the head instruction.
+  // A killed CTA's instruction whose fault could still replace the record
+  function automatic bit kept(instr_c r);
+    oc_seq_t distance = lc_all_rec_seq_l[r.req.cta] - r.req.seq;
+    if (!lc_all_kill_l[r.req.cta]) return 1'b0;
+    if ({oc_sc_t'(r.sc), r.req.wslot} != lc_all_rec_warp_l[r.req.cta]) return 1'b0;
+    return lc_all_rec_by_any_l[r.req.cta] ||
+           (lc_all_rec_by_seq_l[r.req.cta] && (distance != 0) && !distance[OC_SEQ_W-1]);
+  endfunction
+
+  // Check one accepted L1 request against the head instruction. A kept
+  // load's line may pass the stream, because its data is discarded.
   function automatic void l1_accept(oc_l1_req_t req);
     instr_c r;
+    int at;
     if (req.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE}) begin
       gatom_accept(req);
       return;
@@ -765,7 +776,15 @@ module oc_lsu_tb;
       fail("L1 request with no instruction outstanding");
       return;
     end
-    r = l1_order[0];
+    at = 0;
+    if (req.kind == OC_L1_LOAD && req.cta != l1_order[0].req.cta) begin
+      foreach (l1_order[i]) begin
+        if (at == 0 && l1_order[i].req.cta == req.cta && l1_order[i].path == 1 && kept(l1_order[i]) &&
+            l1_order[i].lines.exists(longint'(req.line)))
+          at = i;
+      end
+    end
+    r = l1_order[at];
     if (req.cta != r.req.cta)
       fail($sformatf("L1 request cta %0d, expected %0d", req.cta, r.req.cta));
     if (!r.entered_ok) begin
@@ -779,7 +798,7 @@ module oc_lsu_tb;
       if (req.kind != (r.store ? OC_L1_STORE : OC_L1_LOAD))
         fail($sformatf("id %0d: wrong kind %0d", r.id, req.kind));
       foreach (gatom_q[i]) begin
-        if (gatom_q[i].order < r.order && gatom_q[i].lines.exists(line))
+        if (!kept(r) && gatom_q[i].order < r.order && gatom_q[i].lines.exists(line))
           fail($sformatf("id %0d: line %h passed global atomic id %0d", r.id, line, gatom_q[i].id));
       end
       if (!r.lines.exists(line)) begin
@@ -819,7 +838,7 @@ module oc_lsu_tb;
         l.due = cycle + $urandom_range(min_delay, max_delay);
         glob_pending.push_back(l);
       end
-      if (r.lines.num() == 0) void'(l1_order.pop_front());
+      if (r.lines.num() == 0) l1_order.delete(at);
     end else begin
       bit [31:0] lanes = req.lanes;
       n_passes_seen++;
@@ -1012,6 +1031,14 @@ module oc_lsu_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      // ---- a kept instruction may enter ahead of its lines ----
+      foreach (l1_order[i]) begin
+        if (!l1_order[i].entered_ok && kept(l1_order[i])) begin
+          l1_order[i].entered_ok = 1'b1;
+          may_enter[l1_order[i].sc][l1_order[i].req.wslot]++;
+        end
+      end
+
       // ---- request handshakes, in acceptance order ----
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
         if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) begin
@@ -1373,12 +1400,14 @@ module oc_lsu_tb;
 
   // A killed CTA's instructions wait behind a live 32-pass shared load while
   // the L1 holds its port. After the kill they must retire without access
-  // while the port is still held, except the two that can replace the record,
-  // which go on in stream order: one faults its check, one makes its access.
+  // while the port is still held, except the two that can replace the record.
+  // These are checked off the stream: one faults at once, and the other sends
+  // its entered event and then its line ahead of the live load's passes.
   task automatic directed_kill_drop();
     oc_lsu_req_t req;
     int live_id;
     int checked_id;
+    int older_id;
     int waited;
     int dropped_left;
     oc_mem_op_e ops[5] = '{OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_ATOM};
@@ -1443,7 +1472,8 @@ module oc_lsu_tb;
     // killed CTA 2, warp 6: older and in its window, so it still makes its access
     req.seq = 8'd4;
     for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2048 + 4 * lane);
-    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    older_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(older_id);
     directed_q.push_back(req);
 
     // killed CTA 2, warp 6: misaligned but younger, so it is dropped
@@ -1469,9 +1499,9 @@ module oc_lsu_tb;
     do begin
       @(posedge clk);
       waited++;
-      // the two older loads of warp 6 still owe their own events
+      // the older load of warp 6 in its window still owes its load-done event
       dropped_left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5] +
-                     exp_entered[0][6] + exp_load_done[0][6] - 4;
+                     exp_entered[0][6] + exp_load_done[0][6] - 1;
     end while ((directed_q.size() != 0 || dropped_left != 0) && waited < 60);
     if (dropped_left != 0 || directed_q.size() != 0)
       fail($sformatf("kill drop: %0d events missing after %0d cycles", dropped_left, waited));
@@ -1485,11 +1515,22 @@ module oc_lsu_tb;
       bit fault_due = 1'b0;
       foreach (exp_faults[i])
       if (exp_faults[i].cta == 2 && exp_faults[i].seq == 8'd3) fault_due = 1;
-      if (!recs.exists(checked_id) || !fault_due)
-        fail("kill drop: the checked load did not wait in the stream for its fault");
+      if (!recs.exists(checked_id) || fault_due)
+        fail("kill drop: the checked load's fault waited behind the live load");
     end
 
+    // the older load's line passes the live load's remaining passes
     p_l1_ready = 100;
+    waited = 0;
+    while (recs[older_id].lines.num() != 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (recs[older_id].lines.num() != 0 || recs[live_id].served == recs[live_id].req.mask)
+      fail("kill drop: the older load's line did not pass the live load");
+    else
+      $display("directed kill drop: kept line taken after %0d of 32 live passes",
+               recs[live_id].passes);
     wait_drain("kill drop");
     lc_all_kill_l          <= '0;
     lc_all_rec_by_seq_l[2] <= 1'b0;
