@@ -450,8 +450,8 @@ The recorded warp, its sequence number and the mode in which the record can
 be replaced come from the containment unit with the kill level. An
 instruction of the recorded warp that is older than the recorded fault is
 not dropped, because its check fault or a bus error on its global lines can
-replace the record. Such a kept instruction is checked off the stream, on a
-path that no live instruction uses, unless it is a global store or spill.
+replace the record. A kept shared access or global load or fill is checked
+off the stream, on a path that no live instruction uses.
 
 * A one-entry kept register in the arbiter takes it from the main or skid
   register while that register is held, or else from its sub-core port. A
@@ -464,11 +464,10 @@ path that no live instruction uses, unless it is a global store or spill.
 * The engine checks it with a second copy of the window checks
   (``oc_lsu_check``). A check fault goes to the fault port, where it has the
   lowest priority, together with the instruction's retirement through the
-  drop unit. An instruction without access (a shared access, a global
-  atomic, a check fault or an empty mask) retires through the drop unit in
-  one step, with the drop unit's highest priority. A shared access needs no
-  pass, because its data is discarded and no fault follows its check, and a
-  killed CTA's global atomic starts no exclusive sequence.
+  drop unit. An instruction without access (a shared access, a check fault
+  or an empty mask) retires through the drop unit in one step, with the
+  drop unit's highest priority. A shared access needs no pass, because its
+  data is discarded and no fault follows its check.
 * A global load or fill sends its entered event through the drop unit and
   takes a load-table entry from the coalescer's allocation port, in the same
   cycle when both are free. It then cuts its lanes into lines as the
@@ -479,10 +478,9 @@ path that no live instruction uses, unless it is a global store or spill.
   hazard, because its data is discarded. Its responses return through the
   load table like any killed CTA's load.
 
-A kept shared access or global atomic takes a return credit from those kept
-for killed work, as a dropped instruction does. A kept global load or fill
-needs a load-table entry, so it takes a live credit and waits for one at its
-port.
+A kept shared load or atomic takes a return credit from those kept for
+killed work, as a dropped instruction does. A kept global load or fill needs
+a load-table entry, so it takes a live credit and waits for one at its port.
 
 With the L1 taking requests and the load-return path with room, a kept
 instruction is therefore bounded as follows, in cycles.
@@ -513,11 +511,13 @@ follows the last within 6 cycles, counting only the cycles in which the L1
 is ready and the load-return path has room. The checker also asserts that
 no kept instruction enters the coalescer.
 
-The following kept instructions still keep their place: a global store or
-spill, an instruction that was in the coalescer or a later stage when the
-kill arrived, and a global load or fill that waits at its port for a live
-return credit. In the collector a kept instruction passes a live one as
-every killed CTA's instruction does.
+The following kept instructions still keep their place: a global store,
+spill or atomic, whose writes or exclusive sequence must follow the stream,
+an instruction that was in the coalescer or a later stage when the kill
+arrived, and a global load or fill that waits at its port for a live return
+credit. A global store or atomic then counts the drain from its own AXI
+responses once it reaches the L1. In the collector a kept instruction passes
+a live one as every killed CTA's instruction does.
 
 6.1.1 Load returns
 ~~~~~~~~~~~~~~~~~~

@@ -14,24 +14,24 @@ module oc_lsu_kept_chk
 ) (
     // The checker watches whole packets and checks only some fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic         [OC_CTA_SLOTS-1:0] lc_all_kill_l,
-    input oc_lsu_rec_t  [OC_CTA_SLOTS-1:0] rec_l,
-    input logic         [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
-    input oc_lsu_req_t  [NUM_SUBCORES-1:0] sc_lsu_req_c,
-    input logic         [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
-    input logic                            arb_agu_valid_m1,
-    input oc_lsu_acc_t                     arb_agu_m1,
-    input logic                            arb_kp_valid_m1,
-    input oc_lsu_acc_t                     arb_kp_m1,
-    input logic                            agu_side_m2,
-    input oc_lsu_id_t                      agu_id_m2,
-    input logic                            co_load_side_m2,
-    input logic                            kp_busy,
-    input logic                            kp_step,
-    input logic                            ret_ok_m5,
-    input logic                            l1_lsu_req_ready_m1
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic        [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input oc_lsu_rec_t [OC_CTA_SLOTS-1:0] rec_l,
+    input logic        [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
+    input oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
+    input logic        [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
+    input logic                           arb_agu_valid_m1,
+    input oc_lsu_acc_t                    arb_agu_m1,
+    input logic                           arb_kp_valid_m1,
+    input oc_lsu_acc_t                    arb_kp_m1,
+    input logic                           agu_side_m2,
+    input oc_lsu_id_t                     agu_id_m2,
+    input logic                           co_load_side_m2,
+    input logic                           kp_busy,
+    input logic                           kp_step,
+    input logic                           ret_ok_m5,
+    input logic                           l1_lsu_req_ready_m1
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -67,14 +67,24 @@ module oc_lsu_kept_chk
 
   always_comb begin
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-      held[sc] = sc_lsu_req_valid_c[sc] && !lsu_sc_req_ready_m0[sc] &&
-                 side(sc_lsu_req_c[sc].cta, oc_sc_t'(sc), sc_lsu_req_c[sc].wslot,
-                      sc_lsu_req_c[sc].seq, sc_lsu_req_c[sc].op, sc_lsu_req_c[sc].space);
+      held[sc] = sc_lsu_req_valid_c[sc] && !lsu_sc_req_ready_m0[sc] && side(
+        sc_lsu_req_c[sc].cta,
+        oc_sc_t'(sc),
+        sc_lsu_req_c[sc].wslot,
+        sc_lsu_req_c[sc].seq,
+        sc_lsu_req_c[sc].op,
+        sc_lsu_req_c[sc].space
+      );
       ident[sc] = '{sc: oc_sc_t'(sc), wslot: sc_lsu_req_c[sc].wslot, seq: sc_lsu_req_c[sc].seq};
     end
-    held[PLACE_MAIN] = arb_agu_valid_m1 &&
-                       side(arb_agu_m1.cta, arb_agu_m1.sc, arb_agu_m1.wslot, arb_agu_m1.seq,
-                            arb_agu_m1.op, arb_agu_m1.space);
+    held[PLACE_MAIN] = arb_agu_valid_m1 && side(
+      arb_agu_m1.cta,
+      arb_agu_m1.sc,
+      arb_agu_m1.wslot,
+      arb_agu_m1.seq,
+      arb_agu_m1.op,
+      arb_agu_m1.space
+    );
     ident[PLACE_MAIN] = '{sc: arb_agu_m1.sc, wslot: arb_agu_m1.wslot, seq: arb_agu_m1.seq};
     held[PLACE_KEPT] = arb_kp_valid_m1;
     ident[PLACE_KEPT] = '{sc: arb_kp_m1.sc, wslot: arb_kp_m1.wslot, seq: arb_kp_m1.seq};

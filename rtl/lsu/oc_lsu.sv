@@ -149,72 +149,72 @@ module oc_lsu
   localparam int unsigned DROP_AGU = 2;
   localparam int unsigned DROP_ARB = 3;
 
-  oc_lsu_rec_t   [OC_CTA_SLOTS-1:0] rec_l;
-  logic                             l1q_ret_own_m5;
-  logic          [             2:0] arb_dr_valid_m1;
-  oc_lsu_drop_t  [             2:0] arb_dr_m1;
-  logic          [             2:0] arb_dr_stall_m1;
-  logic          [             2:0] dr_arb_fire_m1;
-  logic                             agu_dr_valid_m2;
-  oc_lsu_drop_t                     agu_dr_m2;
-  logic                             agu_dr_stall_m2;
-  logic                             dr_agu_fire_m2;
-  logic                             co_dr_valid_m3;
-  oc_lsu_drop_t                     co_dr_m3;
-  logic                             co_dr_stall_m3;
-  logic                             dr_co_fire_m3;
-  logic                             l1q_ret_abort_m5;
-  logic          [    OC_LDT_W-1:0] l1q_ret_idx_m5;
-  oc_lane_mask_t                    l1q_ret_lanes_m5;
-  logic                             ret_l1q_ready_m5;
-  logic                             abort_valid_m3;
-  logic          [    OC_LDT_W-1:0] abort_idx_m3;
-  oc_lane_mask_t                    abort_lanes_m3;
-  logic                             abort_ready_m3;
-  logic          [DROP_SOURCES-1:0] src_dr_valid;
-  oc_lsu_drop_t  [DROP_SOURCES-1:0] src_dr;
-  logic          [DROP_SOURCES-1:0] src_dr_stall;
-  logic          [DROP_SOURCES-1:0] dr_src_fire;
-  logic                             dr_ev_valid;
-  oc_sc_t                           dr_ev_sc;
-  oc_mem_event_t                    dr_ev;
-  oc_sc_t                           dr_ret_sc;
-  logic                             dr_ret_fire;
-  oc_ld_rsp_t                       dr_ret;
-  logic                             empty_ret_fire_m5;
-  oc_sc_t                           empty_ret_sc_m5;
-  oc_ld_rsp_t                       empty_ret_m5;
-  logic                             ev_valid_m5;
-  oc_sc_t                           ev_sc_m5;
-  oc_mem_event_t                    ev_m5;
-  logic          [DROP_SOURCES-1:0] src_dr_wait;
-  logic                             arb_kp_valid_m1;
-  oc_lsu_acc_t                      arb_kp_m1;
-  logic                             agu_kp_ready_m1;
-  logic                             kp_agu_free;
-  logic                             agu_kp_load;
-  oc_lsu_acc_t                      agu_kp_acc;
-  oc_lsu_win_t                      agu_kp_win;
-  logic                             kp_dr_valid;
-  oc_lsu_drop_t                     kp_dr;
-  logic                             kp_dr_wait;
-  logic                             kp_fault_ok;
-  logic                             kp_fault_fire;
-  oc_fault_t                        kp_fault;
-  logic                             kp_ldt_want;
-  logic                             kp_ldt_alloc;
-  oc_lsu_ldt_info_t                 kp_ldt_info;
-  oc_lane_mask_t                    kp_ldt_mask;
-  oc_lsu_wofs_t                     kp_ldt_wofs;
-  logic                             ldt_alloc_m2;
-  oc_lsu_ldt_info_t                 ldt_info_m2;
-  logic                             kp_l1q_req_valid;
-  oc_l1_req_t                       kp_l1q_req;
-  logic                             l1q_kp_req_ready;
+  oc_lsu_rec_t      [OC_CTA_SLOTS-1:0] rec_l;
+  logic                                l1q_ret_own_m5;
+  logic             [             2:0] arb_dr_valid_m1;
+  oc_lsu_drop_t     [             2:0] arb_dr_m1;
+  logic             [             2:0] arb_dr_stall_m1;
+  logic             [             2:0] dr_arb_fire_m1;
+  logic                                agu_dr_valid_m2;
+  oc_lsu_drop_t                        agu_dr_m2;
+  logic                                agu_dr_stall_m2;
+  logic                                dr_agu_fire_m2;
+  logic                                co_dr_valid_m3;
+  oc_lsu_drop_t                        co_dr_m3;
+  logic                                co_dr_stall_m3;
+  logic                                dr_co_fire_m3;
+  logic                                l1q_ret_abort_m5;
+  logic             [    OC_LDT_W-1:0] l1q_ret_idx_m5;
+  oc_lane_mask_t                       l1q_ret_lanes_m5;
+  logic                                ret_l1q_ready_m5;
+  logic                                abort_valid_m3;
+  logic             [    OC_LDT_W-1:0] abort_idx_m3;
+  oc_lane_mask_t                       abort_lanes_m3;
+  logic                                abort_ready_m3;
+  logic             [DROP_SOURCES-1:0] src_dr_valid;
+  oc_lsu_drop_t     [DROP_SOURCES-1:0] src_dr;
+  logic             [DROP_SOURCES-1:0] src_dr_stall;
+  logic             [DROP_SOURCES-1:0] dr_src_fire;
+  logic                                dr_ev_valid;
+  oc_sc_t                              dr_ev_sc;
+  oc_mem_event_t                       dr_ev;
+  oc_sc_t                              dr_ret_sc;
+  logic                                dr_ret_fire;
+  oc_ld_rsp_t                          dr_ret;
+  logic                                empty_ret_fire_m5;
+  oc_sc_t                              empty_ret_sc_m5;
+  oc_ld_rsp_t                          empty_ret_m5;
+  logic                                ev_valid_m5;
+  oc_sc_t                              ev_sc_m5;
+  oc_mem_event_t                       ev_m5;
+  logic             [DROP_SOURCES-1:0] src_dr_wait;
+  logic                                arb_kp_valid_m1;
+  oc_lsu_acc_t                         arb_kp_m1;
+  logic                                agu_kp_ready_m1;
+  logic                                kp_agu_free;
+  logic                                agu_kp_load;
+  oc_lsu_acc_t                         agu_kp_acc;
+  oc_lsu_win_t                         agu_kp_win;
+  logic                                kp_dr_valid;
+  oc_lsu_drop_t                        kp_dr;
+  logic                                kp_dr_wait;
+  logic                                kp_fault_ok;
+  logic                                kp_fault_fire;
+  oc_fault_t                           kp_fault;
+  logic                                kp_ldt_want;
+  logic                                kp_ldt_alloc;
+  oc_lsu_ldt_info_t                    kp_ldt_info;
+  oc_lane_mask_t                       kp_ldt_mask;
+  oc_lsu_wofs_t                        kp_ldt_wofs;
+  logic                                ldt_alloc_m2;
+  oc_lsu_ldt_info_t                    ldt_info_m2;
+  logic                                kp_l1q_req_valid;
+  oc_l1_req_t                          kp_l1q_req;
+  logic                                l1q_kp_req_ready;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                             kp_busy;
-  logic                             kp_step;
+  logic                                kp_busy;
+  logic                                kp_step;
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
@@ -232,17 +232,21 @@ module oc_lsu
 
   // A load, fill or atomic waits at its port until its sub-core has a return
   // credit, so it never holds up the in-order stream for want of one. A
-  // killed one that will be dropped, or a kept one that needs no load-table
-  // entry (a shared access or a global atomic), uses the credits kept for
-  // killed work.
+  // killed one that will be dropped, or a kept shared one that needs no
+  // load-table entry, uses the credits kept for killed work.
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit_gate
     logic returns;
     logic dead;
     logic spare;
 
     assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    assign dead = oc_lsu_dead(lc_all_kill_l[sc_lsu_req_c[sc].cta], rec_l[sc_lsu_req_c[sc].cta],
-                              oc_sc_t'(sc), sc_lsu_req_c[sc].wslot, sc_lsu_req_c[sc].seq);
+    assign dead = oc_lsu_dead(
+        lc_all_kill_l[sc_lsu_req_c[sc].cta],
+        rec_l[sc_lsu_req_c[sc].cta],
+        oc_sc_t'(sc),
+        sc_lsu_req_c[sc].wslot,
+        sc_lsu_req_c[sc].seq
+    );
     assign spare = dead || (oc_lsu_side(
         lc_all_kill_l[sc_lsu_req_c[sc].cta],
         rec_l[sc_lsu_req_c[sc].cta],
@@ -251,7 +255,7 @@ module oc_lsu
         sc_lsu_req_c[sc].seq,
         sc_lsu_req_c[sc].op,
         sc_lsu_req_c[sc].space
-    ) && ((sc_lsu_req_c[sc].space == OC_SPACE_SHARED) || (sc_lsu_req_c[sc].op == OC_MEM_ATOM)));
+    ) && (sc_lsu_req_c[sc].space == OC_SPACE_SHARED));
     assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] &&
         (!returns || (spare ? ret_arb_kill_ok_m0[sc] : ret_arb_credit_ok_m0[sc]));
     assign arb_ret_credit_take_m0[sc] = arb_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;
@@ -366,8 +370,8 @@ module oc_lsu
   // first (coalescer, AGU, arbiter main, skid, port drop register). The
   // kept engine never moves otherwise, so it is always held.
   always_comb begin
-    src_dr_valid           = '0;
-    src_dr_wait            = '0;
+    src_dr_valid            = '0;
+    src_dr_wait             = '0;
     src_dr_valid[DROP_KEPT] = kp_dr_valid;
     src_dr[DROP_KEPT]       = kp_dr;
     src_dr_stall[DROP_KEPT] = 1'b1;
@@ -540,8 +544,8 @@ module oc_lsu
   assign co_ldt_info_m2.tag      = agu_co_m2.tag;
 
   // The kept engine takes the allocation port ahead of the coalescer.
-  assign ldt_info_m2  = kp_ldt_want ? kp_ldt_info : co_ldt_info_m2;
-  assign ldt_alloc_m2 = co_ldt_alloc_m2 || kp_ldt_alloc;
+  assign ldt_info_m2             = kp_ldt_want ? kp_ldt_info : co_ldt_info_m2;
+  assign ldt_alloc_m2            = co_ldt_alloc_m2 || kp_ldt_alloc;
 
   oc_lsu_ldtable #(
       .NUM_SUBCORES(NUM_SUBCORES)

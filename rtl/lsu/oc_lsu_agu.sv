@@ -53,10 +53,10 @@ module oc_lsu_agu
   oc_lsu_acc_t src_m1;
   oc_lsu_acc_t eff_m1;
 
-  assign sel_kp_m1       = arb_kp_valid_m1 && kp_agu_free && !move_m2;
-  assign agu_kp_ready_m1 = sel_kp_m1;
-  assign src_m1          = sel_kp_m1 ? arb_kp_m1 : arb_agu_m1;
-  assign agu_cfg_cta_m1  = src_m1.cta;
+  assign sel_kp_m1        = arb_kp_valid_m1 && kp_agu_free && !move_m2;
+  assign agu_kp_ready_m1  = sel_kp_m1;
+  assign src_m1           = sel_kp_m1 ? arb_kp_m1 : arb_agu_m1;
+  assign agu_cfg_cta_m1   = src_m1.cta;
   assign agu_cfg_space_m1 = src_m1.space;
 
   // The m2 register keeps the lane offsets in place of the addresses.
@@ -131,7 +131,7 @@ module oc_lsu_agu
       acc_m2_q.space
   );
 
-  assign move_m2     = side_m2 && kp_agu_free;
+  assign move_m2 = side_m2 && kp_agu_free;
   assign agu_side_m2 = side_m2;
 
   assign agu_dr_valid_m2 = valid_m2_q && killed_m2;
@@ -140,8 +140,8 @@ module oc_lsu_agu
 
   // ---- kept engine load ----
   assign agu_kp_load = move_m2 || sel_kp_m1;
-  assign agu_kp_acc  = move_m2 ? acc_m2_q : eff_m1;
-  assign agu_kp_win  = move_m2 ? win_m2_q : cfg_agu_win_m1;
+  assign agu_kp_acc = move_m2 ? acc_m2_q : eff_m1;
+  assign agu_kp_win = move_m2 ? win_m2_q : cfg_agu_win_m1;
 
   // ---- checked instruction ----
   always_comb begin

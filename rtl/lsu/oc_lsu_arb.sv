@@ -63,13 +63,13 @@ module oc_lsu_arb
   always_comb begin
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
       port_side_m0[sc] = sc_lsu_req_valid_c[sc] && oc_lsu_side(
-          lc_all_kill_l[sc_lsu_req_c[sc].cta],
-          lc_all_rec_l[sc_lsu_req_c[sc].cta],
-          oc_sc_t'(sc),
-          sc_lsu_req_c[sc].wslot,
-          sc_lsu_req_c[sc].seq,
-          sc_lsu_req_c[sc].op,
-          sc_lsu_req_c[sc].space
+        lc_all_kill_l[sc_lsu_req_c[sc].cta],
+        lc_all_rec_l[sc_lsu_req_c[sc].cta],
+        oc_sc_t'(sc),
+        sc_lsu_req_c[sc].wslot,
+        sc_lsu_req_c[sc].seq,
+        sc_lsu_req_c[sc].op,
+        sc_lsu_req_c[sc].space
       );
     end
   end
@@ -284,7 +284,7 @@ module oc_lsu_arb
   end
 
   assign arb_kp_valid_m1 = kp_valid_q;
-  assign arb_kp_m1       = kp_q;
+  assign arb_kp_m1 = kp_q;
 
   // ---- drop candidates ----
   assign arb_dr_valid_m1[DROP_PORT] = port_valid_q;

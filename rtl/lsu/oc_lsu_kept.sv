@@ -74,10 +74,9 @@ module oc_lsu_kept
 
   // Only a global load or fill makes an access. Its data is discarded, but a
   // bus error on its lines can still replace the record. A shared access has
-  // no fault after its check, and a killed CTA's global atomic starts no
-  // exclusive sequence.
-  assign access  = (chk.path == LSU_PATH_GLOBAL) && chk.load && !chk.gatom;
-  assign faulted = chk.cause != OC_CAUSE_NONE;
+  // no fault after its check, so it needs no pass.
+  assign access     = (chk.path == LSU_PATH_GLOBAL) && chk.load;
+  assign faulted    = chk.cause != OC_CAUSE_NONE;
 
   assign retire     = dr_kp_fire && !access;
   assign line_taken = kp_l1q_req_valid && l1q_kp_req_ready;

@@ -249,13 +249,14 @@ package oc_lsu_pkg;
     return killed && !oc_lsu_kill_checks(rec, sc, wslot, seq);
   endfunction
 
-  // A killed CTA's instruction that is checked off the stream: every kind
-  // except a global store or spill, whose lines keep their place
+  // A kept instruction that is checked off the stream: a shared access or a
+  // global load or fill. A global store, spill or atomic keeps its place,
+  // because its writes or its exclusive sequence must follow the stream.
   function automatic logic oc_lsu_side(logic killed, oc_lsu_rec_t rec, oc_sc_t sc, oc_wslot_t wslot,
                                        oc_seq_t seq, oc_mem_op_e op, oc_space_e space);
-    logic global_store;
-    global_store = (op inside {OC_MEM_STORE, OC_MEM_SPILL}) && (space != OC_SPACE_SHARED);
-    return killed && oc_lsu_kill_checks(rec, sc, wslot, seq) && !global_store;
+    logic in_place;
+    in_place = (op inside {OC_MEM_STORE, OC_MEM_SPILL, OC_MEM_ATOM}) && (space != OC_SPACE_SHARED);
+    return killed && oc_lsu_kill_checks(rec, sc, wslot, seq) && !in_place;
   endfunction
 
   // Drop record of an instruction that has sent nothing
