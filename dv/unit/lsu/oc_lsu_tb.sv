@@ -967,7 +967,8 @@ module oc_lsu_tb;
       r.last_seen = 1'b1;
       last_return_cycle[id] = cycle;
       last_returns[sc][r.req.wslot]++;
-      if (r.killed) begin
+      // A killed CTA's shared instruction that ends without a pass never makes one.
+      if (r.killed || (lc_all_kill_l[r.req.cta] && r.path == 2 && r.passes == 0)) begin
         foreach (l1_order[i]) if (l1_order[i] == r) l1_order.delete(i);
         foreach (gatom_q[i]) if (gatom_q[i] == r) gatom_q.delete(i);
       end else if (r.path != 0 && !r.stopped && !lc_all_kill_l[r.req.cta] &&
@@ -1532,6 +1533,96 @@ module oc_lsu_tb;
       $display("directed kill drop: kept line taken after %0d of 32 live passes",
                recs[live_id].passes);
     wait_drain("kill drop");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Kept instructions of the recorded warp wait behind a live 32-pass shared
+  // load while the L1 holds its port. After the kill the kept shared load
+  // retires without a pass and the kept global load sends its entered event,
+  // both while the port is still held. Once the L1 takes requests again, the
+  // global load's four lines pass the live load's remaining passes.
+  task automatic directed_kill_kept();
+    oc_lsu_req_t req;
+    int live_id;
+    int shared_id;
+    int global_id;
+    int waited;
+
+    p_l1_ready = 0;
+
+    // live CTA 0: one bank, 32 rows
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_SHARED;
+    req.cta   = 0;
+    req.wslot = 1;
+    req.mask  = '1;
+    req.seq   = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(128 * lane);
+    live_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_id);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+
+    // killed CTA 2, warp 6, older than the recorded fault: a shared load
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_SHARED;
+    req.cta   = 2;
+    req.wslot = 6;
+    req.mask  = '1;
+    req.seq   = 8'd5;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(512 + 4 * lane);
+    shared_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(shared_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // then a global load over four lines
+    req.space = OC_SPACE_G0;
+    req.seq   = 8'd6;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(4096 + 128 * (lane % 4) + 4 * (lane / 4));
+    end
+    global_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(global_id);
+    directed_q.push_back(req);
+
+    // kill once both wait behind the live load
+    while (directed_q.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= 8'd20;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    // the shared load retires and the global load enters, the port still held
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((!recs[shared_id].last_seen || exp_entered[0][6] != 0) && waited < 40);
+    if (!recs[shared_id].last_seen || exp_entered[0][6] != 0 || recs[shared_id].passes != 0)
+      fail("kill kept: the kept instructions waited behind the live load");
+    else $display("directed kill kept: kept instructions entered %0d cycles after the kill", waited);
+
+    // the global load's lines pass the live load's remaining passes
+    p_l1_ready = 100;
+    waited = 0;
+    while (recs[global_id].lines.num() != 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (recs[global_id].lines.num() != 0 || recs[live_id].served == recs[live_id].req.mask)
+      fail("kill kept: the kept global load's lines did not pass the live load");
+    else
+      $display("directed kill kept: four kept lines taken after %0d of 32 live passes",
+               recs[live_id].passes);
+
+    p_l1_ready = 100;
+    wait_drain("kill kept");
     lc_all_kill_l          <= '0;
     lc_all_rec_by_seq_l[2] <= 1'b0;
     @(posedge clk);
@@ -2462,6 +2553,7 @@ module oc_lsu_tb;
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
     directed_kill_drop();
+    directed_kill_kept();
     directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
     directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
     directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
