@@ -17,22 +17,26 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
       or have no figure since their last       placement buffering (make -C syn synth TOP=unit). oc_issue at commit
       change.                                  2e6afac has +423 ps buffered (-316 ps at commit 2741e01), after its
                                                picked warp's terms were registered at select and the stack's split
-                                               write was delayed a cycle. oc_launch_barrier has +153 ps buffered
-                                               with its mismatch report registered (-65 ps before), below the 300
-                                               ps margin. Its arrival order was taken off the CTA state and kill
-                                               inputs at commit 22eba10, which has not been synthesized. oc_lsu has
-                                               no figure since the kill drop and the global-atomic queue, because
-                                               its full-size run was still in technology mapping.
-                                               oc_variant (compute) has +338 ps buffered after its request
-                                               register, and oc_alu +421 ps. doc/timing.rst has every unit. The
-                                               netlist of the reduced configuration (make -C syn synth TOP=oc_sm
-                                               RUN=pnr, commit 0985092) has -1,144 ps before and -1,480 ps after
-                                               pre-placement buffering at WC. Its worst path, about 3.57 ns, runs
-                                               from the read pointer of the load-store unit's write-tracking queue
-                                               through the L1's response, serve and bank logic and back through the
-                                               load-store unit's request, coalescer, AGU and arbiter into its return
-                                               queue, so it crosses unit boundaries that the per-unit runs do not
-                                               see. It was read from the timing report and not analyzed further.
+                                               write was delayed a cycle. oc_launch_barrier has +153 ps buffered with
+                                               its mismatch report registered (-65 ps before), below the 300 ps
+                                               margin. Its arrival order was taken off the CTA state and kill inputs
+                                               at commit 22eba10, and a full-size synthesis of that change was
+                                               stopped in ABC mapping after 30 minutes, so it has no figure. oc_lsu
+                                               has no figure since the kill drop and the global-atomic queue, because
+                                               its full-size run was still in technology mapping. oc_variant
+                                               (compute) has +338 ps buffered after its request register (commit
+                                               2741e01, sources unchanged since), and oc_alu +421 ps. Ocotea-SM
+                                               Synthesis and Timing has every unit. The netlist of the reduced
+                                               configuration (make -C syn synth TOP=oc_sm RUN=pnr, commit 0985092)
+                                               has -1,144 ps before and -1,480 ps after pre-placement buffering at
+                                               WC. Its worst path runs from the load-store unit's response ready
+                                               through the L1's serve and bank logic into the L1's request ready and
+                                               back through the load-store unit into its return queue, a round trip
+                                               through both handshakes that the per-unit runs do not see. From commit
+                                               0ef9525 the L1's request ready is a flop behind a hold register and
+                                               the response ready no longer reaches the bank arbitration, which cuts
+                                               the loop. The two units synthesized together had no figure yet
+                                               (Ocotea-SM Synthesis and Timing, section 4.5).
 K4    make pnr has finished for six units      The layout configuration synthesizes to 1,799,342 cells, 45 times the
       only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for
@@ -61,10 +65,12 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                830 MB of C++ at the rate measured per cell, and gls-reset on it was
                                                stopped in its Icarus compile after 5.5 min at 13.2 GB, with less than
                                                1 GB of the machine left (about 23 GB expected).
-K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
-      64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
-                                               on the 64 KB array with seed 1, against the architecture's figure of
-                                               about 98%. The misses are the cycles in which rready is held low so
+K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.4% to
+      64 KB array in one split.                99.2% on the 128 KB array and 98.0%, 98.8% and 97.7% for splits 1 to 3
+                                               on the 64 KB array with seed 2, against the architecture's figure of
+                                               about 98%. Before the L1's request hold register and the later serve
+                                               buffer reuse (Ocotea-SM Synthesis and Timing, section 5) the same run
+                                               gave 97.7% in split 2 with seed 1 and no figure below 98% with seed 2. The misses are the cycles in which rready is held low so
                                                that a serve read refused by fills can proceed. The 64 KB array has
                                                two quarters per macro, so more serve reads are refused.
                                                Hits beside the fill stream cost up to 0.8 points more (known issue
@@ -72,16 +78,6 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
-K8    In the pnr configuration the load-       Each sub-core has its own return credits and return queue, and a killed
-      return path's share of a drain has no    CTA's return never waits for the buffer read port (microarchitecture
-      bound below 64 cycles.                   specification, section 6.1.1). Such a return waits only for returns of
-                                               its own sub-core that are picked ahead of it, and each of those holds
-                                               one of the sub-core's credits. This gives at most 23 cycles in the full
-                                               configuration, with 16 live and 4 killed-instruction credits per sub-
-                                               core. In the pnr configuration the one sub-core holds all 64 live
-                                               credits, and the same count gives 71 cycles. The count needs a backlog
-                                               of completed loads that only a held return port builds, and no test
-                                               has shown it. Found by reasoning.
 K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
       half-hour aim, the eight-core figure is  compiler cache) of commit 0985092 ended every step in 4,454 s (74
       not measured this round, and the race    minutes) and passed, inside the 120-minute limit, on a machine at load
@@ -273,6 +269,13 @@ K35   A load-return valid may be set in the    With random initial values, seed 
                                                load-return valid may come from a register that reset has not yet
                                                reached. It was seen in a gate-level preparation run and not traced.
                                                make test runs every case with its fixed seed, which does not show it.
+K36   A killed CTA's return can wait longer    The count of the load-return path's share (microarchitecture
+      than the return path's share when        specification, section 6.1.1) takes in only returns that hold a credit
+      another CTA of its sub-core is killed    when the killed CTA's return becomes ready. A load accepted after that
+      while it waits.                          whose CTA is killed before its return is picked goes ahead of it, so
+                                               kills in quick succession on one sub-core can lengthen the wait past
+                                               39 cycles (23 in the full configuration). No test has shown it. Found
+                                               by reasoning.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -285,6 +288,11 @@ and pass.
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
 ===== ======================================== ======================================================================
+K8    In the pnr configuration the load-       Live return credits are now capped at 32 per sub-core, so a killed
+      return path's share of a drain had no    CTA's return waits behind at most 35 others and reaches its port within
+      bound below 64 cycles.                   39 cycles, which the return checker asserts and make test-lsu shows in
+                                               the pnr configuration behind a held return port (microarchitecture
+                                               specification, section 6.1.1).
 K26   Random kernels compared results on paths rand_long_inference_1001 (seed 1001 of make long, full inference)
       that special-function results chose.     stored 0x7FC00000 for R18 of thread 61 of CTA 0xA3E92 (warp 1, lane
                                                29) where the model gave +inf, and the design stayed within the

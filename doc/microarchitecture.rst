@@ -559,8 +559,9 @@ The return storage and credits have the sizes in the following table.
 =============================== ================================================
 Item                            Size
 =============================== ================================================
-return credits per sub-core     64 divided by the sub-cores (16 in the full
-                                configuration, 64 in the pnr configuration)
+return credits per sub-core     64 divided by the sub-cores, at most 32 (16 in
+                                the full configuration, 32 in the pnr
+                                configuration)
 killed-instruction credits      LSU_KILL_CREDITS, 4 per sub-core
 return buffer                   64 rows of 32 lanes by 32 bits, one per
                                 load-table entry, behind the RAM wrapper
@@ -593,11 +594,30 @@ other completed loads of killed CTAs, the two returns already in the return
 queue and, for an empty return, the empty returns queued before it. A live
 load waiting for the read port is never among them. Every one of them holds a
 credit of the sub-core, so at most 19 are ahead in the full configuration and
-the share is at most 23 cycles. In the pnr configuration one sub-core holds
-all 68 credits, and the same count gives 71 cycles, which is listed as a
-known issue. The unit test (make test-lsu) measures a killed atomic and a
-killed load that arrive at a port whose credits are all held by live loads in
-300-cycle misses. Each is taken within two cycles of the kill and returns eight cycles after it is taken.
+the share is at most 23 cycles. Live credits are capped at 32 per sub-core,
+below the pnr configuration's slice of 64 entries, so that one sub-core there
+holds at most 36 credits and the share is at most 39 cycles. Half of that
+slice is therefore never used by live loads. The count assumes that no other
+CTA of the sub-core is killed while the return waits, because a load accepted
+after the return became ready could then be picked ahead of it.
+
+The return checker asserts the count for every completed load of a killed CTA
+and for every empty return. It counts only the cycles in which the sub-core's
+return queue is empty or hands a return on, starts when the return can first
+be picked (for a load, two cycles after the L1 answer of its last line), and
+allows the sub-core's credits plus one cycle (21 cycles in the full
+configuration, 37 in the pnr configuration).
+
+The unit test (make test-lsu) measures a killed atomic and a killed load that
+arrive at a port whose credits are all held by live loads in 300-cycle misses.
+Each is taken within two cycles of the kill and returns eight cycles after it
+is taken. Its pnr configuration holds the return port while 32 loads of one
+CTA take every live credit and complete, kills the CTA, adds four loads that
+the kill drops, and then opens the port. All 36 returns reached the port
+within 36 cycles of its opening with seeds 1 to 3. On a copy with the return
+path from before the cap (seed 1), 64 loads took the credits, the last of the
+68 returns came 68 cycles after the port opened, and 30 of them waited longer
+than the checker allows (67 counted cycles at most, against 37).
 
 6.1.2 Global atomics
 ~~~~~~~~~~~~~~~~~~~~
@@ -670,6 +690,8 @@ beat, and its index passes to a serve queue that reads the line once into
 one of two 1024-bit line buffers and serves every target from it, one a
 cycle. The next line is read into the other buffer while the current line's
 targets leave, so a line with up to four targets is served in four cycles.
+A buffer is read into again only from the cycle after its last response was
+taken, so the ready of the response port never reaches the bank arbitration.
 The serve queue has an entry for every MSHR, so it never refuses a last beat.
 
 Fills have priority at the banks. The serve read takes, in each cycle, every
@@ -681,8 +703,9 @@ fill in two cycles in a row, ``rready`` is held low for one cycle. This is
 the only time ``rready`` drops.
 
 The L1 is built from the modules in the following table. The top module
-``oc_l1`` holds the request port, the m2, m3 and m4 registers, the set and row
-mapping, the read address arbiter and the status outputs.
+``oc_l1`` holds the request port and its hold register, the m2, m3 and m4
+registers, the set and row mapping, the read address arbiter and the status
+outputs.
 
 =================  ============================================================
 Module             Job
@@ -709,6 +732,15 @@ its last beat, and its index is reused after the serve queue has read its last
 target.
 Every line write sends all four W beats, with zero strobes on unused words.
 Read addresses alternate between MSHRs and instruction refills.
+
+The request ready is a flop. It is low only while a one-entry hold register in
+front of m2 is full. A request taken while m2 waits goes into the hold
+register and enters m2 when m2 moves, so the ready never depends on the m2
+decision or on the bank arbitration of the same cycle. When the hold register
+has a load line or shared pass of a killed CTA and m2 waits with any other
+request, the two change places, so that the killed CTA's request waits behind
+a live CTA's request for at most one cycle. A store, an atomic access or a live
+CTA's request never passes another request.
 
 A load that misses while a write to its line is outstanding waits for the
 write response. A store to a line with an MSHR or a pending serve waits until
