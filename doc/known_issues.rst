@@ -112,9 +112,7 @@ K17   Some killed memory instructions still    A killed CTA's instruction that h
                                                cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases
                                                keep their place and can still wait, which is known by reasoning and
                                                not by a test. An instruction of the recorded warp that is older than
-                                               the recorded fault goes on in stream order, because its fault can
-                                               still replace the record, so a shared access or a global hit of it can
-                                               wait behind a live request that the L1 holds. A load line or shared
+                                               the recorded fault is treated in K30. A load line or shared
                                                pass in the stage before the L1 port waits while the port register
                                                holds a live request that the L1 does not take, up to about 260 cycles
                                                behind a fifth load to a missing line (SR12 of the design review). A
@@ -173,78 +171,41 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                with other timing, so the original failure was not seen again and the
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
-K30   Some kills drain in more than 64         rand_long_inference_1032 and rand_long_compute_1039 (seeds of make
-      cycles, because an older instruction of  long) stopped on the drain checker's bound, 106 and 115 cycles after
-      the recorded warp keeps its place behind the kill with no response outstanding, when they were traced. In
-      live work.                               both, the instruction that holds the drain is an older instruction
-                                               of the recorded warp, which the
-                                               load-store unit does not drop because its fault could still replace
-                                               the record (Ocotea-SM Interface Specification, section 5.2). It
-                                               therefore waits at its sub-core port, in the arbiter and behind the
-                                               coalescer as a live CTA's instruction would, and it makes no AXI
-                                               access whose response could restart the count. In 1032, CTA 0xA4082 is
-                                               recorded with the fault of its warp 0 (warp slot 2 of sub-core 0,
-                                               sequence 0x4F, PC_RANGE in the model). Its LD.G2 at PC 0x1E9 (sequence
-                                               0x4C) waits 50 cycles at the port of sub-core 0 and 43 cycles in the
-                                               request stream behind live loads of other CTAs, and then hits in the
-                                               L1. In 1039, CTA 0xA40F1 is recorded with the fault of its warp 0
-                                               (warp slot 1 of sub-core 0, sequence 0x2C, the ILLEGAL word at PC
-                                               0x1B2). Its ATOM.G3.OR at PC 0x1B1 (sequence 0x2B) waits 39 cycles at
-                                               the port and about 65 cycles in the arbiter and the AGU while the
-                                               coalescer serves two instructions of CTA 0xA40F2 (PC 0x2C8 and the
-                                               shared atomic at PC 0x2EB), and is then aborted in the coalescer
-                                               without an exclusive access. rand_long_inference_1057, drawn again
-                                               from its seed with the generator that keeps special-function results
-                                               out of control flow, has the same cause with a far longer wait. Its
-                                               CTA is recorded with the fault of warp slot 0 of sub-core 1 (sequence
-                                               0x41), and the LD.G2 of that warp at PC 0x3E reaches the L1 about
-                                               1,840 cycles after the kill. For 1,450 of them the coalescer holds a
-                                               global store of CTA 0xA4211 at PC 0x11C whose lines wait for write
-                                               responses, and for another 290 a live shared atomic waits for the data
-                                               of its read pass. The specification lets such an instruction keep its
-                                               place and counts the bound from its AXI responses, which covers a miss
-                                               but not a hit, a shared access or an aborted atomic. A bound by
-                                               construction needs a path on which such an instruction passes live
-                                               work, because its order against other CTAs is free and its results are
-                                               discarded. In the planned design, the arbiter grants a kept
-                                               instruction ahead of live ones and, while the skid is full, takes it
-                                               into a one-entry register beside the drop register. The AGU checks it
-                                               in a cycle in which its output register holds a live instruction that
-                                               the coalescer has not taken, and writes the result into a second
-                                               output register. A check fault goes to the fault port, and an
-                                               instruction that needs no access (a shared access, a global atomic of
-                                               a killed CTA or an empty mask) retires through the drop unit. A global
-                                               load or store is cut into lines by a small line engine and sent to the
-                                               L1 request port ahead of the stream, offered only in a cycle in which
-                                               the L1 takes it, as the exclusive sequencer's requests are. A kept
-                                               store still needs store credits, which live stores can hold until
-                                               their own write responses, so the plan also reserves one credit per
-                                               sub-core for killed CTAs. The checker would bound the cycles from a
-                                               kept instruction's port offer to its retirement or its last line's
-                                               acceptance by the L1. No change was made. The three cases were traced
-                                               with a scratch monitor build, 1057 on its new case files.
-                                               rand_long_inference_1043, which drained in 65 cycles when it was
-                                               drawn, passes on the current tree.
-                                               Two seeds of the run on new seeds (Verification Plan, section 3.2)
-                                               also stop on the bound with nothing outstanding and were not traced.
-                                               rand_long_inference_2008, killed at a barrier as in 1032, is released
-                                               1,359 cycles after the kill, and its last memory instruction entered
-                                               the load-store unit 615 cycles after the kill.
-                                               rand_long_inference_2011, killed at its first stack spill write, is
-                                               released 200 cycles after the kill, and its last memory instruction
-                                               entered 137 cycles after it. 1057 was cut down to
-                                               fault_drain_scratch_load, four CTAs of 1 to 21 instructions, in which
-                                               CTA 0xA4210 faults with ILLEGAL after one scratch load. Its last
-                                               memory instruction entered the load-store unit at cycle 876, the fault
-                                               was taken at cycle 877, its L1 load request went out at cycle 960, and
-                                               it was released at cycle 972, 67 cycles after the count started at a
-                                               read answer at cycle 905. The other cases were not reduced. In the
-                                               make test run of commit 20a0fc1, which holds the arbiter change of K33
-                                               and the scheduler change of K32, 1032 drains in 811 cycles, 1039 in
-                                               118 and fault_drain_scratch_load in 67. 1057, 2008 and 2011 pass
-                                               there, with drains of 6, 16 and 36 cycles, because their timing
-                                               changed, so they left the known-failures list. Their cause is not
-                                               removed.
+K30   A kill drains in more than 64 cycles     An instruction of the recorded warp that is older than the recorded
+      while the L1 takes no request, and some  fault (a kept instruction) is now checked off the stream when it is a
+      kept instructions keep their place.      shared access or a global load or fill, through a kept register in the
+                                               arbiter and a kept engine behind the AGU (microarchitecture
+                                               specification, section 6.1). oc_lsu_kept_chk asserts the bound of each
+                                               place and each engine step. make test-lsu has two cases, "kill drop"
+                                               and "kill kept", in which the kept instructions retire or enter while
+                                               the L1 holds its port and the kept lines then pass a live 32-pass load
+                                               after its first pass. fault_drain_scratch_load still drains in 67
+                                               cycles. Its kept LD.G2 reaches the kept engine within 2 cycles of the
+                                               kill and offers its line from the next cycle, but the L1 request ready
+                                               stays low for about 80 cycles while a load of another CTA waits at the
+                                               port, and the kept line is taken in the cycle after that load (traced
+                                               with a scratch monitor build). The wait is in the L1 and was not
+                                               traced further. Not built: a kept global store, spill or atomic keeps
+                                               its place in the stream, because its writes or its exclusive sequence
+                                               must follow it, and counts the drain from its own AXI responses only
+                                               once it reaches the L1. The reserved store credit and the store line
+                                               path of the plan were not built. A kept global load or fill still
+                                               waits at its port for a live return credit, because it needs a load-
+                                               table entry. An instruction that was in the coalescer or a later stage
+                                               when the kill arrived keeps its place. The following were run on the
+                                               design before its merge with the L1 hold register and the return
+                                               credit cap, at commit 5621778 of the load-store unit. In the full
+                                               inference configuration, rand_long_inference_1032 drains in 15 cycles
+                                               (811 before), and the other twelve rand_long_inference cases of
+                                               dv/tests/cases pass with drains of at most 23 cycles. In the full
+                                               compute configuration, top-kill_barrier, kill_coalesce_hold,
+                                               kill_held, kill_inflight, kill_lsu_held and kill_m2_fifth pass, and
+                                               fault_drain_store_wait passes with a drain of 27 cycles (8,554
+                                               before). rand_long_compute_1039 still drains in 118 cycles. Its held
+                                               instruction is a kept global atomic, which keeps its place so that it
+                                               can run its exclusive sequence (K34), and which the coalescer of this
+                                               tree still aborts without an exclusive access, so no AXI response
+                                               restarts the count.
 K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
       fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
       lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
