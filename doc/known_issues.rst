@@ -197,15 +197,20 @@ K30   A kill drains in more than 64 cycles     An instruction of the recorded wa
                                                credit cap, at commit 5621778 of the load-store unit. In the full
                                                inference configuration, rand_long_inference_1032 drains in 15 cycles
                                                (811 before), and the other twelve rand_long_inference cases of
-                                               dv/tests/cases pass with drains of at most 23 cycles. In the full
-                                               compute configuration, top-kill_barrier, kill_coalesce_hold,
-                                               kill_held, kill_inflight, kill_lsu_held and kill_m2_fifth pass, and
-                                               fault_drain_store_wait passes with a drain of 27 cycles (8,554
-                                               before). rand_long_compute_1039 still drains in 118 cycles. Its held
-                                               instruction is a kept global atomic, which keeps its place so that it
-                                               can run its exclusive sequence (K34), and which the coalescer of this
-                                               tree still aborts without an exclusive access, so no AXI response
-                                               restarts the count.
+                                               dv/tests/cases pass with drains of at most 23 cycles. On the tree
+                                               merged with main, in the full compute configuration, top-
+                                               fault_drain_store_wait (8,554 cycles before),
+                                               fault_drain_shared_atomic (1,986 before) and fault_drain_shared_fifth
+                                               (94 before) pass with drains of 30, 15 and 13 cycles, and
+                                               fault_drain_shared_range, fault_drain_store_store, kill_store_wait,
+                                               kill_shared_atomic_wait, kill_barrier_slow_load, the seven older top-
+                                               kill cases and the three gatom_kill cases pass. rand_long_compute_1039
+                                               still drains in 119 cycles. Its held instruction is a kept global
+                                               atomic, which keeps its place so that it can run its exclusive
+                                               sequence (K34), and which the coalescer of this tree still aborts
+                                               without an exclusive access, so no AXI response restarts the count.
+                                               The pnr configuration, tenant_mix_1 and the rand_long_compute cases
+                                               other than 1039 were not run on this design.
 K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
       fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
       lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
