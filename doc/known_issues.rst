@@ -208,9 +208,11 @@ K30   A kill drains in more than 64 cycles     An instruction of the recorded wa
                                                still drains in 119 cycles. Its held instruction is a kept global
                                                atomic, which keeps its place so that it can run its exclusive
                                                sequence (K34), and which the coalescer of this tree still aborts
-                                               without an exclusive access, so no AXI response restarts the count.
-                                               The pnr configuration, tenant_mix_1 and the rand_long_compute cases
-                                               other than 1039 were not run on this design.
+                                               without an exclusive access, so no AXI response restarts the count. In
+                                               the pnr configuration rand_pnr_1, kill_return_backlog and
+                                               rand_long_pnr_1046 pass with drains of 7, 5 and 7 cycles. tenant_mix_1
+                                               and the rand_long_compute cases other than 1039 were not run on this
+                                               design.
 K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
       fault is dropped, so its own fault is    17 exclusive writes are answered OKAY and write nothing, as the last
       lost.                                    instruction of its code window. The model records ATOMIC at PC 0,
