@@ -211,10 +211,10 @@ K30   A kill drains in more than 64 cycles     An instruction of the recorded wa
                                                without an exclusive access, so no AXI response restarts the count. In
                                                the pnr configuration rand_pnr_1, kill_return_backlog and
                                                rand_long_pnr_1046 pass with drains of 7, 5 and 7 cycles. tenant_mix_1
-                                               and the rand_long_compute cases other than 1039 were not run on this
-                                               design. Of the cases added from make long seeds 4016 and 4039 and the
-                                               full-MSHR case, rand_long_compute_4016 passes with a drain of 6 cycles
-                                               (279 before). fault_drain_mshr_full (112 cycles) and
+                                               and rand_long_compute_1003, 1005, 1016 and 1043 pass with drains of at
+                                               most 11 cycles. Of the cases added from make long seeds 4016 and 4039
+                                               and the full-MSHR case, rand_long_compute_4016 passes with a drain of
+                                               6 cycles (279 before). fault_drain_mshr_full (112 cycles) and
                                                rand_long_compute_4039 (339 cycles, a kept global atomic) still fail
                                                and were not traced. rand_long_inference_4016 was not run.
 K34   A global atomic older than a recorded    gatom_retry_last: one warp executes ATOM.G3.ADD on a line whose first
