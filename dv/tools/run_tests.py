@@ -134,6 +134,16 @@ def main():
     summary = open(summary_path, "w")
     summary.write("target\tcode\tseconds\n")
     results = []
+    rows = []
+
+    # The early table is written once under a temporary name and renamed, so
+    # a step that waits for it never reads a table that is still growing
+    def write_early():
+        partial = done_path + ".tmp"
+        with open(partial, "w") as early_table:
+            early_table.write("target\tcode\tseconds\n")
+            early_table.writelines(rows)
+        os.replace(partial, done_path)
 
     # Targets that build into one folder must never build at the same time
     follows = {}
@@ -153,12 +163,13 @@ def main():
                     for result in future.result())
         for target, code, seconds, cpu, log_path in finished:
             results.append((target, code))
-            summary.write(f"{target}\t{code}\t{seconds:.1f}\n")
+            rows.append(f"{target}\t{code}\t{seconds:.1f}\n")
+            summary.write(rows[-1])
             summary.flush()
             early.discard(target)
             # The tests that need no shared binary are done, so later steps can use their results
             if not early and not os.path.exists(done_path):
-                open(done_path, "w").close()
+                write_early()
             if code == 0:
                 state = "PASS" if target not in known else "PASS (listed as known failure)"
             else:
@@ -168,7 +179,7 @@ def main():
     builder.join()
     summary.close()
     if not os.path.exists(done_path):
-        open(done_path, "w").close()
+        write_early()
 
     passed = sum(1 for t, c in results if c == 0)
     failed = sorted(t for t, c in results if c != 0 and t not in known)
