@@ -113,9 +113,9 @@ test-launch-barrier-kill share a build folder, and so do test-l1 and
 test-l1-rate, so each pair runs one after the other (``TEST_CHAINS``).
 Every other target builds into a folder of its own and writes its own
 coverage file, and the model links to a temporary name that is renamed
-when it is complete. The mutants read the unit test results
-only after the last unit test has ended, and make coverage reads the
-coverage files only after make test has ended.
+when it is complete. The mutants read the unit test results from a
+table that make test writes once, when the last unit test has ended, and
+make coverage reads the coverage files only after make test has ended.
 
 Verilator's C++ and the model's objects go through ccache. The cache is kept
 outside the clone at a fixed folder, so one run's objects serve the next,
@@ -419,10 +419,21 @@ Output                            Writer                       Readers
                                                                after test-launch in one chain
 ``build/coverage/<target>/``      the target alone             make coverage, after make test
                                                                has ended
-``build/results/test.tsv``        make test                    the mutants, after the last
-                                                               unit test has ended
-                                                               (``test.early``)
+``build/results/test.early``      make test, once, when the    the mutants, which start when
+                                  last unit test has ended,    it exists
+                                  to a temporary name that is
+                                  renamed
+``build/ccache.log``              every compile, one append    the summary of ``.ci/run``,
+                                  each                         after every step has ended
 ================================= ============================ ==============================
+
+Before this round the mutants took their baseline from
+``build/results/test.tsv``, to which make test was still adding the results
+of the top-level cases. Only whole lines of unit tests were read, so no run
+went wrong, but the mutants now read ``test.early``, which is complete when
+it appears. The compiler cache's statistics log is the one output with
+many writers. ccache 4.11 opens it for appending and writes each compile's
+record in one call, so records do not interleave.
 
 Every other target builds into a folder of its own. The mutants build in
 their copies under ``build/mutants/<id>``, the equivalence proof under
@@ -432,11 +443,13 @@ shared builds carry the name of the run (``test.prereq.log``,
 ``long.prereq.log``), so make test and make long no longer write the same
 log.
 
-Two patterns remain outside CI and are not guarded. make long builds the
-top-level testbenches without coverage into the same folders as make test,
-so the two must not run at the same time in one build folder, and a later
-make test rebuilds them. make coverage reads whatever coverage files
-exist, so it must start after make test has ended.
+Two patterns remain outside CI and are not guarded. make long and make
+rand build the top-level testbenches without coverage into the folders of
+make test, and make gls writes the case folder of rand_pnr_1, which make
+test also writes. None of them may therefore run beside make test in one
+build folder, and a later make test rebuilds the testbenches. make
+coverage reads whatever coverage files exist, so it must start after make
+test has ended.
 
 The instruction-cache
 and launch unit binaries did not depend on the package, common and checker
