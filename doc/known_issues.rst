@@ -83,15 +83,17 @@ K8    In the pnr configuration the load-       Each sub-core has its own return 
                                                of completed loads that only a held return port builds, and no test
                                                has shown it. Found by reasoning.
 K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
-      half-hour aim, the eight-core figure is  compiler cache) of commit 0985092 ended every step in 4,454 s (74
-      not measured this round, and the race    minutes) and passed, inside the 120-minute limit, on a machine at load
-      check is not complete.                   averages of 28 to 42 that was paging. A warm run on two cores of
-                                               commit 75354c4, whose design and tests are those of the landed tree,
-                                               passed in 1,941 s (32 minutes), inside the 90-minute target. The
-                                               half-hour aim is met there but not in the cold run, which took 7,950 s
-                                               of CPU time, 4,967 s of it in make test. No eight-core run was made in
-                                               this round, and the five clean make test runs of the race check were
-                                               not completed (Verification Plan, sections 2.4 and 2.5).
+      half-hour aim, and the eight-core        compiler cache) of commit 0985092 ended every step in 4,454 s (74
+      figures are not in this document.        minutes) and passed, inside the 120-minute limit, on a machine at load
+                                               averages of 28 to 42 that was paging. A warm run on two cores of
+                                               commit 75354c4 passed in 1,941 s (32 minutes), inside the 90-minute
+                                               target. The half-hour aim is met there but not in the cold run, which
+                                               took 7,950 s of CPU time, 4,967 s of it in make test. The cold
+                                               eight-core run of commit d16929d had not ended when this was written,
+                                               and the warm eight-core figure is left to the integration run. Five
+                                               make test runs at eight jobs from empty build folders and one on two
+                                               cores passed with no failure outside the known list (Verification
+                                               Plan, sections 2.4 and 2.5).
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs

@@ -277,6 +277,11 @@ of ``.ci/run``, which the builds made earlier on the same machine filled.
    env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_CCACHE_DIR=<cache> \
      taskset -c <cores> bash .ci/run
 
+An eight-core run leaves out taskset. The eight-core run of this round was
+also started under ``prlimit --as=10737418240``, which limits each process
+to 10 GB of address space, more than twice the 4.2 GB that elab takes, to
+keep a runaway process from filling the shared machine's memory.
+
 CI must end within 120 minutes with an empty cache on two cores, the target
 for a warm run on two cores is 90 minutes, and the aim on eight cores is
 half an hour. The runs of this round are given in the following table.
@@ -295,8 +300,12 @@ warm        20a0fc1   2 to 7      2,540 s      every step passed, but make cover
                                                the known failures had been lost
 warm        fb64590   2 to 7      999 s        passed
 warm        75354c4   0 and 1     1,941 s      passed
-cold        any       0 to 7      not measured
-warm        any       0 to 7      not measured
+cold        d16929d   0 to 7      no figure    started at the end of the race
+                                               runs (section 2.5), not ended when
+                                               this table was written
+warm        landed    0 to 7      see the      the integration run of the landed
+                                  integration  tree, beside the cold run above
+                                  run
 =========== ========= =========== ============ ====================================
 
 The run of commit fb64590 found every compile in the cache (1,199 of
@@ -315,9 +324,12 @@ layout runs at load averages of 28 to 42. From about 40 minutes into the
 cold run of commit 0985092 the machine was also paging, with up to 14 GB
 of swap in use, so the runs on cores 0 and 1 shared memory bandwidth and
 waited on the disk. The CPU time of each step, which ``.ci/run`` prints,
-is the better measure of the work. The eight-core rows need the whole
-machine and were left to the integration run. The last eight-core run
+is the better measure of the work. The last eight-core run with a figure
 (commit a12ae00, warm, no other build on the machine) passed in 1,116 s.
+The cold eight-core run of commit d16929d started at a load average of 15
+on a machine that two layouts, a synthesis and the other verification jobs
+shared, and the warm eight-core integration run starts beside it, so its
+figure, when it ends, is an upper bound.
 
 The cold run of commit 0985092 took 4,474 s from the command's start, 20 s
 of which installed ccache and the Python packages before the timed steps.
@@ -456,36 +468,44 @@ and launch unit binaries did not depend on the package, common and checker
 sources, so a reused build folder could run a stale binary after such a
 change. They now depend on every source they compile.
 
-The make test runs of the following table each started from an empty
-build folder, with the shared compiler cache, one after another on cores
-2 to 7, as ``rm -rf build && taskset -c 2-7 make test JOBS=6``. A failure
-other than the listed known failures would point to a remaining race.
+The race check is a whole make test from an empty build folder, in a
+fresh clone of the tree, with the shared compiler cache and a Python
+environment kept outside the clone. Five runs were made with the job count
+that ``.ci/run`` passes on eight cores and no core mask (``rm -rf build &&
+make test JOBS=8``), one after another, and one on two cores (``rm -rf
+build && taskset -c 0,1 make test JOBS=2``), which started together with
+the first. A failure other than the listed known failures would point to a
+remaining race. The runs are given in the following table, with the
+lowest and highest one-minute load average sampled each minute while the
+run lasted.
 
-========= ========= ================ =========================================
-Run       Commit    Wall time        Result
-========= ========= ================ =========================================
-1         3b43a9f   stopped at 32    1 target ended and passed. Stopped
-                    minutes          because the machine was paging
-1         9543daf   stopped at 58    13 of 120 targets ended, 12 passed and
-                    minutes          test-l1-rate failed as a listed known
-                                     failure. Stopped to move to the merged
-                                     tree
-1         e2451f3   stopped at 33    11 of 120 targets ended, 10 passed.
-                    minutes          test-icache was ended by the stop in
-                                     its last testbench, after its earlier
-                                     runs had passed. Stopped to give the
-                                     cores to the final CI run
-========= ========= ================ =========================================
+===== ========= ========= ========== ================================== ==========
+Run   Commit    Cores     Wall time  Result                             Load
+===== ========= ========= ========== ================================== ==========
+1     543594f   0 to 7    1,562 s    119 passed, 0 failed, 5 known      4 to 33
+2     543594f   0 to 7    1,704 s    119 passed, 0 failed, 5 known      24 to 34
+3     543594f   0 to 7    1,445 s    119 passed, 0 failed, 5 known      20 to 32
+4     4d62a65   0 to 7    1,453 s    125 passed, 0 failed, 9 known      16 to 33
+5     15ba2c2   0 to 7    2,229 s    125 passed, 0 failed, 9 known      16 to 30
+two   543594f   0 and 1   3,750 s    119 passed, 0 failed, 5 known      4 to 34
+===== ========= ========= ========== ================================== ==========
 
-No full make test run of these has ended, so the five runs at six jobs are
-not done and the check has no result of its own. The targets that ended
-showed no failure other than a listed known failure and the one ended by a
-stop. The final CI run of the merged tree on cores 2 to 7 also runs make
-test from an empty build folder at six jobs, and its result is not in this
-document. At load averages of 40 to 47 and with up to 20 GB of swap in use,
-one unit test took up to 55 minutes of wall time at six jobs (test-icache).
-In the stopped run of commit 9543daf, test-l1-rate ran the two binaries
-that test-l1 had built, in 7.1 s of CPU time.
+No run failed outside the known list, and in each run every known
+failure of its commit failed. Commit 4d62a65 adds ten kill-drain cases, four
+of them known failures. The two-core run shared cores 0 and 1 with run 1,
+which had no core mask, so its wall time is not a two-core CI figure.
+
+The machine was shared all the while with two layouts, a synthesis,
+gate-level netlist builds and the other verification jobs, and up to 3.3
+GB of swap was in use, so the wall times are upper bounds. Runs 1 to 4
+took 2,065 s to 2,625 s of CPU time each, 180 s to 199 s of it in the
+build of the three shared testbenches, whose C++ the cache served. Commit
+15ba2c2 changes the load-store unit, so run 5 compiled the shared
+testbenches afresh, in 1,622 s of CPU time and 1,305 s of wall time, and
+took 4,194 s of CPU time in all. top-tenant_mix_3 ended every run. It
+starts when the shared testbenches exist and took 382 s to 455 s of CPU
+time but 884 s to 1,515 s of wall time at these loads. A build folder
+held 5.7 GB to 6.0 GB at the end of a run.
 
 3 Fault causes at the top level
 ===============================
