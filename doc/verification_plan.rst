@@ -463,8 +463,7 @@ build folder, and a later make test rebuilds the testbenches. make
 coverage reads whatever coverage files exist, so it must start after make
 test has ended.
 
-The instruction-cache
-and launch unit binaries did not depend on the package, common and checker
+The instruction-cache and launch unit binaries did not depend on the package, common and checker
 sources, so a reused build folder could run a stale binary after such a
 change. They now depend on every source they compile.
 
@@ -502,9 +501,10 @@ took 2,065 s to 2,625 s of CPU time each, 180 s to 199 s of it in the
 build of the three shared testbenches, whose C++ the cache served. Commit
 15ba2c2 changes the load-store unit, so run 5 compiled the shared
 testbenches afresh, in 1,622 s of CPU time and 1,305 s of wall time, and
-took 4,194 s of CPU time in all. top-tenant_mix_3 ended every run. It
-starts when the shared testbenches exist and took 382 s to 455 s of CPU
-time but 884 s to 1,515 s of wall time at these loads. A build folder
+took 4,194 s of CPU time in all. The last target to end in runs 1 to 5
+was top-tenant_mix_3. It starts when the shared testbenches exist and
+took 382 s to 455 s of CPU time but 884 s to 1,515 s of wall time at
+these loads. A build folder
 held 5.7 GB to 6.0 GB at the end of a run.
 
 3 Fault causes at the top level
