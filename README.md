@@ -52,12 +52,15 @@ finish.
 - 128 KB array split per launch into 32, 64 or 96 KB of shared memory and a
   4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
 - Shared and global atomics, the global ones as AXI exclusive read and write
-  sequences with a retry limit.
+  sequences with a retry limit. A global atomic of a faulting warp that is
+  older than its recorded fault is dropped (known issue K34), and a third
+  waiting global atomic holds later instructions (known issue K19).
 - Load returns per sub-core, through a return buffer with return credits, so
   a sub-core that holds its returns stalls only its own loads.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
-  APB4.
+  APB4. Some kills drain in more than the 64 cycles that the specification
+  allows (known issue K30).
 
 The instruction set, ports, registers and microarchitecture are specified in
 `doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
