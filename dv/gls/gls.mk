@@ -29,7 +29,15 @@ GLS_LIBS      = $(addprefix $(GLS_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.li
                   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
                   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GLS_TOP       = $(or $(GLS_UNIT),oc_sm)
-GLS_FLAT      = $(GLS_BUILD)/netlist/$(GLS_TOP)_flat.v
+GLS_PIECES    = $(GLS_BUILD)/pieces
+GLS_FLAT      = $(GLS_PIECES)/$(GLS_TOP)_flat.v
+
+# Yosys and Verilator each need 13 to 18 KB per cell, so a netlist past
+# GLS_LIMIT cells is split into subtrees of at most that size. Each subtree
+# of at least GLS_MINIMUM cells is verilated alone into a library, and the
+# top keeps what is left.
+GLS_LIMIT    ?= 200000
+GLS_MINIMUM  ?= 3000
 
 # The RTL around a unit's netlist
 GLS_RTL = $(if $(GLS_UNIT),$(filter-out %/$(GLS_UNIT).sv,$(call gls_expand,rtl/oc_sm_compute.f)),\
@@ -46,7 +54,7 @@ GLS_VFLAGS   := --binary --timing -j $(GLS_JOBS) -O1 -Wno-fatal -Wno-lint -Wno-s
                 --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module oc_tb_top \
                 -MAKEFLAGS OPT_FAST=$(GLS_OPT_FAST) -MAKEFLAGS OPT_SLOW=-O0
 
-.PHONY: gls gls-top gls-flat gls-reset gls-check-netlist
+.PHONY: gls gls-top gls-pieces gls-reset gls-check-netlist
 gls: gls-top gls-reset
 
 gls-check-netlist:
@@ -56,20 +64,27 @@ gls-check-netlist:
 	  (echo "FAIL: no ASAP7 cell models or Liberty files under FLOW_HOME"; exit 1)
 
 # ---- top-level case on the netlist, Verilator ----
-# The macros stay black boxes in the flat netlist and take the project's
-# models. Internal net names are dropped, which takes about a third off
-# Verilator's memory and time.
-gls-flat: gls-check-netlist
-	@mkdir -p $(GLS_BUILD)/netlist
-	yosys -q -l $(GLS_BUILD)/netlist/flatten.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
-	  read_verilog -sv -lib syn/oc_macros_bb.sv; read_verilog $(GLS_NETLIST); \
-	  hierarchy -check -top $(GLS_TOP); flatten; rename -hide; opt_clean -purge; \
-	  select -assert-none t:*_ASAP7_75t_R; stat; write_verilog -noattr $(GLS_FLAT).tmp"
-	mv -f $(GLS_FLAT).tmp $(GLS_FLAT)
+# The macros stay black boxes in the netlist and take the project's models.
+# Internal net names are dropped, which takes about a third off Verilator's
+# memory and time.
+gls-pieces: gls-check-netlist
+	rm -rf $(GLS_PIECES)
+	$(PYTHON) dv/gls/oc_gls_pieces.py $(GLS_NETLIST) $(GLS_PIECES) --top $(GLS_TOP) \
+	  --limit $(GLS_LIMIT) --minimum $(GLS_MINIMUM)
+	sort -k2 -nr $(GLS_PIECES)/pieces.txt | cut -d' ' -f1 | \
+	  GLS_LIBS="$(GLS_LIBS)" GLS_MACROS="$(GLS_MACROS)" GLS_OPT_FAST=$(GLS_OPT_FAST) VERILATOR=$(VERILATOR) \
+	  xargs -P $(GLS_JOBS) -I{} dv/gls/oc_gls_piece.sh {} $(GLS_PIECES)
+	/usr/bin/time -a -o $(GLS_PIECES)/top.time -f "top yosys %e s %M KB" \
+	  yosys -q -l $(GLS_PIECES)/top.yosys.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
+	  read_verilog -sv -lib syn/oc_macros_bb.sv; read_verilog -lib $(GLS_PIECES)/oc_gls_stubs.v; \
+	  read_verilog $(GLS_PIECES)/oc_gls_top.v; hierarchy -check -top $(GLS_TOP); flatten; rename -hide; \
+	  opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; stat; write_verilog -noattr $(GLS_FLAT)"
 
-gls-top: gls-flat $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
+gls-top: gls-pieces $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
 	@mkdir -p $(GLS_BUILD)/vl $(GLS_BUILD)/$(GLS_CASE)
-	$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_BUILD)/vl $(GLS_PARAMS) $(GLS_RTL) $(GLS_FLAT) \
+	/usr/bin/time -a -o $(GLS_PIECES)/top.time -f "top verilator %e s %M KB" \
+	  $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_BUILD)/vl $(GLS_PARAMS) $(GLS_RTL) $(GLS_FLAT) \
+	  $(wildcard $(GLS_PIECES)/*.vl/oc_gls_piece_*.sv $(GLS_PIECES)/*.vl/liboc_gls_piece_*.a) \
 	  $(GLS_MACROS) $(TB_SRCS) > $(GLS_BUILD)/vl/build.log 2>&1 \
 	  || (tail -40 $(GLS_BUILD)/vl/build.log; exit 1)
 	case=$(BUILD)/model/cases/$(GLS_CASE); out=$(GLS_BUILD)/$(GLS_CASE)/tb_out.txt; rm -f $$out; \
