@@ -56,11 +56,16 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                1,799,342 cells and 282,805 um2. Its slow-corner timing report had not
                                                finished. make gls has passed on unit netlists only: gls-top with the
                                                oc_fetch netlist inside the RTL (rand_pnr_1 matches the model) and
-                                               gls-reset of oc_variant. On the reduced configuration's netlist
-                                               gls-top was not run, because its Verilator build needs about 26 GB and
-                                               830 MB of C++ at the rate measured per cell, and gls-reset on it was
-                                               stopped in its Icarus compile after 5.5 min at 13.2 GB, with less than
-                                               1 GB of the machine left (about 23 GB expected).
+                                               gls-reset of oc_variant. Yosys and Verilator need 13 to 18 KB per
+                                               cell, so gls-top splits the reduced configuration's netlist into 63
+                                               pieces of at most 200,000 cells, and each is flattened and verilated
+                                               alone into a library under a 6 GB cap (Ocotea-SM Synthesis and Timing,
+                                               section 7.2). Its first attempt, with pieces of up to 400,000 cells,
+                                               stopped when Yosys passed 6 GB on the oc_alu piece. The second was
+                                               still building pieces when this list was written. gls-reset was not
+                                               run on this netlist, because Icarus needs about 10 KB per cell to
+                                               compile (about 18.5 GB), and its compile cannot be split. An earlier
+                                               attempt was stopped in its compile after 5.5 min at 13.2 GB.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
       64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
                                                on the 64 KB array with seed 1, against the architecture's figure of

@@ -797,6 +797,9 @@ Target          Test
                 control output must be known in each of the next 64 cycles.
 =============== ===============================================================
 
+7.1 Cell models
+---------------
+
 Icarus reads the netlist with the PDK's Verilog cell models
 (``verilog/stdcell``, the ``*RVT*`` files and ``empty.v``). Verilator does
 not simulate those models correctly. It updates the output of a flop table
@@ -805,10 +808,81 @@ clock edge. Two DFFASRHQNx1 cells in series held the same value in every
 cycle in Verilator and were one cycle apart in Icarus, and the oc_fetch
 netlist in the top-level testbench stopped on the watchdog. For
 ``gls-top`` Yosys therefore reads the slow-corner Liberty files that
-synthesis mapped to, flattens the netlist against their cell functions,
-drops the internal net names and writes one flat module (target
-``gls-flat``). The drain figure of the top-level cases is not checked,
-because the drain checker is bound to the RTL.
+synthesis mapped to, flattens the netlist against their cell functions and
+drops the internal net names. The drain figure of the top-level cases is
+not checked, because the drain checker is bound to the RTL.
+
+7.2 Netlist pieces
+------------------
+
+Yosys and Verilator each need 13 to 18 KB of memory per cell of the
+netlist (section 7.3), so neither can take the 1,799,342 cells of the
+reduced configuration in one process on the project's machine. ``gls-top``
+therefore splits the netlist along its kept modules
+(``dv/gls/oc_gls_pieces.py``, target ``gls-pieces``). Every subtree of at
+most ``GLS_LIMIT`` cells (200,000) and at least ``GLS_MINIMUM`` cells
+(3,000) is a piece. Each piece is flattened by Yosys alone and verilated
+alone into a library with its own wrapper (``verilator --lib-create``,
+``dv/gls/oc_gls_piece.sh``). What is left is flattened into one top module
+that holds the pieces' wrappers, and the testbench is built on it. The
+reduced configuration gives 63 pieces of 1,656,450 cells and a top of
+142,892 cells. The largest pieces are oc_lsu_atom (187,968 cells),
+oc_variant (141,689) and oc_l1 (123,701). A netlist below ``GLS_LIMIT``,
+such as a unit's, is not split.
+
+A piece's library is evaluated at every change of its clock or reset and
+whenever one of its other inputs changes, as in Verilator's hierarchical
+mode. Each piece is built with ``--x-initial unique``. Whether its flops
+take their initial values from the testbench's seed was not checked.
+
+7.3 Memory
+----------
+
+The memory of each tool was measured on slices of the netlist of section
+4.4, with the flags of the make targets, on the shared machine at load
+averages of 24 to 31. The results are given in the following table (peak
+resident memory).
+
+=============================== ========= ====================== ==========
+Run                             Cells     Time                   Peak
+=============================== ========= ====================== ==========
+Yosys, read only                26,435    9 s                    0.26 GB
+Yosys, flatten (oc_lsu_agu)     26,435    8 s                    0.35 GB
+Yosys, flatten (oc_lsu_return)  109,673   67 s                   1.50 GB
+Yosys, flatten (oc_lsu_atom)    187,968   111 s                  2.50 GB
+Yosys, flatten (oc_variant)     141,689   227 s                  2.58 GB
+Yosys, flatten (oc_alu)         334,111   stopped at 390 s       5.87 GB
+Verilator, oc_lsu_agu           26,435    41 s                   0.37 GB
+Same, ``-fno-dfg``              26,435    39 s                   0.33 GB
+Same, ``-O0``                   26,435    46 s                   0.43 GB
+Same, ``-fno-dfg -fno-gate``    26,435    55 s                   0.44 GB
+Verilator, oc_lsu_return        109,673   308 s (122 s CPU)      1.58 GB
+Same, Liberty cells as modules  109,673   442 s (229 s CPU)      2.22 GB
+Icarus compile, PDK models      109,673   31 s                   1.13 GB
+Same, elaboration only          109,673   14 s                   1.11 GB
+Same, Liberty cells as modules  109,673   43 s                   1.21 GB
+Same, flattened by Yosys        109,673   582 s                  0.95 GB
+Icarus run (vvp), PDK models    109,673   16 s                   0.41 GB
+=============================== ========= ====================== ==========
+
+Reading the netlist is the largest part in both tools. Yosys holds 6.6 KB
+per cell after reading, before any flattening, and Verilator holds 0.21 GB
+of its 0.37 GB peak on oc_lsu_agu after parsing. Of the Verilator options,
+``-fno-dfg`` saves about 10% and is used for the pieces. Verilator's own
+hierarchical mode (``--hierarchical``) does not help, because every block's
+run parses every source file. Its run for a 16-cell arbiter inside
+oc_lsu_return took 0.71 GB, about as much as the whole slice.
+
+Icarus needs about 10 KB per cell to compile and 3.7 KB per cell to run,
+whatever form the cells take, because its elaboration keeps a scope and
+port nets for every cell instance. A flattened netlist compiles in less
+memory but its compile time grows faster than the cell count (21 s for
+26,435 cells and 582 s for 109,673). Icarus cannot link separately
+compiled parts, so the netlist cannot be split for it. The reduced
+configuration needs about 18.5 GB to compile and 6.7 GB to run.
+
+7.4 Control outputs
+-------------------
 
 The control outputs that ``gls-reset`` checks are listed in the following
 table. They are every valid, ready, response and interrupt output of
@@ -835,12 +909,17 @@ first clock edge, so from random initial values a port was active in reset
 at cycle 0. This was seen on the RTL as well (seeds 1 to 4 of
 ``rand_pnr_1``).
 
+7.5 Runs
+--------
+
 The runs made so far are given in the following table. The oc_fetch
 netlist is that of ``make -C syn synth TOP=oc_fetch PARAMS="WARP_SLOTS 8"``
 (12,213 cells, the parameters it has in the reduced configuration). The
 oc_variant netlist is that of the run of section 4.1 (compute build,
 commit 2741e01). The unit has no parameter that the reduced configuration
-changes, so the same netlist serves both configurations.
+changes, so the same netlist serves both configurations. The two unit runs
+were made before the netlist was split into pieces and were not repeated
+since.
 
 =========================================== ===================================
 Command                                     Result
@@ -856,6 +935,15 @@ Command                                     Result
 ``GLS_NETLIST=<oc_variant netlist>``        ``var_co_req_ready_c`` is 1 and
                                             ``var_wb_rsp_valid_e8`` is 0 in
                                             each of the 64 cycles checked
+``make gls-top GLS_LIMIT=400000``           stopped. Pieces of up to 400,000
+``GLS_OPT_FAST=-O0``                        cells, 32 of them. Yosys ran out
+``GLS_NETLIST=<reduced configuration>``     of its 6 GB address space on the
+                                            oc_alu piece (334,111 cells) after
+                                            390 s at 5.87 GB resident
+``make gls-top GLS_OPT_FAST=-O0``           running. Pieces of up to 200,000
+``GLS_NETLIST=<reduced configuration>``     cells, 63 of them, and a top of
+                                            142,892 cells. The run had not
+                                            ended when this page was written
 ``make gls-reset``                          not finished. Icarus compiled the
 ``GLS_NETLIST=<reduced configuration>``     netlist of section 4.4 for 5.5
                                             minutes and held 13.2 GB when it
@@ -863,14 +951,27 @@ Command                                     Result
                                             had less than 1 GB left
 =========================================== ===================================
 
-On the netlist of the reduced configuration the Verilator build of
-``gls-top`` was not started. The oc_fetch build measured about 15 s of
-Verilator CPU time, 175 MB and 5.6 MB of C++ per 12,000 cells of flat
-netlist, so its 1,799,342 cells need about 37 minutes of CPU and 26 GB to
-verilate and about 830 MB of C++, more than the shared machine had free.
-Icarus compiled four copies of the oc_fetch netlist (49,000 cells) in 22 s
-and 0.64 GB and loaded them in 18 s and 0.27 GB, which gives about 23 GB
-to compile the reduced configuration.
+Both runs on the netlist of the reduced configuration were made under
+``prlimit --as=6442450944`` (6 GB of address space for each process) with
+two pieces built at a time. The figures of the largest pieces of the
+second run are given in the following table.
+
+=================== ========= =============== ================ ================
+Piece               Cells     Yosys           Verilator        C++ compile
+=================== ========= =============== ================ ================
+oc_lsu_atom         187,968   242 s, 2.53 GB  529 s, 2.49 GB   1,088 s, 0.59 GB
+oc_variant          141,689   227 s, 2.58 GB  351 s, 1.77 GB   538 s, 0.54 GB
+=================== ========= =============== ================ ================
+
+Forty-one minutes after the second run started, 3 of its 63 pieces
+(453,358 cells) had their libraries and two more were compiling. The C++
+compile was the longest step of each finished piece. Every step ran on the
+shared machine at load averages of 25 to 31.
+
+``gls-reset`` was not run again on the netlist of the reduced
+configuration, because Icarus needs about 18.5 GB to compile it (section
+7.3), which the shared machine does not have beside the layouts. None of
+the three forms of the cells measured there takes it below 10 GB.
 
 8 Not run
 =========
@@ -891,6 +992,9 @@ The following were not run.
   global-atomic queue to a timing report (section 4.2), and
   ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10
   (section 5).
-- ``gls-top`` on the netlist of the reduced configuration (section 7).
-- ``gls-reset`` on the netlist of the reduced configuration to its end
-  (section 7). Its compile was stopped after 5.5 minutes at 13.2 GB.
+- ``gls-top`` on the netlist of the reduced configuration to its end
+  (section 7.5). Its second attempt was still building its pieces when this
+  page was written.
+- ``gls-reset`` on the netlist of the reduced configuration. Icarus needs
+  about 18.5 GB to compile it (section 7.3). An earlier attempt was stopped
+  after 5.5 minutes at 13.2 GB.

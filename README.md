@@ -89,11 +89,15 @@ configurations with faults of every cause, timed kills and stressed AXI
 timing), `make rand SEEDS="..."`
 (random kernels beyond the committed seeds), `make model` (Murphi models of
 the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
-the OpenROAD flow), and `make gls` (the synthesized netlist of the reduced
-configuration: one top-level case in Verilator and reset from unknown values
-in Icarus, outside CI, needs `FLOW_HOME` for the cell models). It has
-passed on unit netlists, and on the netlist of the reduced configuration it
-has not run to its end (known issue K4). The file
+the OpenROAD flow), and `make gls` (outside CI, needs `FLOW_HOME` for the
+cell models). `make gls` runs one top-level case on the synthesized netlist
+of the reduced configuration in Verilator (`make gls-top`), with the netlist
+split into pieces that are verilated one at a time, and checks in Icarus
+that the same netlist leaves reset from unknown values with every control
+output known (`make gls-reset`). It has passed on unit netlists. On the
+netlist of the reduced configuration gls-top has not yet run to its end,
+and gls-reset needs more memory than the project's machine has free
+(known issue K4). The file
 lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
@@ -126,7 +130,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps, oc_issue +423 ps, oc_launch_barrier +153 ps (below the 300 ps margin, known issue K3) | `make -C syn synth TOP=...` |
-| Gate-level netlist test | rand_pnr_1 matches the model with the oc_fetch netlist (12,213 cells) inside the RTL; the reduced configuration (1,799,342 cells) not simulated (known issue K4) | `make gls-top GLS_UNIT=oc_fetch GLS_NETLIST=<oc_fetch netlist>` |
+| Gate-level netlist test | rand_pnr_1 matches the model with the oc_fetch netlist (12,213 cells) inside the RTL; the reduced configuration (1,799,342 cells) not yet simulated to the end (known issue K4) | `make gls-top GLS_UNIT=oc_fetch GLS_NETLIST=<oc_fetch netlist>` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
 WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
