@@ -56,7 +56,7 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                1,799,342 cells and 282,805 um2. Its slow-corner timing report had not
                                                finished. make gls has passed on unit netlists only: gls-top with the
                                                oc_fetch netlist inside the RTL (rand_pnr_1 matches the model) and
-                                               gls-reset of oc_variant. Yosys and Verilator need 13 to 18 KB per
+                                               gls-reset of oc_variant. Yosys and Verilator need 12 to 18 KB per
                                                cell, so gls-top splits the reduced configuration's netlist into 63
                                                pieces of at most 200,000 cells, and each is flattened and verilated
                                                alone into a library under a 6 GB cap (Ocotea-SM Synthesis and Timing,

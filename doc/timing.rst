@@ -815,7 +815,7 @@ not checked, because the drain checker is bound to the RTL.
 7.2 Netlist pieces
 ------------------
 
-Yosys and Verilator each need 13 to 18 KB of memory per cell of the
+Yosys and Verilator each need 12 to 18 KB of memory per cell of the
 netlist (section 7.3), so neither can take the 1,799,342 cells of the
 reduced configuration in one process on the project's machine. ``gls-top``
 therefore splits the netlist along its kept modules
@@ -873,11 +873,10 @@ hierarchical mode (``--hierarchical``) does not help, because every block's
 run parses every source file. Its run for a 16-cell arbiter inside
 oc_lsu_return took 0.71 GB, about as much as the whole slice.
 
-Icarus needs about 10 KB per cell to compile and 3.7 KB per cell to run,
-whatever form the cells take, because its elaboration keeps a scope and
-port nets for every cell instance. A flattened netlist compiles in less
-memory but its compile time grows faster than the cell count (21 s for
-26,435 cells and 582 s for 109,673). Icarus cannot link separately
+Icarus needs 8.6 to 11 KB per cell to compile, depending on the form of
+the cells, and 3.7 KB per cell to run. The flattened netlist needs the
+least memory, but its compile time grows faster than the cell count (21 s
+for 26,435 cells and 582 s for 109,673). Icarus cannot link separately
 compiled parts, so the netlist cannot be split for it. The reduced
 configuration needs about 18.5 GB to compile and 6.7 GB to run.
 

@@ -32,7 +32,7 @@ GLS_TOP       = $(or $(GLS_UNIT),oc_sm)
 GLS_PIECES    = $(GLS_BUILD)/pieces
 GLS_FLAT      = $(GLS_PIECES)/$(GLS_TOP)_flat.v
 
-# Yosys and Verilator each need 13 to 18 KB per cell, so a netlist past
+# Yosys and Verilator each need 12 to 18 KB per cell, so a netlist past
 # GLS_LIMIT cells is split into subtrees of at most that size. Each subtree
 # of at least GLS_MINIMUM cells is verilated alone into a library, and the
 # top keeps what is left.
