@@ -962,10 +962,12 @@ oc_lsu_atom         187,968   242 s, 2.53 GB  529 s, 2.49 GB   1,088 s, 0.59 GB
 oc_variant          141,689   227 s, 2.58 GB  351 s, 1.77 GB   538 s, 0.54 GB
 =================== ========= =============== ================ ================
 
-Forty-one minutes after the second run started, 3 of its 63 pieces
-(453,358 cells) had their libraries and two more were compiling. The C++
-compile was the longest step of each finished piece. Every step ran on the
-shared machine at load averages of 25 to 31.
+A hundred minutes after the second run started, 56 of its 63 pieces
+(1,621,212 cells) had their libraries. Their steps had taken 1,812 s of
+Yosys, 3,306 s of Verilator and 6,809 s of C++ compile in all, with peaks
+of 2.58 GB, 2.49 GB and 0.61 GB. The C++ compile was the longest step of
+every large piece. Every step ran on the shared machine at load averages
+of 25 to 31.
 
 ``gls-reset`` was not run again on the netlist of the reduced
 configuration, because Icarus needs about 18.5 GB to compile it (section
@@ -992,7 +994,7 @@ The following were not run.
   ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10
   (section 5).
 - ``gls-top`` on the netlist of the reduced configuration to its end
-  (section 7.5). Its second attempt was still building its pieces when this
+  (section 7.5). Its second attempt had built 56 of its 63 pieces when this
   page was written.
 - ``gls-reset`` on the netlist of the reduced configuration. Icarus needs
   about 18.5 GB to compile it (section 7.3). An earlier attempt was stopped
