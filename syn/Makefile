@@ -19,15 +19,17 @@ PARAMS    ?=
 # The layout configuration is oc_sm with one sub-core, 8 warp slots and a
 # 64 KB array. Each unit is laid out alone with the parameters it has inside
 # that configuration. A unit past about 40,000 cells is laid out as one of
-# its lanes, as its parts or with fewer slots. The list runs from the
-# smallest cell counts measured to the largest, with the units not yet sized
-# in the middle.
-PNR_UNITS := rf_bank lsu_event launch_smem l1_excl launch_intake launch_alloc \
-  launch_done fetch icache \
-  l1_wr lsu_drop bank_arb lsu_l1req launch_apb lsu_atom launch_warps dp4a_lane \
-  launch_barrier launch_contain lsu_agu lsu_return l1_serve l1_tags \
-  lsu_ldtable l1_mshr lsu_coalesce collector_unit smem_array \
-  alu_lane lsu_wrtrack lsu_arb issue fp64_lane writeback lsu_cfg sfu_lane
+# its lanes, as its parts or with fewer slots or entries, and the list runs
+# from the smallest cell count after synthesis to the largest. The units
+# past 40,000 cells that have neither a size parameter nor parts keep their
+# definitions below for pnr-synth but are not in the list: oc_dispatch,
+# oc_lsu_ldtable, oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and
+# oc_lsu_atom.
+PNR_UNITS := rf_bank smem_array lsu_event launch_smem lsu_drop dp4a_lane \
+  launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
+  launch_done fetch l1_serve launch_contain icache l1_wr alu_lane \
+  collector_unit l1_mshr lsu_wrtrack launch_barrier lsu_agu issue fp64_lane \
+  lsu_arb writeback lsu_cfg sfu_lane
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -65,10 +67,10 @@ UNIT_TOP_launch_apb          := oc_launch_apb
 UNIT_PARAMS_launch_apb       := $(LAUNCH_PARAMS) RECORD_CNT_W 5
 
 # issue, operand collector and write-back
-# oc_issue synthesizes to 73,633 cells with 8 warp slots and 44,317 with 4,
-# so it is laid out whole with 2. The variant unit's collector unit (SLOTS=6,
-# 42,653 cells) is laid out with the 3 slots of the others. oc_dispatch
-# (48,086 cells) has no size parameter and no submodule, so it is left out.
+# oc_issue passes 40,000 cells with 4 warp slots or more, so it is laid out
+# whole with 2. The variant unit's collector unit (SLOTS=6, 42,653 cells) is
+# laid out with the 3 slots of the others. oc_dispatch (48,086 cells) has no
+# size parameter and no submodule, so it is left out.
 UNIT_TOP_issue               := oc_issue
 UNIT_PARAMS_issue            := SC_ID 0 WARP_SLOTS 2
 UNIT_TOP_collector_unit      := oc_collector_unit
@@ -102,8 +104,10 @@ UNIT_PARAMS_lsu_event        := NUM_SUBCORES 1
 # L1 parts and the shared array
 UNIT_TOP_l1_tags             := oc_l1_tags
 UNIT_PARAMS_l1_tags          := SET_W 7 TAG_W 36
+# The MSHR file has 43,134 cells with its 64 entries, so it is laid out
+# with 32 (23,004 cells).
 UNIT_TOP_l1_mshr             := oc_l1_mshr
-UNIT_PARAMS_l1_mshr          := $(L1_PARAMS)
+UNIT_PARAMS_l1_mshr          := $(L1_PARAMS) ENTRIES 32
 UNIT_TOP_l1_wr               := oc_l1_wr
 UNIT_PARAMS_l1_wr            := SET_W 7
 UNIT_TOP_l1_serve            := oc_l1_serve
