@@ -38,6 +38,22 @@ set_input_delay  -min $in_delay_min  -clock clk {*}$reference $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
+# ---- late load-store response ready ----
+# The load-store unit decides lsu_l1_rsp_ready_m4 late in the cycle (about
+# 1,200 ps after the edge), so the cycle is split at 1,300 ps instead of
+# giving each side four fifths. Both sides are tighter than the default.
+set rsp_ready_in_max  1300
+set rsp_ready_out_max 1150
+
+set rsp_ready_in  [get_ports -quiet lsu_l1_rsp_ready_m4 -filter "direction == input"]
+set rsp_ready_out [get_ports -quiet lsu_l1_rsp_ready_m4 -filter "direction == output"]
+if {[llength $rsp_ready_in]} {
+  set_input_delay -max $rsp_ready_in_max -clock clk {*}$reference $rsp_ready_in
+}
+if {[llength $rsp_ready_out]} {
+  set_output_delay -max $rsp_ready_out_max -clock clk $rsp_ready_out
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
