@@ -25,11 +25,11 @@ PARAMS    ?=
 # definitions below for pnr-synth but are not in the list: oc_dispatch,
 # oc_lsu_ldtable, oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and
 # oc_lsu_atom.
-PNR_UNITS := rf_bank smem_array lsu_event launch_smem lsu_drop dp4a_lane \
+PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
-  launch_done fetch l1_serve launch_contain icache l1_wr alu_lane \
-  collector_unit l1_mshr lsu_wrtrack launch_barrier lsu_agu issue fp64_lane \
-  lsu_arb writeback lsu_cfg sfu_lane
+  launch_done l1_bank fetch l1_serve launch_contain icache l1_rsp l1_wr \
+  alu_lane collector_unit l1_mshr lsu_wrtrack launch_barrier lsu_agu issue \
+  fp64_lane lsu_arb writeback lsu_cfg sfu_lane
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -101,7 +101,7 @@ UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
 UNIT_TOP_lsu_event           := oc_lsu_event
 UNIT_PARAMS_lsu_event        := NUM_SUBCORES 1
 
-# L1 parts and the shared array
+# L1 parts, with the shared array inside the bank unit
 UNIT_TOP_l1_tags             := oc_l1_tags
 UNIT_PARAMS_l1_tags          := SET_W 7 TAG_W 36
 # The MSHR file has 43,134 cells with its 64 entries, so it is laid out
@@ -113,8 +113,11 @@ UNIT_PARAMS_l1_wr            := SET_W 7
 UNIT_TOP_l1_serve            := oc_l1_serve
 UNIT_PARAMS_l1_serve         := $(L1_PARAMS)
 UNIT_TOP_l1_excl             := oc_l1_excl
-UNIT_TOP_smem_array          := oc_smem_array
-UNIT_PARAMS_smem_array       := ROWS 512
+UNIT_TOP_l1_lookup           := oc_l1_lookup
+UNIT_PARAMS_l1_lookup        := TAG_W 36
+UNIT_TOP_l1_rsp              := oc_l1_rsp
+UNIT_TOP_l1_bank             := oc_l1_bank
+UNIT_PARAMS_l1_bank          := ROWS 512
 
 UNIT     ?= fetch
 UNIT_RUN  = pnr-$(UNIT)
