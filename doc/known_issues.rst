@@ -33,23 +33,28 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                load-store unit's request, coalescer, AGU and arbiter into its return
                                                queue, so it crosses unit boundaries that the per-unit runs do not
                                                see. It was read from the timing report and not analyzed further.
-K4    make pnr has finished for six units      The layout configuration synthesizes to 1,799,342 cells, 45 times the
-      only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      reduced configuration has not been       lsu_event, launch_smem, launch_intake, l1_excl, fetch and icache:
-      simulated.                               routed, no router violation, no negative setup or hold slack at WC and
-                                               BC (worst hold +0.8 ps at BC, icache). The second attempt of rf_bank
-                                               was stopped in global routing with overflow left, and the second
-                                               attempt of launch_alloc and the other 28 units of the list were not
-                                               started. oc_dispatch has 48,086 cells and neither a size parameter nor
-                                               a submodule, so it has no layout run. The input delays start at the
-                                               clock pin of a register of the unit, and the skew between that
-                                               register and the others is not modelled. The minimum output delay of 0
-                                               ps from the ideal edge does not check the 50 ps after the clock that
-                                               the receiving unit's minimum input delay assumes. make synth on oc_sm
-                                               (compute) does not finish on the project's machine. The latest attempt
-                                               was stopped before ABC mapping after 2 h 3 min, at 10.12 GB peak
-                                               resident and 12.76 GB virtual memory, so the units' own synthesis
+K4    make pnr has finished for eight of its   The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      33 units only, make synth does not       size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      finish on the whole block, and the       Synthesis and Timing, section 6). make -C syn pnr-unit passes for
+      netlist of the reduced configuration has lsu_event, l1_lookup, launch_smem, l1_excl, launch_intake,
+      not been simulated.                      launch_alloc, fetch and icache: routed, no router violation, no
+                                               negative setup or hold slack at WC and BC (worst hold +0.8 ps at BC,
+                                               icache). rf_bank stopped in the macro placer in its first attempt and
+                                               was stopped in global routing with overflow left in its second, so it
+                                               has no routed figure. The other 24 units of the list were still in the
+                                               flow or not started. Six units exceed 40,000 cells and have neither a
+                                               size parameter nor parts, so they have no layout run: oc_dispatch
+                                               (48,086 cells), oc_lsu_ldtable (41,306), oc_lsu_l1req (63,272),
+                                               oc_lsu_coalesce (77,368), oc_lsu_return (109,835) and oc_lsu_atom
+                                               (188,935). The logic of the parent modules (oc_sm, oc_subcore,
+                                               oc_launch, oc_lsu, oc_l1 and others) is in no unit. The input delays
+                                               start at the clock pin of a register of the unit, and the skew between
+                                               that register and the others is not modelled. The minimum output delay
+                                               of 0 ps from the ideal edge does not check the 50 ps after the clock
+                                               that the receiving unit's minimum input delay assumes. make synth on
+                                               oc_sm (compute) does not finish on the project's machine. The latest
+                                               attempt was stopped before ABC mapping after 2 h 3 min, at 10.12 GB
+                                               peak resident and 12.76 GB virtual memory, so the units' own synthesis
                                                figures stand for the whole block (about 4.9 million cells, Ocotea-SM
                                                Synthesis and Timing, section 4.3). The reduced configuration
                                                synthesizes in 2 h 58 min (3.78 GB peak, 2 h 20 min of it in ABC) to

@@ -588,78 +588,94 @@ figure is still that of commit 3b3eb46.
 
 The layout configuration is oc_sm with NUM_SUBCORES=1, WARP_SLOTS=8 and
 ARRAY_KB=64, which holds one sub-core with 8 warp slots, a 64 KB array of
-shared memory and L1, and the launch, fetch and L1 units. It
-synthesizes to about 1,000,000 cells, because one sub-core holds the three
-execution units (oc_alu, oc_sfu and oc_variant, 629,000 cells before
-buffering) and one operand collector (252,000 cells). That is about 25
-times the 40,000 cells that the flow places and routes in reasonable time
-and memory on one machine, so ``make pnr`` lays the configuration out unit
-by unit. Every unit uses ``syn/config.mk`` and ``syn/constraint.sdc`` with
-the parameters it has inside the layout configuration. A unit past about
-40,000 cells is laid out as one of its lanes, as its parts or with fewer
-slots, and the list in ``syn/Makefile`` runs small units first. The units
-are listed in the following table.
+shared memory and L1, and the launch, fetch and L1 units. Its netlist has
+1,799,342 cells (section 4.4), about 45 times the 40,000 cells that the
+flow places and routes in reasonable time and memory on one machine, so
+``make pnr`` lays the configuration out unit by unit. Every unit uses
+``syn/config.mk`` and ``syn/constraint.sdc`` with the parameters it has
+inside the layout configuration. A unit past about 40,000 cells is laid out
+as one of its lanes, as its parts or with fewer slots or entries. The list
+in ``syn/Makefile`` runs from the smallest cell count to the largest and is
+given in the following table. The cells were counted after synthesis by
+``make -C syn pnr-synth UNIT=<unit>`` on the RTL of commit 543594f.
 
-====================== ====================== ====================================
-Unit                   Top module             Parameters
-====================== ====================== ====================================
-fetch                  oc_fetch               WARP_SLOTS=8
-icache                 oc_icache              NUM_PORTS=1
-writeback              oc_writeback           WARP_SLOTS=8
-alu_lane               oc_alu_lane            one of the 16 lanes of oc_alu
-sfu_lane               oc_sfu_lane            one of the 4 lanes of oc_sfu
-fp64_lane              oc_fma                 EXP_W=11, MAN_W=52, MUL_SLICES=8,
-                                              NORM_STAGE=1, one FP64 lane of
-                                              oc_variant (compute build)
-dp4a_lane              oc_dp4a_lane           one lane of oc_variant (inference
-                                              build)
-launch_intake          oc_launch_intake       NUM_SUBCORES=1, WARP_SLOTS=8,
-                                              ARRAY_KB=64
-launch_alloc           oc_launch_alloc        NUM_SUBCORES=1, WARP_SLOTS=8,
-                                              ARRAY_KB=64
-launch_warps           oc_launch_warps        SC_ID=0, NUM_SUBCORES=1,
-                                              WARP_SLOTS=8
-launch_smem            oc_launch_smem         ARRAY_KB=64
-launch_barrier         oc_launch_barrier      NUM_SUBCORES=1, WARP_SLOTS=8
-launch_contain         oc_launch_contain      NUM_SUBCORES=1, WARP_SLOTS=8,
-                                              NUM_SOURCES=4
-launch_done            oc_launch_done         RECORD_DEPTH=16
-launch_apb             oc_launch_apb          NUM_SUBCORES=1, WARP_SLOTS=8,
-                                              ARRAY_KB=64, RECORD_CNT_W=5
-issue                  oc_issue               SC_ID=0, WARP_SLOTS=2
-collector_unit         oc_collector_unit      SLOTS=3, one of the 7 narrow units
-rf_bank                oc_rf_bank             one of the 4 register-file banks
-bank_arb               oc_bank_arb            defaults of oc_opcoll
-lsu_arb                oc_lsu_arb             NUM_SUBCORES=1
-lsu_cfg                oc_lsu_cfg             none
-lsu_agu                oc_lsu_agu             ARRAY_KB=64
-lsu_drop               oc_lsu_drop            SOURCES=5
-lsu_coalesce           oc_lsu_coalesce        none
-lsu_ldtable            oc_lsu_ldtable         NUM_SUBCORES=1
-lsu_l1req              oc_lsu_l1req           none
-lsu_atom               oc_lsu_atom            none
-lsu_return             oc_lsu_return          NUM_SUBCORES=1
-lsu_wrtrack            oc_lsu_wrtrack         NUM_SUBCORES=1
-lsu_event              oc_lsu_event           NUM_SUBCORES=1
-l1_tags                oc_l1_tags             SET_W=7, TAG_W=36
-l1_mshr                oc_l1_mshr             SET_W=7, TARGETS=4
-l1_wr                  oc_l1_wr               SET_W=7
-l1_serve               oc_l1_serve            SET_W=7, TARGETS=4
-l1_excl                oc_l1_excl             none
-smem_array             oc_smem_array          ROWS=512
-====================== ====================== ====================================
+================ ================= ================================== =======
+Unit             Top module        Parameters                         Cells
+================ ================= ================================== =======
+rf_bank          oc_rf_bank        one of the 4 register-file banks   macros
+lsu_event        oc_lsu_event      NUM_SUBCORES=1                     76
+l1_lookup        oc_l1_lookup      TAG_W=36                           244
+launch_smem      oc_launch_smem    ARRAY_KB=64                        1,045
+lsu_drop         oc_lsu_drop       SOURCES=5                          1,295
+dp4a_lane        oc_dp4a_lane      one lane of oc_variant (inference  3,027
+                                   build)
+launch_apb       oc_launch_apb     NUM_SUBCORES=1, WARP_SLOTS=8,      3,143
+                                   ARRAY_KB=64, RECORD_CNT_W=5
+l1_excl          oc_l1_excl        none                               3,845
+launch_intake    oc_launch_intake  NUM_SUBCORES=1, WARP_SLOTS=8,      4,934
+                                   ARRAY_KB=64
+launch_warps     oc_launch_warps   SC_ID=0, NUM_SUBCORES=1,           5,506
+                                   WARP_SLOTS=8
+launch_alloc     oc_launch_alloc   NUM_SUBCORES=1, WARP_SLOTS=8,      6,219
+                                   ARRAY_KB=64
+bank_arb         oc_bank_arb       defaults of oc_opcoll              8,562
+l1_tags          oc_l1_tags        SET_W=7, TAG_W=36                  11,030
+launch_done      oc_launch_done    RECORD_DEPTH=16                    11,708
+l1_bank          oc_l1_bank        ROWS=512, with oc_smem_array       11,851
+fetch            oc_fetch          WARP_SLOTS=8                       12,213
+l1_serve         oc_l1_serve       SET_W=7, TARGETS=4                 13,230
+launch_contain   oc_launch_contain NUM_SUBCORES=1, WARP_SLOTS=8,      13,786
+                                   NUM_SOURCES=4
+icache           oc_icache         NUM_PORTS=1                        14,034
+l1_rsp           oc_l1_rsp         none                               14,467
+l1_wr            oc_l1_wr          SET_W=7                            17,148
+alu_lane         oc_alu_lane       one of the 16 lanes of oc_alu      20,879
+collector_unit   oc_collector_unit SLOTS=3, one of the 7 narrow units 21,810
+l1_mshr          oc_l1_mshr        SET_W=7, TARGETS=4, ENTRIES=32     23,004
+lsu_wrtrack      oc_lsu_wrtrack    NUM_SUBCORES=1                     23,072
+launch_barrier   oc_launch_barrier NUM_SUBCORES=1, WARP_SLOTS=8       23,920
+lsu_agu          oc_lsu_agu        ARRAY_KB=64                        26,607
+issue            oc_issue          SC_ID=0, WARP_SLOTS=2              29,814
+fp64_lane        oc_fma            EXP_W=11, MAN_W=52, MUL_SLICES=8,  29,937
+                                   NORM_STAGE=1, one FP64 lane of
+                                   oc_variant (compute build)
+lsu_arb          oc_lsu_arb        NUM_SUBCORES=1                     30,392
+writeback        oc_writeback      WARP_SLOTS=8                       30,602
+lsu_cfg          oc_lsu_cfg        none                               34,725
+sfu_lane         oc_sfu_lane       one of the 4 lanes of oc_sfu       37,387
+================ ================= ================================== =======
 
 The L1 parameters follow from ARRAY_KB=64 (512 rows of 32 banks, 7 set
 bits and a 36-bit tag).
 
-Three units of the layout configuration exceed 40,000 cells after
-synthesis. oc_issue has 73,633 cells with 8 warp slots and 44,317 with 4,
-so it is laid out whole with 2 warp slots (29,432 cells), which keeps its
+Three units are laid out smaller than in the layout configuration.
+oc_issue has 73,633 cells with 8 warp slots and 44,317 with 4 (commit
+93dc6bb), so it is laid out whole with 2 warp slots, which keeps its
 select, guard and stack paths. The collector unit of the variant unit has
-42,653 cells with SLOTS=6, and the module is laid out with the 3 slots of
-the other seven units. oc_dispatch has 48,086 cells, of which 22 are flops
-and nearly all the rest operand multiplexers. It has neither a size
-parameter nor a submodule, so it has no layout run (known issue K4).
+42,653 cells with SLOTS=6 (commit 93dc6bb), and the module is laid out
+with the 3 slots of the other seven units. oc_l1_mshr has 43,134 cells with
+its 64 entries and is laid out with 32.
+
+Six units exceed 40,000 cells and have neither a size parameter nor parts
+that could stand for them, so they have no layout run (known issue K4).
+Their cell counts after synthesis are given in the following table.
+
+================ ================= ================================== =======
+Unit             Top module        Parameters                         Cells
+================ ================= ================================== =======
+lsu_ldtable      oc_lsu_ldtable    NUM_SUBCORES=1                     41,306
+dispatch         oc_dispatch       none                               48,086
+lsu_l1req        oc_lsu_l1req      none                               63,272
+lsu_coalesce     oc_lsu_coalesce   none                               77,368
+lsu_return       oc_lsu_return     NUM_SUBCORES=1                     109,835
+lsu_atom         oc_lsu_atom       none                               188,935
+================ ================= ================================== =======
+
+The oc_dispatch count is from commit 93dc6bb, and 22 of its cells are
+flops. Most of the cells of oc_lsu_return (86,000 of 109,835) are in its
+own logic rather than in its FIFOs and arbiters. The logic of the parent
+modules themselves (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1,
+oc_l1_fill, oc_opcoll, oc_alu, oc_sfu and oc_variant) is not in any unit.
 
 oc_rf_bank holds its 16 register-file macros and no standard cell. The
 flow's macro placer stops on an assertion for such a block, so
@@ -670,62 +686,45 @@ core. A block with standard cells is left to the macro placer.
 6.2 Results
 -----------
 
-The units were laid out small units first, two or three at a time with two
-threads each (``NUM_CORES=2``), on cores shared with the test and synthesis
-runs of the same machine, so the runtimes are long for the cell counts.
-Each row of the following table was produced by ``make -C syn pnr-unit
-UNIT=<unit> NUM_CORES=2`` at the commit in the row and read by
-``syn/report_pnr.py``. The commits from 93dc6bb to ebbb1b4 differ only in
-``syn/Makefile``, in the macro placement of a block without standard cells
-and in the pin spacing (section 6.3), and their RTL is that of commit
-0985092. oc_fetch and oc_icache were laid out with three threads, started
-at commit ce4a404 and continued from placement at commit 7faa66b (section
-6.3), whose RTL of both units, configuration and constraints are those of
-commit 0985092. Slacks are in picoseconds. Area is the cell area after
-synthesis, with the RAM macros. Minutes is the sum of the elapsed times of
-the flow steps, and Peak GB is the largest resident memory of a step.
+The units were laid out small units first, two at a time with two threads
+each (``NUM_CORES=2``), on cores shared with the test and synthesis runs of
+the same machine, so the runtimes are long for the cell counts. Each row of
+the following table was produced by ``make -C syn pnr-unit UNIT=<unit>
+NUM_CORES=2`` at the commit in the row and read by ``syn/report_pnr.py``.
+The commits from 93dc6bb to ebbb1b4 differ only in ``syn/Makefile``, in the
+macro placement of a block without standard cells and in the pin spacing
+(section 6.3), and their RTL is that of commit 0985092. oc_fetch and
+oc_icache were laid out with three threads, started at commit ce4a404 and
+continued from placement at commit 7faa66b (section 6.3), whose RTL of both
+units, configuration and constraints are those of commit 0985092. The
+commits 543594f and 459591b have the same RTL and flow configuration. They
+differ in the unit list and in the budget of ``lsu_l1_rsp_ready_m4``
+(section 6.4), a port that only l1_rsp has. Slacks are in picoseconds. Area
+is the cell area after synthesis, with the RAM macros. Minutes is the sum
+of the elapsed times of the flow steps, and Peak GB is the largest resident
+memory of a step.
 
-============= ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-Unit          Parameters                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
-============= ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-lsu_event     NUM_SUBCORES=1                            76     10       +1179.5  +20.0   +1320.4  +6.2    0   0        19      0.9     pass   93dc6bb
-launch_smem   ARRAY_KB=64                               1,045  127      +1405.1  +18.8   +1701.3  +2.6    0   0        52      1.2     pass   93dc6bb
-l1_excl       none                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
-launch_intake NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
-fetch         WARP_SLOTS=8                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
-icache        NUM_PORTS=1                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
-============= ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+============= ======== ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+Unit          Target   Parameters                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
+============= ======== ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+lsu_event     pnr-unit NUM_SUBCORES=1                            76     10       +1179.5  +20.0   +1320.4  +6.2    0   0        19      0.9     pass   93dc6bb
+l1_lookup     pnr-unit TAG_W=36                                  244    34       +985.3   +84.1   +1233.4  +38.5   0   0        3       1.1     pass   459591b
+launch_smem   pnr-unit ARRAY_KB=64                               1,045  127      +1405.1  +18.8   +1701.3  +2.6    0   0        52      1.2     pass   93dc6bb
+l1_excl       pnr-unit none                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
+launch_intake pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
+launch_alloc  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
+fetch         pnr-unit WARP_SLOTS=8                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
+icache        pnr-unit NUM_PORTS=1                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
+============= ======== ========================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
 
-The second attempt of oc_rf_bank was stopped in global routing, because it
-could not finish in the session (section 6.3). The second attempt of
-oc_launch_alloc and the other units of section 6.1 were not started,
-because new layouts were stopped to free the machine for other work:
-launch_done, launch_apb, launch_warps, launch_barrier, launch_contain,
-writeback, alu_lane, sfu_lane, fp64_lane, dp4a_lane, issue, collector_unit,
-bank_arb, the ten LSU parts other than lsu_event, l1_tags, l1_mshr, l1_wr,
-l1_serve and smem_array. The cell counts after synthesis that exist for units
-without a layout are given in the following table, from the synthesis step
-alone (``make -C syn pnr-synth UNIT=<unit>``). The rows at commit 0985092
-come from the synthesis step of a layout run that was stopped, and the
-oc_issue row with 4 warp slots had ``UNIT_PARAMS_issue`` set on the command
-line. The RTL of oc_issue and oc_lsu_arb has changed since commit 0985092,
-and their cell counts were not measured again.
-
-====================== ============================= ========= ==========
-Unit                   Parameters                    Cells     Commit
-====================== ============================= ========= ==========
-launch_done            RECORD_DEPTH=16               11,708    0985092
-lsu_wrtrack            NUM_SUBCORES=1                23,072    0985092
-lsu_arb                NUM_SUBCORES=1                23,205    93dc6bb
-issue                  SC_ID=0, WARP_SLOTS=2         29,432    93dc6bb
-issue                  SC_ID=0, WARP_SLOTS=4         44,317    93dc6bb
-issue                  SC_ID=0, WARP_SLOTS=8         73,633    93dc6bb
-fp64_lane              as in section 6.1             29,937    93dc6bb
-writeback              WARP_SLOTS=8                  30,602    93dc6bb
-lsu_cfg                none                          34,725    0985092
-collector_unit         SLOTS=6                       42,653    93dc6bb
-dispatch               none                          48,086    93dc6bb
-====================== ============================= ========= ==========
+At the time of the last row, launch_done and lsu_drop were in the flow, and
+the other 23 units of section 6.1 had not been started: dp4a_lane,
+launch_apb, launch_warps, bank_arb, l1_tags, l1_bank, l1_serve,
+launch_contain, l1_rsp, l1_wr, alu_lane, collector_unit, l1_mshr,
+lsu_wrtrack, launch_barrier, lsu_agu, issue, fp64_lane, lsu_arb, writeback,
+lsu_cfg, sfu_lane and rf_bank. Their routed timing, router violations and
+unrouted nets do not exist. The six units of section 6.1 that exceed 40,000
+cells have no layout run.
 
 6.3 Failed attempts
 -------------------
@@ -740,8 +739,8 @@ exists.
 The first attempt of oc_launch_alloc stopped in the pin placement, because
 its 2,282 ports exceed the 1,976 places that its die offers at the pin
 placer's default spacing of two tracks. The configuration now lets pins sit
-on every track (``PLACE_PINS_ARGS``). The second attempt was not started,
-because new layouts were stopped to free the machine.
+on every track (``PLACE_PINS_ARGS``), and the second attempt, at commit
+543594f, passed (section 6.2).
 
 The first attempts of oc_fetch and oc_icache used a virtual clock for the
 minimum input delay and stopped in the hold repair after clock-tree
@@ -760,6 +759,15 @@ earlier than 50 ps after its own reference register is clocked. The
 constraints therefore do not check that the launching flop's clock-to-output
 delay covers those 50 ps and the clock skew between the two units. The
 maximum budgets are not affected.
+
+One port has its own maximum budgets. The load-store unit decides its
+response ready to the L1 (``lsu_l1_rsp_ready_m4``) late in the cycle, at
+1,212 ps in the buffered netlist of the reduced configuration (commit
+0985092). The cycle is therefore split at 1,300 ps on that port: the L1
+side takes a maximum input delay of 1,300 ps and the load-store side a
+maximum output delay of 1,150 ps, which together fill the period less the
+uncertainty. Both are tighter than the default of 500 ps, and the minimum
+delays are unchanged. Of the layout units only l1_rsp has the port.
 
 The insertion delay of oc_fetch after clock-tree synthesis, from
 ``report_clock_latency`` with placement parasitics on the placement of its
@@ -884,9 +892,10 @@ The following were not run.
   it. An earlier attempt from commit 2741e01 was stopped in step 7 (the
   optimization after the generic technology mapping) after 148 minutes at
   9.96 GB.
-- ``make pnr`` to the end of the flow for 30 of the 36 units of section
-  6.1, and for oc_dispatch, which has no layout run (section 6.2). Their
-  routed timing, router violations and unrouted nets do not exist.
+- ``make pnr`` to the end of the flow for 25 of the 33 units of section
+  6.1 (section 6.2), and for the six units past 40,000 cells that have no
+  layout run (section 6.1). Their routed timing, router violations and
+  unrouted nets do not exist.
 - ``make -C syn synth TOP=oc_lsu`` after the kill drop and the
   global-atomic queue to a timing report (section 4.2), and
   ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10

@@ -130,30 +130,35 @@ WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
 unit, because it is far beyond the 40,000 cells that the flow routes on one
 machine. Every unit uses `syn/config.mk` and `syn/constraint.sdc` with the
 parameters it has in that configuration, and a unit past about 40,000 cells
-is laid out as one of its lanes, as its parts or with fewer slots.
-`syn/Makefile` holds the list: fetch, icache, writeback, one ALU, SFU, FP64
-and dot-product lane, the launch parts, issue (with 2 warp slots, because it
-has 73,633 cells with 8), one collector unit, a register-file bank, the bank
-arbiter, the LSU parts, the L1 parts and the shared array. oc_dispatch
-(48,086 cells, no size parameter and no submodule) is not laid out (known
-issue K4). `make -C syn pnr-unit UNIT=<name>` runs one unit, and
-`syn/report_pnr.py` prints the table. Section 6 of the synthesis and timing
-document gives each run with its parameters, and the results so far are
-given in the following table (slacks in picoseconds, runtime as the sum of
-the flow steps).
+is laid out as one of its lanes, as its parts or with fewer slots or
+entries. `syn/Makefile` holds the list of 33 units: fetch, icache,
+writeback, one ALU, SFU, FP64 and dot-product lane, the eight launch parts,
+issue (with 2 warp slots, because it passes 40,000 cells with 4), one
+collector unit, a register-file bank, the bank arbiter, six LSU parts and
+eight L1 parts (the MSHR file with 32 of its 64 entries). Six units past
+40,000 cells have neither a size parameter nor parts and are not laid out:
+oc_dispatch and the LSU's load table, L1 request port, coalescer, return
+path and global atomic sequencer (known issue K4). `make -C syn pnr-unit
+UNIT=<name>` runs one unit, and `syn/report_pnr.py` prints the table.
+Section 6 of the synthesis and timing document gives each unit with its
+parameters and cell count, and the results so far are given in the
+following table (slacks in picoseconds, runtime as the sum of the flow
+steps).
 
 | Unit | Target | Parameters | Cells | Area um2 | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Minutes | Peak GB | Result | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | lsu_event | `make -C syn pnr-unit UNIT=lsu_event` | NUM_SUBCORES=1 | 76 | 10 | +1179.5 | +20.0 | +1320.4 | +6.2 | 0 | 0 | 19 | 0.9 | pass | 93dc6bb |
+| l1_lookup | `make -C syn pnr-unit UNIT=l1_lookup` | TAG_W=36 | 244 | 34 | +985.3 | +84.1 | +1233.4 | +38.5 | 0 | 0 | 3 | 1.1 | pass | 459591b |
 | launch_smem | `make -C syn pnr-unit UNIT=launch_smem` | ARRAY_KB=64 | 1,045 | 127 | +1405.1 | +18.8 | +1701.3 | +2.6 | 0 | 0 | 52 | 1.2 | pass | 93dc6bb |
 | l1_excl | `make -C syn pnr-unit UNIT=l1_excl` | none | 3,845 | 664 | +1193.9 | +32.6 | +1580.8 | +4.0 | 0 | 0 | 156 | 2.5 | pass | 93dc6bb |
 | launch_intake | `make -C syn pnr-unit UNIT=launch_intake` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | 635 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 0 | 123 | 1.9 | pass | 93dc6bb |
+| launch_alloc | `make -C syn pnr-unit UNIT=launch_alloc` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | 807 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 0 | 119 | 5.0 | pass | 543594f |
 | fetch | `make -C syn pnr-unit UNIT=fetch` | WARP_SLOTS=8 | 12,213 | 1,701 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 0 | 99 | 4.6 | pass | 7faa66b |
 | icache | `make -C syn pnr-unit UNIT=icache` | NUM_PORTS=1 | 14,034 | 13,498 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 0 | 124 | 8.4 | pass | 7faa66b |
 
-The second attempt of rf_bank was stopped in global routing with overflow
-left (its first attempt stopped in the macro placer, which fails on a block
-without standard cells). The second attempt of launch_alloc (its 2,282 ports
-did not fit its die at the default pin spacing) and the other 28 units were
-not started. `make synth` has not completed on the whole block, and no
-netlist of oc_sm has been simulated (known issue K4).
+When the last row was added, launch_done and lsu_drop were in the flow and
+the other 23 units of the list had not been started (section 6.2 of the
+synthesis and timing document names them). rf_bank stopped in the macro
+placer and then in global routing in its two earlier attempts. `make synth`
+has not completed on the whole block, and no netlist of oc_sm has been
+simulated (known issue K4).
