@@ -52,15 +52,16 @@ finish.
 - 128 KB array split per launch into 32, 64 or 96 KB of shared memory and a
   4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
 - Shared and global atomics, the global ones as AXI exclusive read and write
-  sequences with a retry limit. A global atomic of a faulting warp that is
-  older than its recorded fault is dropped (known issue K34), and a third
-  waiting global atomic holds later instructions (known issue K19).
+  sequences with a retry limit. A third waiting global atomic holds later
+  instructions (known issue K19).
 - Load returns per sub-core, through a return buffer with return credits, so
   a sub-core that holds its returns stalls only its own loads.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
-  APB4. Some kills drain in more than the 64 cycles that the specification
-  allows (known issue K30).
+  APB4. An older instruction of the faulting warp that is a shared access or
+  a global load is checked on a path of its own, beside live work. Some
+  kills still drain in more than the 64 cycles that the specification allows
+  (known issue K30).
 
 The instruction set, ports, registers and microarchitecture are specified in
 `doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
@@ -111,7 +112,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Result | Figure | Measured by |
 |---|---|---|
 | Tests that pass | 119 of 124 unit and top-level tests; the other 5 (test-l1-rate, top-gatom_retry_last and three cases that drain past the bound) fail and are listed as known failures (known issues K5, K30 and K34) | `make test` |
-| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15` |
+| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles. 288 new seeds (4001 to 4096) on commit 543594f: 285 passed, 3 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 33 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15`, `make long LONG_FIRST=4001 LONG_SEEDS=6` in 16 batches |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass, longest drain 10 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (M27 killed in 72 s with the L1 test ending at its first drain time-out) | `make mutants` |
