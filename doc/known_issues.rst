@@ -241,6 +241,16 @@ K36   A killed CTA's return can wait longer    The count of the load-return path
                                                kills in quick succession on one sub-core can lengthen the wait past
                                                39 cycles (23 in the full configuration). No test has shown it. Found
                                                by reasoning.
+K37   The unit tests do not catch mutant M34.  M34, drawn in place of M27 after the L1's request hold register
+                                               rewrote M27's line, removes the term that drops a barrier watchdog
+                                               timeout whose CTA has no waiting warp left in the cycle after the pick
+                                               (oc_launch_barrier). That case needs the last arrival at the barrier,
+                                               or a kill, in the cycle in which the watchdog expires, and test-launch
+                                               never times one there, so the mutant survives its test (Ocotea-SM
+                                               Mutant Testing, section 6). It is waived with that reason, as the
+                                               second of the two waivers that the requirements allow, until a
+                                               directed test-launch case sweeps the last arrival across the expiry
+                                               cycle. The design is not known to be wrong there.
 ===== ======================================== ======================================================================
 
 2 Closed issues

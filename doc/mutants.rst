@@ -270,3 +270,19 @@ The load-return buffer per sub-core removed the line of M26
 They are M31 (``rtl/launch/oc_launch_done.sv:67``, control, and_to_or,
 test-launch) and M32 (``rtl/fetch/oc_fetch.sv:286``, datapath, land_to_lor,
 test-icache).
+
+The L1's request hold register rewrote the line of M27
+(``rtl/l1/oc_l1.sv``), so that row left the table at revision abb98da, and
+one control row was drawn in its place with::
+
+   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 4" --control 1 --datapath 0
+
+It is M34 (``rtl/launch/oc_launch_barrier.sv:369``, control, drop_term,
+test-launch). Run alone at revision abb98da with
+``python3 dv/mutants/run_mutants.py --no-baseline M34``, it survived in
+113 s. It is not equivalent: it lets a watchdog timeout through when the
+timed-out CTA has no waiting warp left in the cycle after the pick, which
+needs the last arrival or a kill in the cycle of the expiry, and
+test-launch never times one there. It is waived in
+``dv/mutants/waivers.tsv`` as the second of the two waivers (known issue
+K37) until a directed case covers that cycle.

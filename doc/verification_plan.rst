@@ -867,6 +867,33 @@ The L1 unit test times the L1's share alone: a killed CTA's target in the
 last slot of the last of 64 four-target lines in the serve queue, and a
 killed CTA's hit behind them (microarchitecture specification, section 6.2).
 
+A second set of cases puts an instruction of the recorded warp that is
+older than its fault behind live work, where it keeps a place that its own
+fault can still need:
+
+* fault_drain_store_wait, a load hit behind a live CTA's 32-line stores whose
+  write responses come 600 cycles late;
+* fault_drain_shared_atomic, a load hit behind eight warps of 32-lane shared
+  atomics on one word;
+* fault_drain_shared_fifth and fault_drain_shared_range, a shared load behind
+  a fifth load to a missing line, in and out of the CTA's window;
+* fault_drain_mshr_full, a load hit behind live misses that hold every MSHR;
+* fault_drain_global_atomic, two older global atomics with forced exclusive
+  failures beside a live CTA's atomics on other lines;
+* fault_drain_store_store, an older store behind slow live stores.
+
+kill_store_wait, kill_shared_atomic_wait and kill_barrier_slow_load kill a
+CTA through KILL_TAG beside the same live work or at a barrier while a slow
+load is outstanding. kill_return_backlog kills a CTA of the pnr
+configuration while a register-bank flood holds completed loads of live
+CTAs. make test-lsu holds the return port of the pnr configuration while one
+CTA's loads take every live credit, kills that CTA, and checks that the 36
+returns leave within the return path's share (microarchitecture
+specification, section 6.1.1). Its "kill kept" case checks that a kept
+shared load retires without a pass and that a kept four-line global load
+passes a live 32-pass load. The cases that still fail are listed in known
+issue K30.
+
 5 Reset in traffic
 ==================
 
@@ -937,6 +964,13 @@ load passing a global atomic that waits for the      test-lsu
 sequencer
 killed CTA's loads, stores and shared passes behind  test-lsu, rand_compute_1,
 a held stream, dropped before the L1                 rand_gatom_1
+older instruction of the recorded warp checked off   test-lsu, fault_drain_store_wait,
+the stream (kept path)                               fault_drain_shared_atomic
+older global atomic of the recorded warp running its test-lsu, gatom_retry_last,
+exclusive sequence after the kill                    fault_drain_global_atomic
+killed CTA's returns behind a held return port, pnr  test-lsu
+random initial values with a reset that starts low   rand_pnr_1_init3,
+                                                     rand_pnr_1_init5
 ALU collector unit reported free before its first    test-collect, fma_loop
 half leaves
 launch that waits for registers                      regs_full

@@ -115,7 +115,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles. 288 new seeds (4001 to 4096) on commit 543594f: 285 passed, 3 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 33 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15`, `make long LONG_FIRST=4001 LONG_SEEDS=6` in 16 batches |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass, longest drain 10 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
-| Mutants | 29 killed, M06 survived and is waived (M27 killed in 72 s with the L1 test ending at its first drain time-out) | `make mutants` |
+| Mutants | 28 killed, M06 and M34 survived and are waived (M06 proved equivalent; M34 not caught by test-launch, known issue K37) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
 | Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; three known failures that stop on an assertion write no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
