@@ -66,7 +66,8 @@ gls-check-netlist:
 # ---- top-level case on the netlist, Verilator ----
 # The macros stay black boxes in the netlist and take the project's models.
 # Internal net names are dropped, which takes about a third off Verilator's
-# memory and time.
+# memory and time. Long port concatenations are broken into lines, because
+# Verilator refuses a line of more than 40,000 tokens.
 gls-pieces: gls-check-netlist
 	rm -rf $(GLS_PIECES)
 	$(PYTHON) dv/gls/oc_gls_pieces.py $(GLS_NETLIST) $(GLS_PIECES) --top $(GLS_TOP) \
@@ -78,7 +79,9 @@ gls-pieces: gls-check-netlist
 	  yosys -q -l $(GLS_PIECES)/top.yosys.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
 	  read_verilog -sv -lib syn/oc_macros_bb.sv; read_verilog -lib $(GLS_PIECES)/oc_gls_stubs.v; \
 	  read_verilog $(GLS_PIECES)/oc_gls_top.v; hierarchy -check -top $(GLS_TOP); flatten; rename -hide; \
-	  opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; stat; write_verilog -noattr $(GLS_FLAT)"
+	  opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; stat; write_verilog -noattr $(GLS_FLAT).tmp"
+	awk 'length($$0) > 10000 { gsub(/, /, ",\n    ") } { print }' $(GLS_FLAT).tmp > $(GLS_FLAT)
+	rm -f $(GLS_FLAT).tmp
 
 gls-top: gls-pieces $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
 	@mkdir -p $(GLS_BUILD)/vl $(GLS_BUILD)/$(GLS_CASE)
