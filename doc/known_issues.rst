@@ -61,8 +61,10 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                pieces of at most 200,000 cells, and each is flattened and verilated
                                                alone into a library under a 6 GB cap (Ocotea-SM Synthesis and Timing,
                                                section 7.2). Its first attempt, with pieces of up to 400,000 cells,
-                                               stopped when Yosys passed 6 GB on the oc_alu piece. The second had built
-                                               56 of its 63 pieces when this list was written. gls-reset was not
+                                               stopped when Yosys passed 6 GB on the oc_alu piece. The second built all 63
+                                               pieces in 1 h 44 min and stopped in the top's Verilator build on a
+                                               line of more than 40,000 tokens, and its rerun after the fix had not
+                                               ended when this list was written. gls-reset was not
                                                run on this netlist, because Icarus needs about 10 KB per cell to
                                                compile (about 18.5 GB), and its compile cannot be split. An earlier
                                                attempt was stopped in its compile after 5.5 min at 13.2 GB.

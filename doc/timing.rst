@@ -939,10 +939,16 @@ Command                                     Result
 ``GLS_NETLIST=<reduced configuration>``     of its 6 GB address space on the
                                             oc_alu piece (334,111 cells) after
                                             390 s at 5.87 GB resident
-``make gls-top GLS_OPT_FAST=-O0``           running. Pieces of up to 200,000
-``GLS_NETLIST=<reduced configuration>``     cells, 63 of them, and a top of
-                                            142,892 cells. The run had not
-                                            ended when this page was written
+``make gls-top GLS_OPT_FAST=-O0``           stopped after 1 h 44 min. All 63
+``GLS_NETLIST=<reduced configuration>``     pieces (up to 200,000 cells) and
+                                            the top (142,892 cells) were
+                                            built. Verilator refused a line of
+                                            more than 40,000 tokens in the
+                                            flat top. The last step was
+                                            started again on the built pieces
+                                            (``make -o gls-pieces gls-top``)
+                                            and had not ended when this page
+                                            was written
 ``make gls-reset``                          not finished. Icarus compiled the
 ``GLS_NETLIST=<reduced configuration>``     netlist of section 4.4 for 5.5
                                             minutes and held 13.2 GB when it
@@ -962,12 +968,11 @@ oc_lsu_atom         187,968   242 s, 2.53 GB  529 s, 2.49 GB   1,088 s, 0.59 GB
 oc_variant          141,689   227 s, 2.58 GB  351 s, 1.77 GB   538 s, 0.54 GB
 =================== ========= =============== ================ ================
 
-A hundred minutes after the second run started, 56 of its 63 pieces
-(1,621,212 cells) had their libraries. Their steps had taken 1,812 s of
-Yosys, 3,306 s of Verilator and 6,809 s of C++ compile in all, with peaks
-of 2.58 GB, 2.49 GB and 0.61 GB. The C++ compile was the longest step of
-every large piece. Every step ran on the shared machine at load averages
-of 25 to 31.
+The 63 pieces took 1,826 s of Yosys, 3,336 s of Verilator and 6,960 s of
+C++ compile in all, with peaks of 2.58 GB, 2.49 GB and 0.61 GB. Yosys
+flattened the top in 149 s at 4.99 GB. The C++ compile was the longest
+step of every large piece. Every step ran on the shared machine at load
+averages of 25 to 31.
 
 ``gls-reset`` was not run again on the netlist of the reduced
 configuration, because Icarus needs about 18.5 GB to compile it (section
@@ -994,8 +999,9 @@ The following were not run.
   ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10
   (section 5).
 - ``gls-top`` on the netlist of the reduced configuration to its end
-  (section 7.5). Its second attempt had built 56 of its 63 pieces when this
-  page was written.
+  (section 7.5). Its second attempt built every piece and stopped in the
+  top's Verilator build, whose rerun had not ended when this page was
+  written.
 - ``gls-reset`` on the netlist of the reduced configuration. Icarus needs
   about 18.5 GB to compile it (section 7.3). An earlier attempt was stopped
   after 5.5 minutes at 13.2 GB.
