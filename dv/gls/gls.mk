@@ -87,7 +87,8 @@ gls-top: gls-pieces $(BUILD)/model/cases/$(GLS_CASE)/expect.txt
 	@mkdir -p $(GLS_BUILD)/vl $(GLS_BUILD)/$(GLS_CASE)
 	/usr/bin/time -a -o $(GLS_PIECES)/top.time -f "top verilator %e s %M KB" \
 	  $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_BUILD)/vl $(GLS_PARAMS) $(GLS_RTL) $(GLS_FLAT) \
-	  $(wildcard $(GLS_PIECES)/*.vl/oc_gls_piece_*.sv $(GLS_PIECES)/*.vl/liboc_gls_piece_*.a) \
+	  $(wildcard $(GLS_PIECES)/*.vl/oc_gls_piece_*.sv) \
+	  $(abspath $(wildcard $(GLS_PIECES)/*.vl/liboc_gls_piece_*.a)) \
 	  $(GLS_MACROS) $(TB_SRCS) > $(GLS_BUILD)/vl/build.log 2>&1 \
 	  || (tail -40 $(GLS_BUILD)/vl/build.log; exit 1)
 	case=$(BUILD)/model/cases/$(GLS_CASE); out=$(GLS_BUILD)/$(GLS_CASE)/tb_out.txt; rm -f $$out; \
