@@ -37,7 +37,7 @@ K4    make pnr has finished for six units      The layout configuration synthesi
       only, make synth does not finish on the  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       whole block, and the netlist of the      Synthesis and Timing, section 6). make -C syn pnr-unit passes for
       reduced configuration has not been       lsu_event, launch_smem, launch_intake, l1_excl, fetch and icache:
-      simulated.                               routed, no router violation, no negative setup or hold slack at WC and
+      checked from unknown values.             routed, no router violation, no negative setup or hold slack at WC and
                                                BC (worst hold +0.8 ps at BC, icache). The second attempt of rf_bank
                                                was stopped in global routing with overflow left, and the second
                                                attempt of launch_alloc and the other 28 units of the list were not
@@ -54,20 +54,18 @@ K4    make pnr has finished for six units      The layout configuration synthesi
                                                Synthesis and Timing, section 4.3). The reduced configuration
                                                synthesizes in 2 h 58 min (3.78 GB peak, 2 h 20 min of it in ABC) to
                                                1,799,342 cells and 282,805 um2. Its slow-corner timing report had not
-                                               finished. make gls has passed on unit netlists only: gls-top with the
-                                               oc_fetch netlist inside the RTL (rand_pnr_1 matches the model) and
-                                               gls-reset of oc_variant. Yosys and Verilator need 12 to 18 KB per
-                                               cell, so gls-top splits the reduced configuration's netlist into 63
-                                               pieces of at most 200,000 cells, and each is flattened and verilated
-                                               alone into a library under a 6 GB cap (Ocotea-SM Synthesis and Timing,
-                                               section 7.2). Its first attempt, with pieces of up to 400,000 cells,
-                                               stopped when Yosys passed 6 GB on the oc_alu piece. The second built all 63
-                                               pieces in 1 h 44 min and stopped in the top's Verilator build on a
-                                               line of more than 40,000 tokens, and its rerun after the fix had not
-                                               ended when this list was written. gls-reset was not
-                                               run on this netlist, because Icarus needs about 10 KB per cell to
-                                               compile (about 18.5 GB), and its compile cannot be split. An earlier
-                                               attempt was stopped in its compile after 5.5 min at 13.2 GB.
+                                               finished. make gls-top passes on the reduced configuration's netlist
+                                               (rand_pnr_1 matches the model). Yosys and Verilator need 12 to 18 KB
+                                               per cell, so it splits the netlist into 63 pieces of at most 200,000
+                                               cells, and each is flattened and verilated alone into a library under
+                                               a 6 GB cap (Ocotea-SM Synthesis and Timing, section 7.2). Its first
+                                               attempt, with pieces of up to 400,000 cells, stopped when Yosys passed
+                                               6 GB on the oc_alu piece. The second passed with 4.99 GB in its
+                                               largest process. gls-reset has passed on the oc_variant netlist only.
+                                               It was not run on the reduced configuration's netlist, because Icarus
+                                               needs about 10 KB per cell to compile (about 18.5 GB), and its compile
+                                               cannot be split. An earlier attempt was stopped in its compile after
+                                               5.5 min at 13.2 GB.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.0% to
       64 KB array in one split.                99.6% on the 128 KB array and 98.8%, 97.7% and 98.4% for splits 1 to 3
                                                on the 64 KB array with seed 1, against the architecture's figure of

@@ -939,16 +939,19 @@ Command                                     Result
 ``GLS_NETLIST=<reduced configuration>``     of its 6 GB address space on the
                                             oc_alu piece (334,111 cells) after
                                             390 s at 5.87 GB resident
-``make gls-top GLS_OPT_FAST=-O0``           stopped after 1 h 44 min. All 63
-``GLS_NETLIST=<reduced configuration>``     pieces (up to 200,000 cells) and
-                                            the top (142,892 cells) were
-                                            built. Verilator refused a line of
-                                            more than 40,000 tokens in the
-                                            flat top. The last step was
-                                            started again on the built pieces
-                                            (``make -o gls-pieces gls-top``)
-                                            and had not ended when this page
-                                            was written
+``make gls-top GLS_OPT_FAST=-O0``           pass. ``rand_pnr_1`` ends after
+``GLS_NETLIST=<reduced configuration>``     5,683 cycles, 4,096 words match
+                                            the model, no testbench or AXI
+                                            protocol error, the case 221 s.
+                                            The 63 pieces and the top were
+                                            built in 1 h 44 min. The last
+                                            step was then run twice more on
+                                            the built pieces (``make -o
+                                            gls-pieces gls-top``), after a
+                                            line of more than 40,000 tokens
+                                            and relative library paths had
+                                            stopped it, and took 7 min 50 s
+                                            and 2.51 GB the last time
 ``make gls-reset``                          not finished. Icarus compiled the
 ``GLS_NETLIST=<reduced configuration>``     netlist of section 4.4 for 5.5
                                             minutes and held 13.2 GB when it
@@ -970,9 +973,11 @@ oc_variant          141,689   227 s, 2.58 GB  351 s, 1.77 GB   538 s, 0.54 GB
 
 The 63 pieces took 1,826 s of Yosys, 3,336 s of Verilator and 6,960 s of
 C++ compile in all, with peaks of 2.58 GB, 2.49 GB and 0.61 GB. Yosys
-flattened the top in 149 s at 4.99 GB. The C++ compile was the longest
-step of every large piece. Every step ran on the shared machine at load
-averages of 25 to 31.
+flattened the top in 149 s at 4.99 GB, the largest process of the run.
+The top's Verilator build took 272 s at 2.51 GB. The C++ compile was the
+longest step of every large piece. Every step ran on the shared machine at
+load averages of 25 to 31. The netlist was synthesized from commit
+0985092, and the testbench and the model are those of the current tree.
 
 ``gls-reset`` was not run again on the netlist of the reduced
 configuration, because Icarus needs about 18.5 GB to compile it (section
@@ -998,10 +1003,6 @@ The following were not run.
   global-atomic queue to a timing report (section 4.2), and
   ``make -C syn synth TOP=oc_launch_barrier`` after commit 22eba10
   (section 5).
-- ``gls-top`` on the netlist of the reduced configuration to its end
-  (section 7.5). Its second attempt built every piece and stopped in the
-  top's Verilator build, whose rerun had not ended when this page was
-  written.
 - ``gls-reset`` on the netlist of the reduced configuration. Icarus needs
   about 18.5 GB to compile it (section 7.3). An earlier attempt was stopped
   after 5.5 minutes at 13.2 GB.

@@ -94,10 +94,9 @@ cell models). `make gls` runs one top-level case on the synthesized netlist
 of the reduced configuration in Verilator (`make gls-top`), with the netlist
 split into pieces that are verilated one at a time, and checks in Icarus
 that the same netlist leaves reset from unknown values with every control
-output known (`make gls-reset`). It has passed on unit netlists. On the
-netlist of the reduced configuration gls-top has not yet run to its end,
-and gls-reset needs more memory than the project's machine has free
-(known issue K4). The file
+output known (`make gls-reset`). On the netlist of the reduced
+configuration gls-top passes, and gls-reset needs more memory than the
+project's machine has free (known issue K4). The file
 lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
@@ -130,7 +129,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps, oc_issue +423 ps, oc_launch_barrier +153 ps (below the 300 ps margin, known issue K3) | `make -C syn synth TOP=...` |
-| Gate-level netlist test | rand_pnr_1 matches the model with the oc_fetch netlist (12,213 cells) inside the RTL; the reduced configuration (1,799,342 cells) not yet simulated to the end (known issue K4) | `make gls-top GLS_UNIT=oc_fetch GLS_NETLIST=<oc_fetch netlist>` |
+| Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces), 4.99 GB in the largest process; reset from unknown values checked on the oc_variant netlist only (known issue K4) | `make gls-top GLS_NETLIST=<reduced configuration>`, `make gls-reset GLS_UNIT=oc_variant` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
 WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
@@ -162,5 +161,5 @@ The second attempt of rf_bank was stopped in global routing with overflow
 left (its first attempt stopped in the macro placer, which fails on a block
 without standard cells). The second attempt of launch_alloc (its 2,282 ports
 did not fit its die at the default pin spacing) and the other 28 units were
-not started. `make synth` has not completed on the whole block, and no
-netlist of oc_sm has been simulated (known issue K4).
+not started. `make synth` has not completed on the whole block, so no
+netlist of the full-size oc_sm exists to simulate (known issue K4).
