@@ -43,9 +43,9 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                reduced configuration after the cut were not measured.
 K4    make pnr has finished for eleven of its  The layout configuration synthesizes to 1,799,342 cells, 45 times the
       33 units only, make synth does not       size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      finish on the whole block, and the       Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      netlist of the reduced configuration has lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, l1_excl,
-      not been simulated.                      launch_intake, launch_alloc, launch_done, fetch and icache: routed, no
+      finish on the whole block, and gls-reset Synthesis and Timing, section 6). make -C syn pnr-unit passes for
+      has not run on the netlist of the        lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, l1_excl,
+      reduced configuration.                   launch_intake, launch_alloc, launch_done, fetch and icache: routed, no
                                                router violation, no negative setup or hold slack at WC and BC (worst
                                                hold +0.8 ps at BC, icache). rf_bank stopped in the macro placer in
                                                its first attempt and was stopped in global routing with overflow left
@@ -67,19 +67,19 @@ K4    make pnr has finished for eleven of its  The layout configuration synthesi
                                                whole block (about 4.9 million cells, Ocotea-SM Synthesis and Timing,
                                                section 4.3). The reduced configuration synthesizes in 2 h 58 min
                                                (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and 282,805
-                                               um2. Its slow-corner timing report had not finished. make gls has
-                                               passed on unit netlists only: gls-top with the oc_fetch netlist inside
-                                               the RTL (rand_pnr_1 matches the model) and gls-reset of oc_variant.
-                                               Yosys and Verilator need 12 to 18 KB per cell, so gls-top splits the
-                                               reduced configuration's netlist into 63 pieces of at most 200,000
-                                               cells, and each is flattened and verilated alone into a library under
-                                               a 6 GB cap (Ocotea-SM Synthesis and Timing, section 7.2). Its first
-                                               attempt, with pieces of up to 400,000 cells, stopped when Yosys passed
-                                               6 GB on the oc_alu piece. The second had built 56 of its 63 pieces
-                                               when this list was written. gls-reset was not run on this netlist,
-                                               because Icarus needs about 10 KB per cell to compile (about 18.5 GB),
-                                               and its compile cannot be split. An earlier attempt was stopped in its
-                                               compile after 5.5 min at 13.2 GB.
+                                               um2. Its slow-corner timing report had not finished. make gls-top
+                                               passes on the reduced configuration's netlist (rand_pnr_1 matches the
+                                               model). Yosys and Verilator need 12 to 18 KB per cell, so it splits
+                                               the netlist into 63 pieces of at most 200,000 cells, and each is
+                                               flattened and verilated alone into a library under a 6 GB cap
+                                               (Ocotea-SM Synthesis and Timing, section 7.2). Its first attempt, with
+                                               pieces of up to 400,000 cells, stopped when Yosys passed 6 GB on the
+                                               oc_alu piece. The second passed with 4.99 GB in its largest process.
+                                               gls-reset has passed on the oc_variant netlist only. It was not run on
+                                               the reduced configuration's netlist, because Icarus needs about 10 KB
+                                               per cell to compile (about 18.5 GB), and its compile cannot be split.
+                                               An earlier attempt was stopped in its compile after 5.5 min at 13.2
+                                               GB.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.4% to
       64 KB array in one split.                99.2% on the 128 KB array and 98.0%, 98.8% and 97.7% for splits 1 to 3
                                                on the 64 KB array with seed 2, against the architecture's figure of
