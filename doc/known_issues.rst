@@ -37,40 +37,40 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                the response ready no longer reaches the bank arbitration, which cuts
                                                the loop. The two units synthesized together had no figure yet
                                                (Ocotea-SM Synthesis and Timing, section 4.5).
-K4    make pnr has finished for eleven of its  The layout configuration synthesizes to 1,799,342 cells, 45 times the
+K4    make pnr has finished for twelve of its  The layout configuration synthesizes to 1,799,342 cells, 45 times the
       33 units only, make synth does not       size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       finish on the whole block, and the       Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      netlist of the reduced configuration has lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, l1_excl,
-      not been simulated.                      launch_intake, launch_alloc, launch_done, fetch and icache: routed, no
-                                               router violation, no negative setup or hold slack at WC and BC (worst
-                                               hold +0.8 ps at BC, icache). rf_bank stopped in the macro placer in
-                                               its first attempt and was stopped in global routing with overflow left
-                                               in its second, so it has no routed figure. The other 21 units of the
-                                               list were still in the flow or not started. Six units exceed 40,000
-                                               cells and have neither a size parameter nor parts, so they have no
-                                               layout run: oc_dispatch (48,086 cells), oc_lsu_ldtable (41,306),
-                                               oc_lsu_l1req (63,272), oc_lsu_coalesce (77,368), oc_lsu_return
-                                               (109,835) and oc_lsu_atom (188,935). The logic of the parent modules
-                                               (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and others) is in no
-                                               unit. The input delays start at the clock pin of a register of the
-                                               unit, and the skew between that register and the others is not
-                                               modelled. The minimum output delay of 0 ps from the ideal edge does
-                                               not check the 50 ps after the clock that the receiving unit's minimum
-                                               input delay assumes. make synth on oc_sm (compute) does not finish on
-                                               the project's machine. The latest attempt was stopped before ABC
-                                               mapping after 2 h 3 min, at 10.12 GB peak resident and 12.76 GB
-                                               virtual memory, so the units' own synthesis figures stand for the
-                                               whole block (about 4.9 million cells, Ocotea-SM Synthesis and Timing,
-                                               section 4.3). The reduced configuration synthesizes in 2 h 58 min
-                                               (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and 282,805
-                                               um2. Its slow-corner timing report had not finished. make gls has
-                                               passed on unit netlists only: gls-top with the oc_fetch netlist inside
-                                               the RTL (rand_pnr_1 matches the model) and gls-reset of oc_variant. On
-                                               the reduced configuration's netlist gls-top was not run, because its
-                                               Verilator build needs about 26 GB and 830 MB of C++ at the rate
-                                               measured per cell, and gls-reset on it was stopped in its Icarus
-                                               compile after 5.5 min at 13.2 GB, with less than 1 GB of the machine
-                                               left (about 23 GB expected).
+      netlist of the reduced configuration has lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, launch_apb,
+      not been simulated.                      l1_excl, launch_intake, launch_alloc, launch_done, fetch and icache:
+                                               routed, no router violation, no negative setup or hold slack at WC and
+                                               BC (worst hold +0.8 ps at BC, icache). rf_bank stopped in the macro
+                                               placer in its first attempt and was stopped in global routing with
+                                               overflow left in its second, so it has no routed figure. The other 20
+                                               units of the list were still in the flow or not started. Six units
+                                               exceed 40,000 cells and have neither a size parameter nor parts, so
+                                               they have no layout run: oc_dispatch (48,086 cells), oc_lsu_ldtable
+                                               (41,306), oc_lsu_l1req (63,272), oc_lsu_coalesce (77,368),
+                                               oc_lsu_return (109,835) and oc_lsu_atom (188,935). The logic of the
+                                               parent modules (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and
+                                               others) is in no unit. The input delays start at the clock pin of a
+                                               register of the unit, and the skew between that register and the
+                                               others is not modelled. The minimum output delay of 0 ps from the
+                                               ideal edge does not check the 50 ps after the clock that the receiving
+                                               unit's minimum input delay assumes. make synth on oc_sm (compute) does
+                                               not finish on the project's machine. The latest attempt was stopped
+                                               before ABC mapping after 2 h 3 min, at 10.12 GB peak resident and
+                                               12.76 GB virtual memory, so the units' own synthesis figures stand for
+                                               the whole block (about 4.9 million cells, Ocotea-SM Synthesis and
+                                               Timing, section 4.3). The reduced configuration synthesizes in 2 h 58
+                                               min (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and
+                                               282,805 um2. Its slow-corner timing report had not finished. make gls
+                                               has passed on unit netlists only: gls-top with the oc_fetch netlist
+                                               inside the RTL (rand_pnr_1 matches the model) and gls-reset of
+                                               oc_variant. On the reduced configuration's netlist gls-top was not
+                                               run, because its Verilator build needs about 26 GB and 830 MB of C++
+                                               at the rate measured per cell, and gls-reset on it was stopped in its
+                                               Icarus compile after 5.5 min at 13.2 GB, with less than 1 GB of the
+                                               machine left (about 23 GB expected).
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.4% to
       64 KB array in one split.                99.2% on the 128 KB array and 98.0%, 98.8% and 97.7% for splits 1 to 3
                                                on the 64 KB array with seed 2, against the architecture's figure of

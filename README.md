@@ -152,6 +152,7 @@ steps).
 | launch_smem | `make -C syn pnr-unit UNIT=launch_smem` | ARRAY_KB=64 | 1,045 | 127 | +1405.1 | +18.8 | +1701.3 | +2.6 | 0 | 0 | 52 | 1.2 | pass | 93dc6bb |
 | lsu_drop | `make -C syn pnr-unit UNIT=lsu_drop` | SOURCES=5 | 1,295 | 104 | +858.9 | +87.7 | +1177.6 | +42.5 | 0 | 0 | 6 | 1.1 | pass | 459591b |
 | dp4a_lane | `make -C syn pnr-unit UNIT=dp4a_lane` | inference build | 3,027 | 374 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 0 | 14 | 1.7 | pass | edfd29e |
+| launch_apb | `make -C syn pnr-unit UNIT=launch_apb` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,143 | 433 | +643.1 | +14.2 | +1058.7 | +1.6 | 0 | 0 | 24 | 3.0 | pass | edfd29e |
 | l1_excl | `make -C syn pnr-unit UNIT=l1_excl` | none | 3,845 | 664 | +1193.9 | +32.6 | +1580.8 | +4.0 | 0 | 0 | 156 | 2.5 | pass | 93dc6bb |
 | launch_intake | `make -C syn pnr-unit UNIT=launch_intake` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | 635 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 0 | 123 | 1.9 | pass | 93dc6bb |
 | launch_alloc | `make -C syn pnr-unit UNIT=launch_alloc` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | 807 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 0 | 119 | 5.0 | pass | 543594f |
@@ -159,8 +160,8 @@ steps).
 | fetch | `make -C syn pnr-unit UNIT=fetch` | WARP_SLOTS=8 | 12,213 | 1,701 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 0 | 99 | 4.6 | pass | 7faa66b |
 | icache | `make -C syn pnr-unit UNIT=icache` | NUM_PORTS=1 | 14,034 | 13,498 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 0 | 124 | 8.4 | pass | 7faa66b |
 
-When the last row was added, launch_apb and launch_warps were in the flow
-and the other 20 units of the list had not been started (section 6.2 of the
+When the last row was added, launch_warps and bank_arb were in the flow and
+the other 19 units of the list had not been started (section 6.2 of the
 synthesis and timing document names them). rf_bank stopped in the macro
 placer and then in global routing in its two earlier attempts. `make synth`
 has not completed on the whole block, and no netlist of oc_sm has been
