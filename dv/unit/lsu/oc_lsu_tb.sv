@@ -647,19 +647,22 @@ module oc_lsu_tb
            ));
       return;
     end
-    // A killed CTA's atomic starts no exclusive access, and one that is
-    // still in the queue can sit ahead of the live sequence.
-    if (lc_all_kill_l[req.cta])
-      fail($sformatf("exclusive access kind %0d of killed CTA %0d", req.kind, req.cta));
+    // A killed atomic starts no exclusive access, and one that is still in
+    // the queue can sit ahead of the live sequence. An atomic of a killed
+    // CTA that is older than the recorded fault is not marked killed and
+    // keeps its place.
     g = null;
     foreach (gatom_q[i]) begin
-      if (g == null && !lc_all_kill_l[gatom_q[i].req.cta]) g = gatom_q[i];
+      if (g == null && !(gatom_q[i].killed && lc_all_kill_l[gatom_q[i].req.cta])) g = gatom_q[i];
     end
     if (g == null) begin
       fail($sformatf(
            "exclusive access kind %0d line %h of no live global atomic", req.kind, req.line));
       return;
     end
+    if (req.cta != g.req.cta)
+      fail($sformatf(
+           "exclusive access kind %0d of CTA %0d, expected CTA %0d", req.kind, req.cta, g.req.cta));
     if ($test$plusargs("atom_debug"))
       $display(
           "@%0d excl kind %0d line %h lanes %h id %0d lines left %0d",
@@ -755,9 +758,20 @@ module oc_lsu_tb
     return int'((g.eff[lane] >> 2) % 32);
   endfunction
 
-  // Check one accepted L1 request against the head instruction.
+  // A killed CTA's instruction whose fault could still replace the record
+  function automatic bit kept(instr_c r);
+    oc_seq_t distance = lc_all_rec_seq_l[r.req.cta] - r.req.seq;
+    if (!lc_all_kill_l[r.req.cta]) return 1'b0;
+    if ({oc_sc_t'(r.sc), r.req.wslot} != lc_all_rec_warp_l[r.req.cta]) return 1'b0;
+    return lc_all_rec_by_any_l[r.req.cta] ||
+           (lc_all_rec_by_seq_l[r.req.cta] && (distance != 0) && !distance[OC_SEQ_W-1]);
+  endfunction
+
+  // Check one accepted L1 request against the head instruction. A kept
+  // load's line may pass the stream, because its data is discarded.
   function automatic void l1_accept(oc_l1_req_t req);
     instr_c r;
+    int at;
     if (req.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE}) begin
       gatom_accept(req);
       return;
@@ -766,7 +780,15 @@ module oc_lsu_tb
       fail("L1 request with no instruction outstanding");
       return;
     end
-    r = l1_order[0];
+    at = 0;
+    if (req.kind == OC_L1_LOAD && req.cta != l1_order[0].req.cta) begin
+      foreach (l1_order[i]) begin
+        if (at == 0 && l1_order[i].req.cta == req.cta && l1_order[i].path == 1 && kept(l1_order[i]) &&
+            l1_order[i].lines.exists(longint'(req.line)))
+          at = i;
+      end
+    end
+    r = l1_order[at];
     if (req.cta != r.req.cta)
       fail($sformatf("L1 request cta %0d, expected %0d", req.cta, r.req.cta));
     if (!r.entered_ok) begin
@@ -780,7 +802,7 @@ module oc_lsu_tb
       if (req.kind != (r.store ? OC_L1_STORE : OC_L1_LOAD))
         fail($sformatf("id %0d: wrong kind %0d", r.id, req.kind));
       foreach (gatom_q[i]) begin
-        if (gatom_q[i].order < r.order && gatom_q[i].lines.exists(line))
+        if (!kept(r) && gatom_q[i].order < r.order && gatom_q[i].lines.exists(line))
           fail($sformatf("id %0d: line %h passed global atomic id %0d", r.id, line, gatom_q[i].id));
       end
       if (!r.lines.exists(line)) begin
@@ -820,7 +842,7 @@ module oc_lsu_tb
         l.due = cycle + $urandom_range(min_delay, max_delay);
         glob_pending.push_back(l);
       end
-      if (r.lines.num() == 0) void'(l1_order.pop_front());
+      if (r.lines.num() == 0) l1_order.delete(at);
     end else begin
       bit [31:0] lanes = req.lanes;
       n_passes_seen++;
@@ -949,7 +971,8 @@ module oc_lsu_tb
       r.last_seen = 1'b1;
       last_return_cycle[id] = cycle;
       last_returns[sc][r.req.wslot]++;
-      if (r.killed) begin
+      // A killed CTA's shared instruction that ends without a pass never makes one.
+      if (r.killed || (lc_all_kill_l[r.req.cta] && r.path == 2 && r.passes == 0)) begin
         foreach (l1_order[i]) if (l1_order[i] == r) l1_order.delete(i);
         foreach (gatom_q[i]) if (gatom_q[i] == r) gatom_q.delete(i);
       end else if (r.path != 0 && !r.stopped && !lc_all_kill_l[r.req.cta] &&
@@ -1013,6 +1036,14 @@ module oc_lsu_tb
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      // ---- a kept instruction may enter ahead of its lines ----
+      foreach (l1_order[i]) begin
+        if (!l1_order[i].entered_ok && kept(l1_order[i])) begin
+          l1_order[i].entered_ok = 1'b1;
+          may_enter[l1_order[i].sc][l1_order[i].req.wslot]++;
+        end
+      end
+
       // ---- request handshakes, in acceptance order ----
       for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
         if (sc_lsu_req_valid_c[sc] && lsu_sc_req_ready_m0[sc]) begin
@@ -1374,12 +1405,14 @@ module oc_lsu_tb
 
   // A killed CTA's instructions wait behind a live 32-pass shared load while
   // the L1 holds its port. After the kill they must retire without access
-  // while the port is still held, except the two that can replace the record,
-  // which go on in stream order: one faults its check, one makes its access.
+  // while the port is still held, except the two that can replace the record.
+  // These are checked off the stream: one faults at once, and the other sends
+  // its entered event and then its line ahead of the live load's passes.
   task automatic directed_kill_drop();
     oc_lsu_req_t req;
     int live_id;
     int checked_id;
+    int older_id;
     int waited;
     int dropped_left;
     oc_mem_op_e ops[5] = '{OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_LOAD, OC_MEM_STORE, OC_MEM_ATOM};
@@ -1444,7 +1477,8 @@ module oc_lsu_tb
     // killed CTA 2, warp 6: older and in its window, so it still makes its access
     req.seq = 8'd4;
     for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2048 + 4 * lane);
-    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+    older_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(older_id);
     directed_q.push_back(req);
 
     // killed CTA 2, warp 6: misaligned but younger, so it is dropped
@@ -1470,9 +1504,9 @@ module oc_lsu_tb
     do begin
       @(posedge clk);
       waited++;
-      // the two older loads of warp 6 still owe their own events
+      // the older load of warp 6 in its window still owes its load-done event
       dropped_left = exp_entered[0][5] + exp_load_done[0][5] + exp_store_done[0][5] +
-                     exp_entered[0][6] + exp_load_done[0][6] - 4;
+                     exp_entered[0][6] + exp_load_done[0][6] - 1;
     end while ((directed_q.size() != 0 || dropped_left != 0) && waited < 60);
     if (dropped_left != 0 || directed_q.size() != 0)
       fail($sformatf("kill drop: %0d events missing after %0d cycles", dropped_left, waited));
@@ -1486,12 +1520,113 @@ module oc_lsu_tb
       bit fault_due = 1'b0;
       foreach (exp_faults[i])
       if (exp_faults[i].cta == 2 && exp_faults[i].seq == 8'd3) fault_due = 1;
-      if (!recs.exists(checked_id) || !fault_due)
-        fail("kill drop: the checked load did not wait in the stream for its fault");
+      if (!recs.exists(checked_id) || fault_due)
+        fail("kill drop: the checked load's fault waited behind the live load");
     end
 
+    // the older load's line passes the live load's remaining passes
     p_l1_ready = 100;
+    waited = 0;
+    while (recs[older_id].lines.num() != 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (recs[older_id].lines.num() != 0 || recs[live_id].served == recs[live_id].req.mask)
+      fail("kill drop: the older load's line did not pass the live load");
+    else
+      $display("directed kill drop: kept line taken after %0d of 32 live passes",
+               recs[live_id].passes);
     wait_drain("kill drop");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Kept instructions of the recorded warp wait behind a live 32-pass shared
+  // load while the L1 holds its port. After the kill the kept shared load
+  // retires without a pass and the kept global load sends its entered event,
+  // both while the port is still held. Once the L1 takes requests again, the
+  // global load's four lines pass the live load's remaining passes.
+  task automatic directed_kill_kept();
+    oc_lsu_req_t req;
+    int live_id;
+    int shared_id;
+    int global_id;
+    int waited;
+
+    p_l1_ready = 0;
+
+    // live CTA 0: one bank, 32 rows
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_SHARED;
+    req.cta   = 0;
+    req.wslot = 1;
+    req.mask  = '1;
+    req.seq   = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(128 * lane);
+    live_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_id);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+
+    // killed CTA 2, warp 6, older than the recorded fault: a shared load
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_SHARED;
+    req.cta   = 2;
+    req.wslot = 6;
+    req.mask  = '1;
+    req.seq   = 8'd5;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(512 + 4 * lane);
+    shared_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(shared_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // then a global load over four lines
+    req.space = OC_SPACE_G0;
+    req.seq   = 8'd6;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(4096 + 128 * (lane % 4) + 4 * (lane / 4));
+    end
+    global_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(global_id);
+    directed_q.push_back(req);
+
+    // kill once both wait behind the live load
+    while (directed_q.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= 8'd20;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    // the shared load retires and the global load enters, the port still held
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((!recs[shared_id].last_seen || exp_entered[0][6] != 0) && waited < 40);
+    if (!recs[shared_id].last_seen || exp_entered[0][6] != 0 || recs[shared_id].passes != 0)
+      fail("kill kept: the kept instructions waited behind the live load");
+    else $display("directed kill kept: kept instructions entered %0d cycles after the kill", waited);
+
+    // the global load's lines pass the live load's remaining passes
+    p_l1_ready = 100;
+    waited = 0;
+    while (recs[global_id].lines.num() != 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (recs[global_id].lines.num() != 0 || recs[live_id].served == recs[live_id].req.mask)
+      fail("kill kept: the kept global load's lines did not pass the live load");
+    else
+      $display("directed kill kept: four kept lines taken after %0d of 32 live passes",
+               recs[live_id].passes);
+
+    p_l1_ready = 100;
+    wait_drain("kill kept");
     lc_all_kill_l          <= '0;
     lc_all_rec_by_seq_l[2] <= 1'b0;
     @(posedge clk);
@@ -1935,6 +2070,155 @@ module oc_lsu_tb
     if (!other_early)
       fail($sformatf("%s: a load to another line waited for the first atomic", name));
     else $display("directed %s: a load passed the waiting atomic", name);
+  endtask
+
+  // The recorded warp's atomic, older than the recorded fault, is killed
+  // after its first exclusive read. It must still retry up to ATOM_RETRY and
+  // fault with ATOMIC, because that fault replaces the record.
+  task automatic gatom_kill_older(string name);
+    oc_lsu_req_t req;
+    int id;
+    int reads_before;
+    int writes_before;
+    reads_before        = n_excl_reads;
+    writes_before       = n_excl_writes;
+    p_l1_ready          = 100;
+    lc_lsu_atom_retry_l = 8'd2;
+    force_excl_fail     = 3;
+    req                 = gatom_req(2, 6, OC_ATOM_ADD, 9216, 0, id);
+    directed_q.push_back(req);
+
+    // kill with a record two instructions younger
+    while (n_excl_reads == reads_before) @(posedge clk);
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= req.seq + 8'd2;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    repeat (2) @(posedge clk);
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    lc_lsu_atom_retry_l = 8'd16;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 3 || n_excl_writes - writes_before != 3)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 3 and 3",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else if (exp_faults.size() != 0) fail($sformatf("%s: ATOMIC fault not reported", name));
+    else $display("directed %s: sequence ran to its ATOMIC fault after the kill", name);
+    gatom_forget(recs[id]);
+  endtask
+
+  // A live CTA's atomic retries while two atomics of the recorded warp wait
+  // in the queue, one older and one younger than the recorded fault. At the
+  // kill the younger one must return at once without access, and the older
+  // one must keep its place and run its sequence after the live one.
+  task automatic gatom_kill_queue_older(string name);
+    oc_lsu_req_t older;
+    oc_lsu_req_t younger;
+    int live_id;
+    int older_id;
+    int younger_id;
+    int reads_before;
+    int writes_before;
+    reads_before    = n_excl_reads;
+    writes_before   = n_excl_writes;
+    p_l1_ready      = 100;
+    force_excl_fail = 6;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    older = gatom_req(2, 6, OC_ATOM_MAX, 10240, 1, older_id);
+    directed_q.push_back(older);
+
+    // the recorded fault takes the sequence number between the two
+    seq_q[0][6]++;
+    younger = gatom_req(2, 6, OC_ATOM_XOR, 11264, 1, younger_id);
+    directed_q.push_back(younger);
+    while (!recs.exists(younger_id)) @(posedge clk);
+    recs[younger_id].killed = 1'b1;
+    repeat (20) @(posedge clk);
+    if (recs[live_id].last_seen) fail($sformatf("%s: the live sequence ended too early", name));
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= older.seq + 8'd1;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    while (!recs[younger_id].last_seen && !recs[live_id].last_seen) @(posedge clk);
+    if (!recs[younger_id].last_seen || recs[live_id].last_seen)
+      fail($sformatf("%s: the younger atomic waited for the live sequence", name));
+    if (recs[older_id].last_seen)
+      fail($sformatf("%s: the older atomic returned before its sequence", name));
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 8 || n_excl_writes - writes_before != 8)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 8 and 8",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else if (recs[younger_id].returned != 0)
+      fail($sformatf(
+           "%s: lanes %h of the younger atomic returned data", name, recs[younger_id].returned));
+    else $display("directed %s: the older atomic ran its sequence after the kill", name);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
+    gatom_forget(recs[younger_id]);
+  endtask
+
+  // The recorded warp's atomic, older than the recorded fault, waits in the
+  // coalescer behind a full queue when its CTA is killed. It must stay and
+  // run its sequence after the live ones.
+  task automatic gatom_kill_coalesce_older(string name);
+    oc_lsu_req_t older;
+    int live_id;
+    int other_id;
+    int older_id;
+    int reads_before;
+    int writes_before;
+    int waited;
+    reads_before    = n_excl_reads;
+    writes_before   = n_excl_writes;
+    p_l1_ready      = 100;
+    force_excl_fail = 6;
+    directed_q.push_back(gatom_req(0, 7, OC_ATOM_ADD, 6144, 0, live_id));
+    for (int i = 0; i < 2; i++)
+      directed_q.push_back(gatom_req(2 * i + 1, 9 + i, OC_ATOM_MAX, 8192 + 256 * i, 1, other_id));
+    older = gatom_req(2, 6, OC_ATOM_MIN, 13312, 1, older_id);
+    directed_q.push_back(older);
+
+    // kill once the older atomic waits in the coalescer
+    waited = 0;
+    while (!(u_dut.u_coalesce.valid_m3_q && (u_dut.u_coalesce.instr_m3_q.id.cta == 2)) &&
+           waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: the older atomic never reached the coalescer", name));
+    repeat (4) @(posedge clk);
+    if (recs[live_id].last_seen) fail($sformatf("%s: the live sequence ended too early", name));
+    lc_all_rec_warp_l[2]   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_seq_l[2]    <= older.seq + 8'd1;
+    lc_all_rec_by_seq_l[2] <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+
+    wait_drain(name);
+    lc_all_kill_l          <= '0;
+    lc_all_rec_by_seq_l[2] <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (n_excl_reads - reads_before != 10 || n_excl_writes - writes_before != 10)
+      fail($sformatf(
+           "%s: %0d exclusive reads and %0d writes, expected 10 and 10",
+           name,
+           n_excl_reads - reads_before,
+           n_excl_writes - writes_before
+           ));
+    else $display("directed %s: the older atomic left the coalescer for its sequence", name);
+    if (exp_faults.size() != 0) fail($sformatf("%s: expected fault not reported", name));
   endtask
 
   // Store-done events of one warp pile up while another warp's entered
@@ -2391,13 +2675,13 @@ module oc_lsu_tb
   function automatic void clear_state();
     recs.delete();
     l1_order.delete();
-    exp_faults.delete();
     glob_pending.delete();
     smem_pending.delete();
     wr_pending.delete();
     gatom_q.delete();
     atom_pending.delete();
     directed_q.delete();
+    exp_faults.delete();
     rsp_hold = null;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
       for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
@@ -2421,6 +2705,11 @@ module oc_lsu_tb
     longint unsigned saved_size[NUM_CTAS][NUM_WIN];
     int unsigned saved_smem[NUM_CTAS];
     oc_lsu_req_t req;
+
+    // Faults still due when reset falls are lost with it, so every earlier
+    // fault must have been reported by now.
+    if (exp_faults.size() != 0)
+      fail($sformatf("%0d expected faults not reported before the reset phase", exp_faults.size()));
     mode       = "random";
     p_issue    = 80;
     p_l1_ready = 60;
@@ -2581,6 +2870,7 @@ module oc_lsu_tb
     directed_atomic("atomic cas one word", OC_ATOM_CAS, 0, 0, 64);
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
     directed_kill_drop();
+    directed_kill_kept();
     directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
     directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
     directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
@@ -2628,6 +2918,9 @@ module oc_lsu_tb
     gatom_kill_waiting("global atomic killed behind a waiting atomic", 1);
     gatom_kill_waiting("global atomic killed with the waiting atomics full", 2);
     gatom_queue_pass("global atomic waits beside the stream");
+    gatom_kill_older("global atomic older than the recorded fault");
+    gatom_kill_queue_older("global atomics of the recorded warp in the queue");
+    gatom_kill_coalesce_older("global atomic of the recorded warp in the coalescer");
 
     // ---- completion events behind a stream of entered events ----
     event_contention_phase();

@@ -52,12 +52,16 @@ finish.
 - 128 KB array split per launch into 32, 64 or 96 KB of shared memory and a
   4-way write-through L1 with 64 MSHRs and a 256-bit AXI4 master.
 - Shared and global atomics, the global ones as AXI exclusive read and write
-  sequences with a retry limit.
+  sequences with a retry limit. A third waiting global atomic holds later
+  instructions (known issue K19).
 - Load returns per sub-core, through a return buffer with return credits, so
   a sub-core that holds its returns stalls only its own loads.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
-  APB4.
+  APB4. An older instruction of the faulting warp that is a shared access or
+  a global load is checked on a path of its own, beside live work. Some
+  kills still drain in more than the 64 cycles that the specification allows
+  (known issue K30).
 
 The instruction set, ports, registers and microarchitecture are specified in
 `doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
@@ -86,11 +90,15 @@ configurations with faults of every cause, timed kills and stressed AXI
 timing), `make rand SEEDS="..."`
 (random kernels beyond the committed seeds), `make model` (Murphi models of
 the L1 protocol, needs `rumur`), `make synth` and `make pnr` (ASAP7 through
-the OpenROAD flow), and `make gls` (the synthesized netlist of the reduced
-configuration: one top-level case in Verilator and reset from unknown values
-in Icarus, outside CI, needs `FLOW_HOME` for the cell models). It has
-passed on unit netlists, and on the netlist of the reduced configuration it
-has not run to its end (known issue K4). The file
+the OpenROAD flow), and `make gls` (outside CI, needs `FLOW_HOME` for the
+cell models). `make gls` runs one top-level case on the synthesized netlist
+of the reduced configuration in Verilator (`make gls-top`), with the netlist
+split into pieces that are verilated one at a time, and checks in Icarus
+that the same netlist leaves reset from unknown values with every control
+output known (`make gls-reset`). It has passed on unit netlists. On the
+netlist of the reduced configuration gls-top has not yet run to its end,
+and gls-reset needs more memory than the project's machine has free
+(known issue K4). The file
 lists are `rtl/oc_sm_compute.f` and
 `rtl/oc_sm_inference.f`, with the macro simulation models in
 `rtl/oc_sim_models.f` and the bound checkers in `rtl/oc_sm_chk.f`.
@@ -104,7 +112,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Result | Figure | Measured by |
 |---|---|---|
 | Tests that pass | 119 of 124 unit and top-level tests; the other 5 (test-l1-rate, top-gatom_retry_last and three cases that drain past the bound) fail and are listed as known failures (known issues K5, K30 and K34) | `make test` |
-| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15` |
+| Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles. 288 new seeds (4001 to 4096) on commit 543594f: 285 passed, 3 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 33 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15`, `make long LONG_FIRST=4001 LONG_SEEDS=6` in 16 batches |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass, longest drain 10 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (M27 killed in 72 s with the L1 test ending at its first drain time-out) | `make mutants` |
@@ -123,7 +131,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_alu +421 ps, oc_variant (compute) +338 ps, oc_launch +422 ps, oc_issue +423 ps, oc_launch_barrier +153 ps (below the 300 ps margin, known issue K3) | `make -C syn synth TOP=...` |
-| Gate-level netlist test | rand_pnr_1 matches the model with the oc_fetch netlist (12,213 cells) inside the RTL; the reduced configuration (1,799,342 cells) not simulated (known issue K4) | `make gls-top GLS_UNIT=oc_fetch GLS_NETLIST=<oc_fetch netlist>` |
+| Gate-level netlist test | rand_pnr_1 matches the model with the oc_fetch netlist (12,213 cells) inside the RTL; the reduced configuration (1,799,342 cells) not yet simulated to the end (known issue K4) | `make gls-top GLS_UNIT=oc_fetch GLS_NETLIST=<oc_fetch netlist>` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
 WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
