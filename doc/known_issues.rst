@@ -41,21 +41,21 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                into the return queue, which no longer passes the L1 (Ocotea-SM
                                                Synthesis and Timing, section 4.5). Their buffered figure and the
                                                reduced configuration after the cut were not measured.
-K4    make pnr has finished for twelve of its  The layout configuration synthesizes to 1,799,342 cells, 45 times the
-      33 units only, make synth does not       size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      finish on the whole block, and the       Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      netlist of the reduced configuration has lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, launch_apb,
-      not been simulated.                      l1_excl, launch_intake, launch_alloc, launch_done, fetch and icache:
-                                               routed, no router violation, no negative setup or hold slack at WC and
-                                               BC (worst hold +0.8 ps at BC, icache). rf_bank stopped in the macro
-                                               placer in its first attempt and was stopped in global routing with
-                                               overflow left in its second, so it has no routed figure. The other 20
-                                               units of the list were still in the flow or not started. Six units
-                                               exceed 40,000 cells and have neither a size parameter nor parts, so
-                                               they have no layout run: oc_dispatch (48,086 cells), oc_lsu_ldtable
-                                               (41,306), oc_lsu_l1req (63,272), oc_lsu_coalesce (77,368),
-                                               oc_lsu_return (109,835) and oc_lsu_atom (188,935). The logic of the
-                                               parent modules (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and
+K4    make pnr has finished for 13 of its 33   The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      units only, make synth does not finish   size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      on the whole block, and the netlist of   Synthesis and Timing, section 6). make -C syn pnr-unit passes for
+      the reduced configuration has not been   lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, launch_apb,
+      simulated.                               l1_excl, launch_intake, launch_warps, launch_alloc, launch_done, fetch
+                                               and icache: routed, no router violation, no negative setup or hold
+                                               slack at WC and BC (worst hold +0.8 ps at BC, icache). rf_bank stopped
+                                               in the macro placer in its first attempt and was stopped in global
+                                               routing with overflow left in its second, so it has no routed figure.
+                                               The other 19 units of the list were still in the flow or not started.
+                                               Six units exceed 40,000 cells and have neither a size parameter nor
+                                               parts, so they have no layout run: oc_dispatch (48,086 cells),
+                                               oc_lsu_ldtable (41,306), oc_lsu_l1req (63,272), oc_lsu_coalesce
+                                               (77,368), oc_lsu_return (109,835) and oc_lsu_atom (188,935). The logic
+                                               of the parent modules (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and
                                                others) is in no unit. The input delays start at the clock pin of a
                                                register of the unit, and the skew between that register and the
                                                others is not modelled. The minimum output delay of 0 ps from the

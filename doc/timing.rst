@@ -789,19 +789,20 @@ dp4a_lane     pnr-unit inference build                                          
 launch_apb    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,143  433      +643.1   +14.2   +1058.7  +1.6    0   0        24      3.0     pass   edfd29e
 l1_excl       pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
 launch_intake pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
+launch_warps  pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass   edfd29e
 launch_alloc  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
 launch_done   pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
 fetch         pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
 icache        pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
 ============= ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
 
-At the time of the last row, launch_warps and bank_arb were in the flow,
-and the other 19 units of section 6.1 had not been started: l1_tags,
-l1_bank, l1_serve, launch_contain, l1_rsp, l1_wr, alu_lane, collector_unit,
-l1_mshr, lsu_wrtrack, launch_barrier, lsu_agu, issue, fp64_lane, lsu_arb,
-writeback, lsu_cfg, sfu_lane and rf_bank. Their routed timing, router
-violations and unrouted nets do not exist. The six units of section 6.1
-that exceed 40,000 cells have no layout run.
+At the time of the last row, bank_arb and l1_tags were in the flow, and the
+other 18 units of section 6.1 had not been started: l1_bank, l1_serve,
+launch_contain, l1_rsp, l1_wr, alu_lane, collector_unit, l1_mshr,
+lsu_wrtrack, launch_barrier, lsu_agu, issue, fp64_lane, lsu_arb, writeback,
+lsu_cfg, sfu_lane and rf_bank. Their routed timing, router violations and
+unrouted nets do not exist. The six units of section 6.1 that exceed 40,000
+cells have no layout run.
 
 6.3 Failed attempts
 -------------------
@@ -1071,7 +1072,7 @@ The following were not run.
   it. An earlier attempt from commit 2741e01 was stopped in step 7 (the
   optimization after the generic technology mapping) after 148 minutes at
   9.96 GB.
-- ``make pnr`` to the end of the flow for 21 of the 33 units of section
+- ``make pnr`` to the end of the flow for 20 of the 33 units of section
   6.1 (section 6.2), and for the six units past 40,000 cells that have no
   layout run (section 6.1). Their routed timing, router violations and
   unrouted nets do not exist.

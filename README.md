@@ -163,13 +163,14 @@ steps).
 | launch_apb | `make -C syn pnr-unit UNIT=launch_apb` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,143 | 433 | +643.1 | +14.2 | +1058.7 | +1.6 | 0 | 0 | 24 | 3.0 | pass | edfd29e |
 | l1_excl | `make -C syn pnr-unit UNIT=l1_excl` | none | 3,845 | 664 | +1193.9 | +32.6 | +1580.8 | +4.0 | 0 | 0 | 156 | 2.5 | pass | 93dc6bb |
 | launch_intake | `make -C syn pnr-unit UNIT=launch_intake` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | 635 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 0 | 123 | 1.9 | pass | 93dc6bb |
+| launch_warps | `make -C syn pnr-unit UNIT=launch_warps` | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | 709 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 0 | 39 | 2.2 | pass | edfd29e |
 | launch_alloc | `make -C syn pnr-unit UNIT=launch_alloc` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | 807 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 0 | 119 | 5.0 | pass | 543594f |
 | launch_done | `make -C syn pnr-unit UNIT=launch_done` | RECORD_DEPTH=16 | 11,708 | 1,590 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 0 | 147 | 4.1 | pass | 543594f |
 | fetch | `make -C syn pnr-unit UNIT=fetch` | WARP_SLOTS=8 | 12,213 | 1,701 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 0 | 99 | 4.6 | pass | 7faa66b |
 | icache | `make -C syn pnr-unit UNIT=icache` | NUM_PORTS=1 | 14,034 | 13,498 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 0 | 124 | 8.4 | pass | 7faa66b |
 
-When the last row was added, launch_warps and bank_arb were in the flow and
-the other 19 units of the list had not been started (section 6.2 of the
+When the last row was added, bank_arb and l1_tags were in the flow and the
+other 18 units of the list had not been started (section 6.2 of the
 synthesis and timing document names them). rf_bank stopped in the macro
 placer and then in global routing in its two earlier attempts. `make synth`
 has not completed on the whole block, and no netlist of oc_sm has been
