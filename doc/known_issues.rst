@@ -41,37 +41,37 @@ K3    Units miss 400 MHz after synthesis       Worst slack at 2.5 ns, slow corne
                                                into the return queue, which no longer passes the L1 (Ocotea-SM
                                                Synthesis and Timing, section 4.5). Their buffered figure and the
                                                reduced configuration after the cut were not measured.
-K4    make pnr has finished for eleven of its  The layout configuration synthesizes to 1,799,342 cells, 45 times the
-      33 units only, make synth does not       size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      finish on the whole block, and gls-reset Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      has not run on the netlist of the        lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, l1_excl,
-      reduced configuration.                   launch_intake, launch_alloc, launch_done, fetch and icache: routed, no
-                                               router violation, no negative setup or hold slack at WC and BC (worst
-                                               hold +0.8 ps at BC, icache). rf_bank stopped in the macro placer in
-                                               its first attempt and was stopped in global routing with overflow left
-                                               in its second, so it has no routed figure. The other 21 units of the
-                                               list were still in the flow or not started. Six units exceed 40,000
-                                               cells and have neither a size parameter nor parts, so they have no
-                                               layout run: oc_dispatch (48,086 cells), oc_lsu_ldtable (41,306),
-                                               oc_lsu_l1req (63,272), oc_lsu_coalesce (77,368), oc_lsu_return
-                                               (109,835) and oc_lsu_atom (188,935). The logic of the parent modules
-                                               (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and others) is in no
-                                               unit. The input delays start at the clock pin of a register of the
-                                               unit, and the skew between that register and the others is not
-                                               modelled. The minimum output delay of 0 ps from the ideal edge does
-                                               not check the 50 ps after the clock that the receiving unit's minimum
-                                               input delay assumes. make synth on oc_sm (compute) does not finish on
-                                               the project's machine. The latest attempt was stopped before ABC
-                                               mapping after 2 h 3 min, at 10.12 GB peak resident and 12.76 GB
-                                               virtual memory, so the units' own synthesis figures stand for the
-                                               whole block (about 4.9 million cells, Ocotea-SM Synthesis and Timing,
-                                               section 4.3). The reduced configuration synthesizes in 2 h 58 min
-                                               (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and 282,805
-                                               um2. Its slow-corner timing report had not finished. make gls-top
-                                               passes on the reduced configuration's netlist (rand_pnr_1 matches the
-                                               model). Yosys and Verilator need 12 to 18 KB per cell, so it splits
-                                               the netlist into 63 pieces of at most 200,000 cells, and each is
-                                               flattened and verilated alone into a library under a 6 GB cap
+K4    make pnr has finished for 13 of its 33   The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      units only, make synth does not finish   size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      on the whole block, and gls-reset has    Synthesis and Timing, section 6). make -C syn pnr-unit passes for
+      not run on the netlist of the reduced    lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, launch_apb,
+      configuration.                           l1_excl, launch_intake, launch_warps, launch_alloc, launch_done, fetch
+                                               and icache: routed, no router violation, no negative setup or hold
+                                               slack at WC and BC (worst hold +0.8 ps at BC, icache). rf_bank stopped
+                                               in the macro placer in its first attempt and was stopped in global
+                                               routing with overflow left in its second, so it has no routed figure.
+                                               The other 19 units of the list were still in the flow or not started.
+                                               Six units exceed 40,000 cells and have neither a size parameter nor
+                                               parts, so they have no layout run: oc_dispatch (48,086 cells),
+                                               oc_lsu_ldtable (41,306), oc_lsu_l1req (63,272), oc_lsu_coalesce
+                                               (77,368), oc_lsu_return (109,835) and oc_lsu_atom (188,935). The logic
+                                               of the parent modules (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and
+                                               others) is in no unit. The input delays start at the clock pin of a
+                                               register of the unit, and the skew between that register and the
+                                               others is not modelled. The minimum output delay of 0 ps from the
+                                               ideal edge does not check the 50 ps after the clock that the receiving
+                                               unit's minimum input delay assumes. make synth on oc_sm (compute) does
+                                               not finish on the project's machine. The latest attempt was stopped
+                                               before ABC mapping after 2 h 3 min, at 10.12 GB peak resident and
+                                               12.76 GB virtual memory, so the units' own synthesis figures stand for
+                                               the whole block (about 4.9 million cells, Ocotea-SM Synthesis and
+                                               Timing, section 4.3). The reduced configuration synthesizes in 2 h 58
+                                               min (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and
+                                               282,805 um2. Its slow-corner timing report had not finished. make
+                                               gls-top passes on the reduced configuration's netlist (rand_pnr_1
+                                               matches the model). Yosys and Verilator need 12 to 18 KB per cell, so
+                                               it splits the netlist into 63 pieces of at most 200,000 cells, and
+                                               each is flattened and verilated alone into a library under a 6 GB cap
                                                (Ocotea-SM Synthesis and Timing, section 7.2). Its first attempt, with
                                                pieces of up to 400,000 cells, stopped when Yosys passed 6 GB on the
                                                oc_alu piece. The second passed with 4.99 GB in its largest process.
