@@ -89,11 +89,12 @@ K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run o
                                                commit 75354c4 passed in 1,941 s (32 minutes), inside the 90-minute
                                                target. The half-hour aim is met there but not in the cold run, which
                                                took 7,950 s of CPU time, 4,967 s of it in make test. The cold
-                                               eight-core run of commit d16929d had not ended when this was written,
-                                               and the warm eight-core figure is left to the integration run. Five
-                                               make test runs at eight jobs from empty build folders and one on two
-                                               cores passed with no failure outside the known list (Verification
-                                               Plan, sections 2.4 and 2.5).
+                                               eight-core run of commit d16929d was stopped in make test after 3,019
+                                               s, when mutant M27 had failed to apply, so it has no whole figure and
+                                               misses the half-hour aim. The warm eight-core figure is left to the
+                                               integration run. Five make test runs at eight jobs from empty build
+                                               folders and one on two cores passed with no failure outside the known
+                                               list (Verification Plan, sections 2.4 and 2.5).
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs

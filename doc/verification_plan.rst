@@ -300,9 +300,8 @@ warm        20a0fc1   2 to 7      2,540 s      every step passed, but make cover
                                                the known failures had been lost
 warm        fb64590   2 to 7      999 s        passed
 warm        75354c4   0 and 1     1,941 s      passed
-cold        d16929d   0 to 7      no figure    started at the end of the race
-                                               runs (section 2.5), not ended when
-                                               this table was written
+cold        d16929d   0 to 7      stopped at   stopped in make test, after mutant
+                                  3,019 s      M27 had failed to apply
 warm        landed    0 to 7      see the      the integration run of the landed
                                   integration  tree, beside the cold run above
                                   run
@@ -326,10 +325,37 @@ of swap in use, so the runs on cores 0 and 1 shared memory bandwidth and
 waited on the disk. The CPU time of each step, which ``.ci/run`` prints,
 is the better measure of the work. The last eight-core run with a figure
 (commit a12ae00, warm, no other build on the machine) passed in 1,116 s.
-The cold eight-core run of commit d16929d started at a load average of 15
-on a machine that two layouts, a synthesis and the other verification jobs
-shared, and the warm eight-core integration run starts beside it, so its
-figure, when it ends, is an upper bound.
+The cold eight-core run of commit d16929d ran at load averages of 15 to
+34, beside two layouts, a synthesis and the other verification jobs. The
+L1 change of that commit rewrote the line of mutant M27, so M27 was not
+applied and the mutant step failed. The run was then stopped in make test,
+3,019 s after the command started, so it has no figure for the whole run and
+already misses the half-hour aim. Its steps are given in the following
+table, as the time from the start of the timed steps to the end of each
+step and the user and system CPU time of the step.
+
+=========== ========== ========== ==========================================
+Step        End        CPU        Result
+=========== ========== ========== ==========================================
+lint        504 s      127 s      passed
+elab        1,290 s    323 s      passed
+formal      1,719 s    249 s      3 proofs passed
+equiv       2,015 s    110 s      M06 proved equivalent by eqy
+mutants     2,607 s    2,677 s    28 killed, M06 survived (waived), M27 not
+                                  applied, failed
+test        stopped    not given  the 14 unit tests ended (13 passed, 1
+                                  known failure), and 78 of 124 top-level
+                                  cases
+coverage    not run
+=========== ========== ========== ==========================================
+
+In make test the three shared testbenches took 2,161 s of wall time and
+1,722 s of CPU time. top-rand_long_inference_2011, which had passed in
+every race run of section 2.5, failed on the drain bound, with a CTA
+released 65 cycles after START_KILL against a bound of 64. The same
+binary stopped at the same cycle when it was run again alone, so the
+failure is in the design and not a race. Six more top-level cases were
+ended by the stop.
 
 The cold run of commit 0985092 took 4,474 s from the command's start, 20 s
 of which installed ccache and the Python packages before the timed steps.
