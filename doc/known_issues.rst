@@ -197,44 +197,44 @@ K30   A kill drains in more than 64 cycles     An instruction of the recorded wa
                                                place and each engine step. make test-lsu has two cases, "kill drop"
                                                and "kill kept", in which the kept instructions retire or enter while
                                                the L1 holds its port and the kept lines then pass a live 32-pass load
-                                               after its first pass. fault_drain_scratch_load still drains in 67
-                                               cycles. Its kept LD.G2 reaches the kept engine within 2 cycles of the
-                                               kill and offers its line from the next cycle, but the L1 request ready
-                                               stays low for about 80 cycles while a load of another CTA waits at the
-                                               port, and the kept line is taken in the cycle after that load (traced
-                                               with a scratch monitor build). The wait is in the L1 and was not
-                                               traced further. Not built: a kept global store, spill or atomic keeps
-                                               its place in the stream, because its writes or its exclusive sequence
-                                               must follow it, and counts the drain from its own AXI responses only
-                                               once it reaches the L1. The reserved store credit and the store line
-                                               path of the plan were not built. A kept global load or fill still
-                                               waits at its port for a live return credit, because it needs a load-
-                                               table entry. An instruction that was in the coalescer or a later stage
-                                               when the kill arrived keeps its place. The following were run on the
-                                               design before its merge with the L1 hold register and the return
-                                               credit cap, at commit 5621778 of the load-store unit. In the full
-                                               inference configuration, rand_long_inference_1032 drains in 15 cycles
-                                               (811 before), and the other twelve rand_long_inference cases of
-                                               dv/tests/cases pass with drains of at most 23 cycles. On the tree
-                                               merged with main, in the full compute configuration, top-
-                                               fault_drain_store_wait (8,554 cycles before),
+                                               after its first pass. Not built: a kept global store, spill or atomic
+                                               keeps its place in the stream, because its writes or its exclusive
+                                               sequence must follow it, and counts the drain from its own AXI
+                                               responses only once it reaches the L1. The reserved store credit and
+                                               the store line path of the plan were not built. A kept global load or
+                                               fill still waits at its port for a live return credit, because it
+                                               needs a load-table entry. An instruction that was in the coalescer or
+                                               a later stage when the kill arrived keeps its place. The following
+                                               were run on the design before its merge with the L1 hold register and
+                                               the return credit cap, at commit 5621778 of the load-store unit. In
+                                               the full inference configuration, rand_long_inference_1032 drains in
+                                               15 cycles (811 before), and the other twelve rand_long_inference cases
+                                               of dv/tests/cases pass with drains of at most 23 cycles. On the tree
+                                               merged with main, in the full compute configuration,
+                                               top-fault_drain_store_wait (8,554 cycles before),
                                                fault_drain_shared_atomic (1,986 before) and fault_drain_shared_fifth
                                                (94 before) pass with drains of 30, 15 and 13 cycles, and
                                                fault_drain_shared_range, fault_drain_store_store, kill_store_wait,
-                                               kill_shared_atomic_wait, kill_barrier_slow_load, the seven older top-
-                                               kill cases and the three gatom_kill cases pass. rand_long_compute_1039
-                                               still drains in 119 cycles. Its held instruction is a kept global
-                                               atomic, which keeps its place so that it can run its exclusive
-                                               sequence (K34), and which the coalescer of this tree still aborts
-                                               without an exclusive access, so no AXI response restarts the count. In
-                                               the pnr configuration rand_pnr_1, kill_return_backlog and
-                                               rand_long_pnr_1046 pass with drains of 7, 5 and 7 cycles. tenant_mix_1
-                                               and rand_long_compute_1003, 1005, 1016 and 1043 pass with drains of at
-                                               most 11 cycles. Of the cases added from make long seeds 4016 and 4039
-                                               and the full-MSHR case, rand_long_compute_4016 passes with a drain of
-                                               6 cycles (279 before). fault_drain_mshr_full (112 cycles) and
-                                               rand_long_compute_4039 (339 cycles, a kept global atomic) still fail
-                                               and were not traced. rand_long_inference_4016 was not run.
+                                               kill_shared_atomic_wait, kill_barrier_slow_load, the seven older
+                                               top-kill cases and the three gatom_kill cases pass. In the make test
+                                               run of the final clean-clone CI run of this tree (commit 052f259),
+                                               which also holds the global-atomic change of K34,
+                                               rand_long_compute_1039 and rand_long_compute_4039, whose held
+                                               instruction was a kept global atomic, pass with drains of 10 cycles,
+                                               rand_long_inference_2011 with 9 and rand_long_inference_1032 with 15,
+                                               and no passing case drains more than 30 cycles.
+                                               rand_long_inference_2011 drained in 65 cycles in a CI run of commit
+                                               d16929d, before the kept path was merged. Three cases still fail.
+                                               rand_long_inference_4016 is released 80 cycles after the kill with
+                                               nothing outstanding, its last L1 load 67 cycles after the kill.
+                                               fault_drain_mshr_full, an older load hit behind live misses that hold
+                                               every MSHR, is released 112 cycles after the kill, its L1 load 100
+                                               cycles after it. Neither was traced. fault_drain_scratch_load drained
+                                               in 67 cycles before the merge, because its kept line waited about 80
+                                               cycles for the L1 request ready while a load of another CTA waited at
+                                               the port (traced with a scratch monitor build). On this tree it drains
+                                               in 14 cycles but fails, because the testbench's timed kill of CTA
+                                               0xA4213 is never due, which was not traced.
 K36   A killed CTA's return can wait longer    The count of the load-return path's share (microarchitecture
       than the return path's share when        specification, section 6.1.1) takes in only returns that hold a credit
       another CTA of its sub-core is killed    when the killed CTA's return becomes ready. A load accepted after that
