@@ -93,19 +93,20 @@ K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targ
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
-K9    The cold two-core CI run misses the      A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
-      half-hour aim, and the eight-core        compiler cache) of commit 0985092 ended every step in 4,454 s (74
-      figures are not in this document.        minutes) and passed, inside the 120-minute limit, on a machine at load
+K9    The cold two-core CI run and the cold    A cold clean-clone bash .ci/run on two cores (taskset -c 0,1, empty
+      eight-core run miss the half-hour aim.   compiler cache) of commit 0985092 ended every step in 4,454 s (74
+                                               minutes) and passed, inside the 120-minute limit, on a machine at load
                                                averages of 28 to 42 that was paging. A warm run on two cores of
                                                commit 75354c4 passed in 1,941 s (32 minutes), inside the 90-minute
                                                target. The half-hour aim is met there but not in the cold run, which
                                                took 7,950 s of CPU time, 4,967 s of it in make test. The cold
                                                eight-core run of commit d16929d was stopped in make test after 3,019
                                                s, when mutant M27 had failed to apply, so it has no whole figure and
-                                               misses the half-hour aim. The warm eight-core figure is left to the
-                                               integration run. Five make test runs at eight jobs from empty build
-                                               folders and one on two cores passed with no failure outside the known
-                                               list (Verification Plan, sections 2.4 and 2.5).
+                                               misses the half-hour aim. A warm eight-core run of commit 052f259
+                                               passed in 1,194 s (20 minutes), inside the half-hour aim. Five make
+                                               test runs at eight jobs from empty build folders and one on two cores
+                                               passed with no failure outside the known list (Verification Plan,
+                                               sections 2.4 and 2.5).
 K14   Three L1 review findings are not built,  SR11 (served targets and hits share one load return), SR12 (a fifth
       or only in part.                         target to a missing line waits in m2 and holds the pipeline) and the
                                                per-quarter bank grants of SR14 (Design Review, section 3). SR11 needs

@@ -302,9 +302,9 @@ warm        fb64590   2 to 7      999 s        passed
 warm        75354c4   0 and 1     1,941 s      passed
 cold        d16929d   0 to 7      stopped at   stopped in make test, after mutant
                                   3,019 s      M27 had failed to apply
-warm        landed    0 to 7      see the      the integration run of the landed
-                                  integration  tree, beside the cold run above
-                                  run
+warm        052f259   0 to 7      1,194 s      passed (136 passed, 0 failed, 4 known
+                                               failures; 28 mutants killed, M06
+                                               and M34 waived)
 =========== ========= =========== ============ ====================================
 
 The run of commit fb64590 found every compile in the cache (1,199 of
@@ -325,6 +325,15 @@ of swap in use, so the runs on cores 0 and 1 shared memory bandwidth and
 waited on the disk. The CPU time of each step, which ``.ci/run`` prints,
 is the better measure of the work. The last eight-core run with a figure
 (commit a12ae00, warm, no other build on the machine) passed in 1,116 s.
+The warm eight-core run of commit 052f259, the merged design of this round,
+passed in 1,194 s (20 minutes 8 s with the package installs), inside the
+half-hour aim, at load averages of 14 to 20 beside two layouts and no
+other build. Its steps ended at lint 148 s (120 s of CPU time), elab 658 s
+(315 s), mutants 932 s (1,970 s), formal 1,051 s (229 s), equiv 1,166 s
+(113 s), make test 1,188 s (2,626 s) and coverage 1,194 s (lines 99.7%,
+branches 98.9%, 83 cover properties). The testbench objects of that tree
+had been compiled into the cache by two runs that were stopped shortly
+before, so the shared testbenches were built in 173 s.
 The cold eight-core run of commit d16929d ran at load averages of 15 to
 34, beside two layouts, a synthesis and the other verification jobs. The
 L1 change of that commit rewrote the line of mutant M27, so M27 was not

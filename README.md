@@ -110,21 +110,21 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 119 of 124 unit and top-level tests; the other 5 (test-l1-rate, top-gatom_retry_last and three cases that drain past the bound) fail and are listed as known failures (known issues K5, K30 and K34) | `make test` |
+| Tests that pass | 136 of 140 unit and top-level tests; the other 4 (test-l1-rate, two cases that drain past the bound and one whose timed kill is never due) fail and are listed as known failures (known issues K5 and K30) | `make test` |
 | Random kernels on many seeds | 204 seeds over three configurations on the tree before the kill rule and the return buffer: 189 passed, 15 failed (14 kept as cases, one a generator fault since fixed), largest drain of a passing seed 59 cycles. 60 seeds on the current tree: 56 passed, 4 failed (kept as cases), largest drain 17 cycles. 45 new seeds (2001 to 2015) with special-function results kept out of control flow: 43 passed, 2 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 23 cycles. 288 new seeds (4001 to 4096) on commit 543594f: 285 passed, 3 failed on the drain bound (kept as cases, known issue K30), largest drain of a passing seed 33 cycles | `make long`, `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15`, `make long LONG_FIRST=4001 LONG_SEEDS=6` in 16 batches |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass, longest drain 10 cycles | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 28 killed, M06 and M34 survived and are waived (M06 proved equivalent; M34 not caught by test-launch, known issue K37) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
-| Coverage over make test | lines 99.6%, branches 99.0% of the points in procedural code (goal 90%), 81 of 81 cover properties hit; three known failures that stop on an assertion write no file | `make coverage` |
+| Coverage over make test | lines 99.7%, branches 98.9% of the points in procedural code (goal 90%), 83 of 83 cover properties hit; two known failures that stop on an assertion write no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | L1 R acceptance, 64 misses of four targets, latency 256 | 98.4% to 99.2% (128 KB array), 97.7% to 100.0% (64 KB array), target 98% | `make test-l1-rate` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, every passing top-level case of make test | at most 36 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); three cases drain in 67, 118 and 811 cycles (known issue K30) | `make test` |
-| Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 returns | `make test-lsu` |
+| Drain after kill, every passing top-level case of make test | at most 30 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); two cases drain in 80 and 112 cycles (known issue K30) | `make test` |
+| Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 to 19,999 returns over seeds 1 to 3 | `make test-lsu` |
 | Clean CTAs' load rate beside a register-bank flood on sub-core 0 | 6.97 bytes per cycle, against 7.11 without the flood | `make top-ret_flood` |
 | Write-back grant bound | SFU, variant and load results written within 23 cycles under an ALU flood | `make test-writeback` |
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
