@@ -51,35 +51,36 @@ K4    make pnr has finished for 13 of its 33   The layout configuration synthesi
                                                in the macro placer in its first attempt and was stopped in global
                                                routing with overflow left in its second, so it has no routed figure.
                                                The other 19 units of the list were still in the flow or not started.
-                                               Six units exceed 40,000 cells and have neither a size parameter nor
-                                               parts, so they have no layout run: oc_dispatch (48,086 cells),
-                                               oc_lsu_ldtable (41,306), oc_lsu_l1req (63,272), oc_lsu_coalesce
-                                               (77,368), oc_lsu_return (109,835) and oc_lsu_atom (188,935). The logic
-                                               of the parent modules (oc_sm, oc_subcore, oc_launch, oc_lsu, oc_l1 and
-                                               others) is in no unit. The input delays start at the clock pin of a
-                                               register of the unit, and the skew between that register and the
-                                               others is not modelled. The minimum output delay of 0 ps from the
-                                               ideal edge does not check the 50 ps after the clock that the receiving
-                                               unit's minimum input delay assumes. make synth on oc_sm (compute) does
-                                               not finish on the project's machine. The latest attempt was stopped
-                                               before ABC mapping after 2 h 3 min, at 10.12 GB peak resident and
-                                               12.76 GB virtual memory, so the units' own synthesis figures stand for
-                                               the whole block (about 4.9 million cells, Ocotea-SM Synthesis and
-                                               Timing, section 4.3). The reduced configuration synthesizes in 2 h 58
-                                               min (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342 cells and
-                                               282,805 um2. Its slow-corner timing report had not finished. make
-                                               gls-top passes on the reduced configuration's netlist (rand_pnr_1
-                                               matches the model). Yosys and Verilator need 12 to 18 KB per cell, so
-                                               it splits the netlist into 63 pieces of at most 200,000 cells, and
-                                               each is flattened and verilated alone into a library under a 6 GB cap
-                                               (Ocotea-SM Synthesis and Timing, section 7.2). Its first attempt, with
-                                               pieces of up to 400,000 cells, stopped when Yosys passed 6 GB on the
-                                               oc_alu piece. The second passed with 4.99 GB in its largest process.
-                                               gls-reset has passed on the oc_variant netlist only. It was not run on
-                                               the reduced configuration's netlist, because Icarus needs about 10 KB
-                                               per cell to compile (about 18.5 GB), and its compile cannot be split.
-                                               An earlier attempt was stopped in its compile after 5.5 min at 13.2
-                                               GB.
+                                               Seven units exceed 40,000 cells and have neither a size parameter nor
+                                               parts, so they have no layout run: oc_lsu_agu (43,691 cells with the
+                                               window check that the kept path added, 26,607 before), oc_dispatch
+                                               (48,086), oc_lsu_ldtable (41,306), oc_lsu_l1req (63,272),
+                                               oc_lsu_coalesce (77,368), oc_lsu_return (109,835) and oc_lsu_atom
+                                               (188,935). The logic of the parent modules (oc_sm, oc_subcore,
+                                               oc_launch, oc_lsu, oc_l1 and others) is in no unit. The input delays
+                                               start at the clock pin of a register of the unit, and the skew between
+                                               that register and the others is not modelled. The minimum output delay
+                                               of 0 ps from the ideal edge does not check the 50 ps after the clock
+                                               that the receiving unit's minimum input delay assumes. make synth on
+                                               oc_sm (compute) does not finish on the project's machine. The latest
+                                               attempt was stopped before ABC mapping after 2 h 3 min, at 10.12 GB
+                                               peak resident and 12.76 GB virtual memory, so the units' own synthesis
+                                               figures stand for the whole block (about 4.9 million cells, Ocotea-SM
+                                               Synthesis and Timing, section 4.3). The reduced configuration
+                                               synthesizes in 2 h 58 min (3.78 GB peak, 2 h 20 min of it in ABC) to
+                                               1,799,342 cells and 282,805 um2. Its slow-corner timing report had not
+                                               finished. make gls-top passes on the reduced configuration's netlist
+                                               (rand_pnr_1 matches the model). Yosys and Verilator need 12 to 18 KB
+                                               per cell, so it splits the netlist into 63 pieces of at most 200,000
+                                               cells, and each is flattened and verilated alone into a library under
+                                               a 6 GB cap (Ocotea-SM Synthesis and Timing, section 7.2). Its first
+                                               attempt, with pieces of up to 400,000 cells, stopped when Yosys passed
+                                               6 GB on the oc_alu piece. The second passed with 4.99 GB in its
+                                               largest process. gls-reset has passed on the oc_variant netlist only.
+                                               It was not run on the reduced configuration's netlist, because Icarus
+                                               needs about 10 KB per cell to compile (about 18.5 GB), and its compile
+                                               cannot be split. An earlier attempt was stopped in its compile after
+                                               5.5 min at 13.2 GB.
 K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 98.4% to
       64 KB array in one split.                99.2% on the 128 KB array and 98.0%, 98.8% and 97.7% for splits 1 to 3
                                                on the 64 KB array with seed 2, against the architecture's figure of
