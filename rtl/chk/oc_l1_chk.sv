@@ -19,6 +19,7 @@ module oc_l1_chk
     input oc_l1_req_t                     lsu_l1_req_m1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           l1_lsu_req_ready_m1,
+    input logic                           l1_lsu_kept_ready_m1,
     input logic                           l1_lsu_rsp_valid_m4,
     input oc_l1_rsp_t                     l1_lsu_rsp_m4,
     input logic                           lsu_l1_rsp_ready_m4,
@@ -121,6 +122,10 @@ module oc_l1_chk
           - 8'(m_axi_rvalid && m_axi_rready && m_axi_rlast && (m_axi_rid == OC_AXI_ID_PROBE));
     end
   end
+
+  // ---- kept ready covers the live ready ----
+  a_kept_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_req_ready_m1 |-> l1_lsu_kept_ready_m1);
 
   // ---- request hold register ----
   a_req_ready_hold :

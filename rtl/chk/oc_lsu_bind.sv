@@ -21,6 +21,7 @@ bind oc_lsu oc_lsu_chk #(
     .lsu_l1_req_valid_m1       (lsu_l1_req_valid_m1),
     .lsu_l1_req_m1             (lsu_l1_req_m1),
     .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
+    .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
     .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
     .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
     .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),

@@ -24,6 +24,7 @@ module oc_lsu_chk
     input logic                                   lsu_l1_req_valid_m1,
     input oc_l1_req_t                             lsu_l1_req_m1,
     input logic                                   l1_lsu_req_ready_m1,
+    input logic                                   l1_lsu_kept_ready_m1,
     input logic                                   l1_lsu_rsp_valid_m4,
     input oc_l1_rsp_t                             l1_lsu_rsp_m4,
     input logic                                   lsu_l1_rsp_ready_m4,
@@ -54,13 +55,14 @@ module oc_lsu_chk
 
   // ---- L1 request offered only when taken ----
   a_l1_req_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 |-> l1_lsu_req_ready_m1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 |-> l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1);
 
   // ---- L1 request holds until accepted ----
   // A killed CTA's request may be withdrawn.
   a_l1_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 |=> (lsu_l1_req_valid_m1 && $stable(
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !l1_lsu_kept_ready_m1 |=> (lsu_l1_req_valid_m1 && $stable(
       lsu_l1_req_m1
   )) || lc_all_kill_l[$past(
       lsu_l1_req_m1.cta

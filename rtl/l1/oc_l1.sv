@@ -13,6 +13,7 @@ module oc_l1
     input logic lsu_l1_req_valid_m1,
     input oc_l1_req_t lsu_l1_req_m1,
     output logic l1_lsu_req_ready_m1,
+    output logic l1_lsu_kept_ready_m1,
     output logic l1_lsu_rsp_valid_m4,
     output oc_l1_rsp_t l1_lsu_rsp_m4,
     input logic lsu_l1_rsp_ready_m4,
@@ -333,6 +334,11 @@ module oc_l1
   // other request waits there in order.
   assign l1_lsu_req_ready_m1 = !hold_valid_q || (hold_stuck_q && !pass_valid_q);
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
+
+  // ---- ready for a recorded CTA's request ----
+  // Set in every cycle in which l1_lsu_req_ready_m1 is set, and may be set
+  // alone when the L1 can take a killed CTA's request but no live one.
+  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1;
 
   assign m2_leave = m2_valid_q && (m2_go || m2_park);
   assign m2_take = !m2_valid_q || m2_leave;

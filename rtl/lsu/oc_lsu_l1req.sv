@@ -22,6 +22,7 @@ module oc_lsu_l1req
     output logic                             lsu_l1_req_valid_m1,
     output oc_l1_req_t                       lsu_l1_req_m1,
     input  logic                             l1_lsu_req_ready_m1,
+    input  logic                             l1_lsu_kept_ready_m1,
     output logic                             lsu_lc_smem_pass_m,
     // global atomic sequencer
     output logic                             l1q_at_enter_m5,
@@ -164,7 +165,7 @@ module oc_lsu_l1req
   assign pick_at = at_l1q_req_valid;
   assign pick_kp = kp_l1q_req_valid && !at_l1q_req_valid;
   assign l1q_at_req_ready = pick_at && l1_lsu_req_ready_m1;
-  assign l1q_kp_req_ready = pick_kp && l1_lsu_req_ready_m1;
+  assign l1q_kp_req_ready = pick_kp && l1_lsu_kept_ready_m1;
   assign l1q_at_line_m5 = out_m5_q.req.line;
 
   // ---- killed CTA's request withdrawn ----
@@ -222,8 +223,10 @@ module oc_lsu_l1req
   // Every request is offered only in a cycle in which the L1 takes it, so an
   // exclusive request or kept line can pass a stream request that the L1
   // holds off, and the L1 can let it through ahead of a held live request.
-  // The L1 ready comes from a flop and never depends on the request.
-  assign lsu_l1_req_valid_m1 = l1_lsu_req_ready_m1 && (pick_at || pick_kp || stream_go_m5);
+  // The L1 ready comes from a flop and never depends on the request. A kept
+  // line has a ready of its own, so live work in the L1 does not hold it.
+  assign lsu_l1_req_valid_m1 = (l1_lsu_req_ready_m1 && (pick_at || stream_go_m5)) ||
+                               (l1_lsu_kept_ready_m1 && pick_kp);
   assign lsu_l1_req_m1 = pick_at ? at_l1q_req : pick_kp ? kp_l1q_req : out_m5_q.req;
   assign lsu_lc_smem_pass_m = taken_m5 && (out_m5_q.path == LSU_PATH_SHARED);
 

@@ -37,6 +37,7 @@ module oc_l1_tb;
   logic                                   lsu_l1_req_valid_m1;
   oc_l1_req_t                             lsu_l1_req_m1;
   logic                                   l1_lsu_req_ready_m1;
+  logic                                   l1_lsu_kept_ready_m1;
   logic                                   l1_lsu_rsp_valid_m4;
   oc_l1_rsp_t                             l1_lsu_rsp_m4;
   logic                                   lsu_l1_rsp_ready_m4;
@@ -102,6 +103,7 @@ module oc_l1_tb;
       .lsu_l1_req_valid_m1  (lsu_l1_req_valid_m1),
       .lsu_l1_req_m1        (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1  (l1_lsu_req_ready_m1),
+      .l1_lsu_kept_ready_m1 (l1_lsu_kept_ready_m1),
       .l1_lsu_rsp_valid_m4  (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4        (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4  (lsu_l1_rsp_ready_m4),

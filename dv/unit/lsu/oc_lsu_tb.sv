@@ -44,16 +44,20 @@ module oc_lsu_tb
   logic                             lsu_l1_req_valid_m1;
   oc_l1_req_t                       lsu_l1_req_m1;
   logic                             l1_lsu_req_ready_m1;
-  logic                             l1_lsu_rsp_valid_m4;
-  oc_l1_rsp_t                       l1_lsu_rsp_m4;
-  logic                             lsu_l1_rsp_ready_m4;
-  logic                             l1_lsu_wr_rsp_valid_a;
-  oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a;
-  logic                             l1_lsu_atom_rsp_valid_a;
-  oc_l1_rsp_t                       l1_lsu_atom_rsp_a;
-  logic                             l1_lsu_atom_wr_rsp_valid_a;
-  oc_l1_wr_rsp_t                    l1_lsu_atom_wr_rsp_a;
-  logic          [             7:0] lc_lsu_atom_retry_l;
+  logic                             l1_lsu_kept_ready_m1;
+
+  // The stand-in takes a kept line whenever it takes any request.
+  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1;
+  logic                l1_lsu_rsp_valid_m4;
+  oc_l1_rsp_t          l1_lsu_rsp_m4;
+  logic                lsu_l1_rsp_ready_m4;
+  logic                l1_lsu_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t       l1_lsu_wr_rsp_a;
+  logic                l1_lsu_atom_rsp_valid_a;
+  oc_l1_rsp_t          l1_lsu_atom_rsp_a;
+  logic                l1_lsu_atom_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t       l1_lsu_atom_wr_rsp_a;
+  logic          [7:0] lc_lsu_atom_retry_l;
 
   oc_lsu #(
       .NUM_SUBCORES(NUM_SUBCORES),
@@ -80,6 +84,7 @@ module oc_lsu_tb
       .lsu_l1_req_valid_m1       (lsu_l1_req_valid_m1),
       .lsu_l1_req_m1             (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
+      .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
       .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),
