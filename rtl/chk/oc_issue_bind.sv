@@ -74,6 +74,8 @@ bind oc_simt_stack oc_simt_stack_chk #(
     .tos_mask_q         (tos_mask_q),
     .sp_q               (sp_q),
     .pop_busy_q         (pop_busy_q),
+    .pop_pend_q         (pop_pend_q),
+    .bar_wait_q         (bar_wait_q),
     .pop_go             (pop_go),
     .pop_wslot          (pop_wslot),
     .is_ss_cta_warp_i   (is_ss_cta_warp_i),

@@ -55,6 +55,8 @@ module oc_simt_stack_chk
     input oc_lane_mask_t [WARP_SLOTS-1:0]                 tos_mask_q,
     input logic          [WARP_SLOTS-1:0][      SP_W-1:0] sp_q,
     input logic          [WARP_SLOTS-1:0]                 pop_busy_q,
+    input logic          [WARP_SLOTS-1:0]                 pop_pend_q,
+    input logic          [WARP_SLOTS-1:0]                 bar_wait_q,
     input logic                                           pop_go,
     input oc_wslot_t                                      pop_wslot,
     input oc_cta_warp_t  [WARP_SLOTS-1:0]                 is_ss_cta_warp_i,
@@ -281,6 +283,13 @@ module oc_simt_stack_chk
 
     a_spill_busy :
     assert property (@(posedge clk) disable iff (!rst_n) spill_pend_q[w] |-> ss_is_busy_i[w]);
+
+    // A warp at a barrier has no pop, fill or spill of its own, because it
+    // arrives only when its stack is idle and pops only at the release. A
+    // barrier record therefore never meets an unsent fill of its warp.
+    a_bar_wait_stack_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bar_wait_q[w] |-> !(pop_pend_q[w] || pop_busy_q[w] || fill_wait_q[w] || spill_pend_q[w]));
   end
 
   // ---- cover points: divergence, spill and fill ----
