@@ -183,7 +183,7 @@ module oc_tb_top;
     longint unsigned lo;
     longint unsigned hi;
   } range_t;
-  range_t                 dump_ranges      [$];
+  range_t                 dump_ranges       [$];
 
   string                  out_path;
   int                     out_fd;
@@ -192,6 +192,8 @@ module oc_tb_top;
   longint unsigned        idle_limit;
   longint unsigned        reset_at;
   bit                     reset_in_apb;
+  bit                     reset_registers;
+  bit                     reset_first_write;
   int unsigned            gap_pct;
   int unsigned            done_ready_pct;
   longint unsigned        done_hold_from;
@@ -443,8 +445,9 @@ module oc_tb_top;
   // ==========================================================================
 
   // Several processes share the APB driver, one transfer at a time
-  bit apb_busy;
-  bit apb_slverr;
+  bit          apb_busy;
+  bit          apb_slverr;
+  int unsigned apb_wait_states;
 
   task automatic apb_transfer(logic write, logic [11:0] addr, logic [31:0] wdata,
                               output logic [31:0] rdata);
@@ -457,7 +460,12 @@ module oc_tb_top;
     pwdata  <= wdata;
     @(posedge clk);
     penable <= 1'b1;
-    do @(negedge clk); while (!pready);
+    apb_wait_states = 0;
+    @(negedge clk);
+    while (!pready) begin
+      apb_wait_states++;
+      @(negedge clk);
+    end
     rdata = prdata;
     apb_slverr = pslverr;
     @(posedge clk);
@@ -525,6 +533,60 @@ module oc_tb_top;
     if (!rst_n) edges_since_reset <= 0;
     else if (edges_since_reset < 2) edges_since_reset <= edges_since_reset + 1;
   end
+
+  // Registers written before a reset in traffic, and their reset values
+  localparam logic [31:0] PRE_RESET_IRQ_ENABLE = 32'h0000_0003;
+  localparam logic [31:0] PRE_RESET_STARVE_BOUND = 32'h0000_1234;
+  localparam logic [31:0] PRE_RESET_ATOM_RETRY = 32'h0000_0005;
+  localparam logic [31:0] FIRST_WRITE_STARVE_BOUND = 32'h0000_0321;
+  localparam logic [31:0] RESET_STARVE_BOUND = 32'h0000_0040;
+  localparam logic [31:0] RESET_ATOM_RETRY = 32'h0000_0010;
+
+  task automatic write_before_reset();
+    apb_write(OC_REG_IRQ_ENABLE, PRE_RESET_IRQ_ENABLE);
+    if (!set_starve_bound) apb_write(OC_REG_STARVE_BOUND, PRE_RESET_STARVE_BOUND);
+    if (!set_atom_retry) apb_write(OC_REG_ATOM_RETRY, PRE_RESET_ATOM_RETRY);
+  endtask
+
+  task automatic expect_register(logic [11:0] addr, logic [31:0] value, string name);
+    logic [31:0] seen;
+    apb_read(addr, seen);
+    if (seen != value || apb_slverr) begin
+      $display("TB ERROR: %s reads %08x after the reset, %08x expected", name, seen, value);
+      errors++;
+    end
+  endtask
+
+  // The first access starts its setup phase in the first cycle after the
+  // internal reset ends and must complete without a wait state.
+  task automatic access_after_reset(output logic [31:0] id_value);
+    if (reset_first_write) apb_write(OC_REG_STARVE_BOUND, FIRST_WRITE_STARVE_BOUND);
+    else apb_read(OC_REG_ID, id_value);
+    $display("TB: first APB %s after the reset ended at cycle %0d, %0d wait states",
+             reset_first_write ? "write" : "read", cycle, apb_wait_states);
+    if (apb_wait_states != 0 || apb_slverr) begin
+      $display("TB ERROR: first APB access after the reset took %0d wait states, pslverr %0d",
+               apb_wait_states, apb_slverr);
+      errors++;
+    end
+    if (reset_first_write) apb_read(OC_REG_ID, id_value);
+    if (!reset_registers) return;
+
+    if (irq) begin
+      $display("TB ERROR: irq high after the reset");
+      errors++;
+    end
+    expect_register(OC_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+    expect_register(OC_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+    expect_register(OC_REG_ERR_COUNT, 32'h0, "ERR_COUNT");
+    expect_register(OC_REG_ERR_TAG, 32'h0, "ERR_TAG");
+    if (!set_starve_bound)
+      expect_register(OC_REG_STARVE_BOUND,
+                      reset_first_write ? FIRST_WRITE_STARVE_BOUND : RESET_STARVE_BOUND,
+                      "STARVE_BOUND");
+    if (!set_atom_retry) expect_register(OC_REG_ATOM_RETRY, RESET_ATOM_RETRY, "ATOM_RETRY");
+    $display("TB: registers read after the reset, from cycle %0d", cycle);
+  endtask
 
   // ==========================================================================
   // Error records and kills, beside the traffic
@@ -928,6 +990,8 @@ module oc_tb_top;
     if (!$value$plusargs("idle_limit=%d", idle_limit)) idle_limit = 200_000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     reset_in_apb = $test$plusargs("reset_in_apb");
+    reset_registers = $test$plusargs("reset_registers");
+    reset_first_write = $test$plusargs("reset_first_write");
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("done_ready_pct=%d", done_ready_pct)) done_ready_pct = 70;
     if (!$value$plusargs("done_hold_from=%d", done_hold_from)) done_hold_from = 0;
@@ -997,6 +1061,7 @@ module oc_tb_top;
       fork
         drive_descs(1'b0);
       join_none
+      if (reset_registers) write_before_reset();
       while (cycle < reset_at) @(posedge clk);
       if (reset_in_apb) begin
         while (apb_busy) @(posedge clk);
@@ -1034,7 +1099,7 @@ module oc_tb_top;
             errors++;
           end
         end
-        apb_read(OC_REG_ID, id_value);
+        access_after_reset(id_value);
         run_and_wait(1'b1);
         begin
           @(posedge clk);
