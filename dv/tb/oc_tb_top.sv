@@ -562,8 +562,18 @@ module oc_tb_top;
   task automatic access_after_reset(output logic [31:0] id_value);
     if (reset_first_write) apb_write(OC_REG_STARVE_BOUND, FIRST_WRITE_STARVE_BOUND);
     else apb_read(OC_REG_ID, id_value);
-    $display("TB: first APB %s after the reset ended at cycle %0d, %0d wait states",
-             reset_first_write ? "write" : "read", cycle, apb_wait_states);
+    if (reset_first_write)
+      $display(
+          "TB: first APB write after the reset ended at cycle %0d, %0d wait states",
+          cycle,
+          apb_wait_states
+      );
+    else
+      $display(
+          "TB: first APB read after the reset ended at cycle %0d, %0d wait states",
+          cycle,
+          apb_wait_states
+      );
     if (apb_wait_states != 0 || apb_slverr) begin
       $display("TB ERROR: first APB access after the reset took %0d wait states, pslverr %0d",
                apb_wait_states, apb_slverr);
