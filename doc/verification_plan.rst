@@ -1072,6 +1072,82 @@ now stops waiting for a kill when its CTA completes, and counts a kill that
 was never written as an error only when the CTA did not end on a fault of
 its own.
 
+4.2 Kept accesses behind live work
+----------------------------------
+
+Six places of the interface specification's list of waits (Faults and error
+records, section 5.2.1) depend on live work and have no checker of their
+own. Five of them have directed cases in which a one-warp CTA makes a global
+access and then faults with ILLEGAL, so the access is older than the
+recorded fault and is kept, while a clean CTA holds the resource that the
+access waits for. The cases run under the drain checker's 64-cycle bound
+like every other case. They are listed in the following table. The L1 hold
+register has no case of its own.
+
+====================== ============================== ==============================================
+Place                  Cases (full, pnr)              Live work
+====================== ============================== ==============================================
+store credit at the    fault_drain_store_store,       4 warps of 32-line stores, write responses 600
+sub-core port          kept_store_credit_pnr,         cycles late, on the kept warp's sub-core
+                       kept_spill_credit,
+                       kept_spill_credit_pnr
+L1 park queue, behind  kept_store_park,               4 warps each load a line and store to it at
+a store                kept_store_park_pnr            once, 600 cycles late, so the store parks for
+                                                      the line's fill
+exclusive sequencer    fault_drain_global_atomic,     2 warps of global atomics, 300 cycles late,
+                       kept_atomic_sequence,          and in the two new cases 8 exclusive writes
+                       kept_atomic_sequence_pnr       of each line failed
+return credit at the   fault_drain_mshr_full (full    16 warps of six loads each, 500 cycles late
+sub-core port          configuration only)
+L1 request port        fault_drain_store_wait,        32-line stores 600 cycles late
+                       kill_park_full,                (fault_drain_store_wait), or 6 warps that load
+                       kept_port_closed,              the same 32 lines 600 cycles late, so fifth
+                       kept_port_closed_pnr           and sixth targets fill the park queue
+====================== ============================== ==============================================
+
+The spill of kept_spill_credit comes from the fourth of four nested
+diverging branches, which makes the stack nine entries deep, and it is
+followed at once by the illegal word. kept_port_closed and
+kept_port_closed_pnr admit the faulting CTA first, so its line is installed
+before the port closes, and its hit comes 150 delay rounds later. The pnr
+cases use the same kernels as the full ones with all warps on the one
+sub-core.
+
+The new cases were run once with seed 1 on main (commit a20418a) with
+``make top-<case>`` or ``dv/tb/oc_run_case.py``. Each was then run again with
+``+axi_debug`` to find the cycle at which the kept access reached AXI. The
+results are given in the following table. The descriptor and completion
+cycles are the testbench's (``TIME`` lines), and the AXI cycle is the
+memory model's, whose count starts about five cycles later, at the end of
+the first reset.
+
+======================== ====== ====== ========== ========== ========== =====
+Case                     Config Result Last       Kept       Completion Drain
+                                       descriptor access on
+                                       beat       AXI
+======================== ====== ====== ========== ========== ========== =====
+kept_spill_credit        full   passed 67         8,843      9,457      4
+kept_spill_credit_pnr    pnr    passed 127        6,452      7,067      4
+kept_store_credit_pnr    pnr    passed 127        11,880     12,495     4
+kept_store_park          full   passed 76         2,204      2,807      4
+kept_store_park_pnr      pnr    passed 163        2,950      3,565      4
+kept_atomic_sequence     full   passed 67         11,340     11,434     11
+kept_atomic_sequence_pnr pnr    passed 87         11,331     11,425     11
+kept_port_closed         full   failed -          none (hit) -          229
+kept_port_closed_pnr     pnr    failed -          none (hit) -          288
+======================== ====== ====== ========== ========== ========== =====
+
+Every kept store, spill and atomic reached AXI between about 2,100 and 11,800
+cycles after its CTA's last descriptor beat, behind the live work, and its
+CTA was released within 11 cycles of its own last response. The kept store
+of kept_store_park reached AXI 17 cycles after the live store ahead of it.
+kept_port_closed and kept_port_closed_pnr stop on the drain bound. The hit
+entered the load-store unit 5 cycles before the kill and reached the L1 214
+cycles (full) and 266 cycles (pnr) after it, and the CTA was released 229
+and 288 cycles after the kill with nothing outstanding. A hit has no AXI
+response of its own, so its wait at the closed port counts in full (known
+issue K30).
+
 5 Reset in traffic
 ==================
 
@@ -1087,6 +1163,41 @@ reset where the case checks that no cache line survived it. The cases are
 reset_loads, reset_stores, reset_refill, reset_kill (a reset six cycles after
 a kill, while the killed CTA drains) and reset_apb (a reset in the access
 phase of an APB read).
+
+The block has one reset, ``rst_n``, and its ports are the descriptor
+stream, the completion stream, the AXI master and APB. The following table
+lists what the top-level reset cases do to each port.
+
+================= ================================ ================================
+Port              Reset in traffic                 First cycle after the reset
+================= ================================ ================================
+descriptor stream descriptors offered through the  a beat offered, which must be
+                  reset (every case)               taken in the second cycle
+completion stream held low from the start, with 16 not tested, the block has no
+                  faulting CTAs sent before the    completion to offer
+                  reset (reset_done_held)
+AXI reads         loads, refills and exclusive     not tested, the block starts no
+                  reads outstanding                read in that cycle
+AXI writes        stores, exclusive writes and     not tested, as for reads
+                  stack spills outstanding
+APB               a read cut in its access phase   a read of ID (every case) or a
+                  (reset_apb)                      write of STARVE_BOUND
+                                                   (``+reset_first_write``), with
+                                                   no wait state
+================= ================================ ================================
+
+With ``+reset_registers`` the testbench writes IRQ_ENABLE, STARVE_BOUND and
+ATOM_RETRY before the reset, and after it checks that ``irq`` is low and that
+IRQ_ENABLE, IRQ_STATUS, ERR_COUNT, ERR_TAG, STARVE_BOUND and ATOM_RETRY read
+their reset values (STARVE_BOUND the value of the first write where there is
+one). A register that the run file sets is left out, because the testbench
+writes it again after the reset. The cases that use these checks are
+reset_pnr (the pnr configuration, loads and stores in flight),
+reset_done_held (a reset while the completion stream has been held low from
+the start and 16 CTAs that fault on their first instruction have been sent,
+after which only the new CTAs' completions and record may appear) and reset_atomic_spill (a reset while one CTA's global
+atomics hold an exclusive sequence and another CTA spills its stack, both
+300 cycles late, after which the host rewrites the atomics' lines).
 
 The launch unit test test-launch-reset asserts the reset inside a descriptor
 and inside an APB write, in its setup or its access phase, while a CTA runs.
@@ -1146,6 +1257,8 @@ older instruction of the recorded warp checked off   test-lsu, fault_drain_store
 the stream (kept path)                               fault_drain_shared_atomic
 older global atomic of the recorded warp running its test-lsu, gatom_retry_last,
 exclusive sequence after the kill                    fault_drain_global_atomic
+kept store, spill, atomic or hit behind live work,   the cases of section 4.2
+full and pnr configurations
 killed CTA's returns behind a held return port, pnr  test-lsu
 random initial values with a reset that starts low   rand_pnr_1_init3,
                                                      rand_pnr_1_init5
@@ -1155,7 +1268,12 @@ launch that waits for registers                      regs_full
 registers and shared memory zero at start            zero_init
 reset in traffic, access in the first cycle after    reset_loads, reset_stores,
                                                      reset_refill, reset_kill,
-                                                     reset_apb, test-launch-reset
+                                                     reset_apb, reset_pnr,
+                                                     reset_done_held,
+                                                     reset_atomic_spill,
+                                                     test-launch-reset
+registers at their reset values after a reset in     reset_pnr, reset_done_held,
+traffic, APB write in the first cycle                reset_atomic_spill
 kill while a spill is in flight                      spill_kill
 APB kill                                             cause_kill, kill_inflight,
                                                      kill_held, kill_barrier
