@@ -874,6 +874,35 @@ model (0x3EB38902 against 0x3EB37E00 at 0x1011A64). Both fail in the same
 way on main and are committed as the cases ``rand_long_inference_1020`` and
 ``rand_long_compute_1033``.
 
+3.4 Random kernels on seeds 1071 to 1210
+----------------------------------------
+
+Seeds 1071 to 1210 of each configuration (420 seeds) were run on main at
+commit a20418a, with testbenches built from that commit, in 14 batches of
+ten seeds. Each batch was one command of the following form (FIRST from
+1071 to 1201 in steps of ten)::
+
+    make long LONG_FIRST=FIRST LONG_SEEDS=10 LONG_JOBS=3 LONG_CASES= LONG_NAME=longFIRST JOBS=3 TB_JOBS=2
+
+LONG_CASES was left empty so that the three job slots served seeds only, and
+tenant_mix_1 and tenant_mix_2 have no result from this run. The batches took
+73 minutes on the shared 8-core machine, at a load average between 17 and 29
+where it was sampled, and a seed took 40 s on full compute, 37 s on full
+inference and 11 s on pnr compute on average. A CTA was killed or faulted in
+401 of the 420 seeds. The results are listed in the following table.
+
+============== ====== ====== ====== =============
+Configuration  Seeds  Passed Failed Failing seeds
+============== ====== ====== ====== =============
+full-compute   140    140    0
+full-inference 140    140    0
+pnr-compute    140    140    0
+============== ====== ====== ====== =============
+
+No seed failed, so no case was added. The largest drain printed was 47
+cycles (full inference, seed 1101), and the next largest 27 cycles (full
+inference, seed 1189).
+
 4 Drain after a kill
 ====================
 
@@ -1146,7 +1175,9 @@ entered the load-store unit 5 cycles before the kill and reached the L1 214
 cycles (full) and 266 cycles (pnr) after it, and the CTA was released 229
 and 288 cycles after the kill with nothing outstanding. A hit has no AXI
 response of its own, so its wait at the closed port counts in full (known
-issue K30).
+issue K30). With seeds 2 and 3, kept_spill_credit_pnr, kept_store_park_pnr
+and kept_atomic_sequence_pnr passed with the same drains, and
+kept_port_closed_pnr failed with drains of 240 and 279 cycles.
 
 5 Reset in traffic
 ==================
