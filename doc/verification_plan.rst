@@ -1179,6 +1179,12 @@ issue K30). With seeds 2 and 3, kept_spill_credit_pnr, kept_store_park_pnr
 and kept_atomic_sequence_pnr passed with the same drains, and
 kept_port_closed_pnr failed with drains of 240 and 279 cycles.
 
+The older cases of the first table were run again with seed 1 on the same
+commit. fault_drain_store_store (4 cycles), fault_drain_global_atomic (12)
+and kill_park_full (10) passed, and fault_drain_mshr_full (113) and
+fault_drain_store_wait (517) failed on the drain bound as known issue K30
+lists.
+
 5 Reset in traffic
 ==================
 
