@@ -301,6 +301,30 @@ A request that the L1 has accepted is answered exactly once, so no response
 is lost and no other CTA's request is disturbed. A global atomic's lanes
 write no register.
 
+The load-store unit reaches the L1 through a request port with two readies,
+both driven from flops and never from the request. The live ready is low
+while the L1's hold and pass registers in front of m2 are full. The kept
+ready is set in every cycle in which the live ready is set, and also while
+the L1's one-entry kept register is empty. A request is offered only in a
+cycle in which the L1 takes it, and it is offered while the live ready is
+low only if its CTA is killed. The load-store unit sees a kill one cycle
+after the L1 does, so the L1 always sees such a CTA as killed. A request
+taken while the live ready is low goes into the kept register. The kinds
+that the load-store unit offers there are kept load lines, the store lines
+of a killed CTA, the shared passes of the recorded warp, and the exclusive
+reads and writes of a kept global atomic. Load lines and shared passes of a
+killed CTA that are not kept are withdrawn before the port and never
+offered.
+
+A load line or shared pass in the kept register enters m2 after the parked
+requests that re-enter and ahead of the hold and pass registers. A killed
+CTA's load therefore reaches the L1 however much live work fills the park
+queue, the hold and pass registers and the write tracker. A store or
+exclusive access in the kept register waits until the hold and pass
+registers are empty, and the live ready stays low meanwhile. It then enters
+m2 as it would from the hold register, so the writes keep the order of the
+port and the write responses follow it.
+
 A killed CTA's global loads and stores never wait in the L1's park queue
 (section 8.1). From the cycle after the kill reaches the L1, those of its
 loads and stores that are parked leave the queue ahead of every other
@@ -417,10 +441,16 @@ return credits       an empty return, its turn at   configuration)
                      the return port
 Store credit at the  a kept global store or spill   live work: until a live store of its none
 sub-core port        that finds no store credit     sub-core has its write response
-L1 request port      a kept line or exclusive       live work: until a parked live       none
-                     access while the park queue,   request completes (a fill, a serve
-                     hold and pass registers hold   or a write response)
-                     live requests
+L1 request port      the kept register, which       the request ahead of it in the kept  oc_l1_chk
+                     another killed CTA's request   register
+                     can hold
+L1 kept register     a load line or shared pass:    enters m2 in the first cycle in      oc_l1_chk
+                     parked re-entries, killed      which m2 moves and no parked entry
+                     entries leaving the park       re-enters or leaves
+                     queue, and m2
+L1 kept register,    a store or exclusive access:   live work: until the live requests   none
+store or exclusive   the hold and pass registers    in the hold and pass registers have
+access                                              entered m2
 L1 park queue,       a store of the CTA behind an   live work: the older store's fill    none
 behind a store       older waiting live store       and serve, or the oldest outstanding
                                                     write response when it waits for

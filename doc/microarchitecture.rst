@@ -883,6 +883,16 @@ shared pass of a killed CTA and m2 waits with any other request that is not a
 parked one, the two change places, so that the killed CTA's request waits
 behind a live CTA's request for at most one cycle.
 
+A second ready, the kept ready, is also a flop. It is set with the request
+ready and while a one-entry kept register is empty, and the load-store unit
+offers a request on it alone only for a killed CTA. Such a request goes into
+the kept register. A load line or shared pass there enters m2 after parked
+re-entries and ahead of the hold and pass registers, so a full park queue, a
+full write tracker or live requests held in both registers never delay it.
+A store or exclusive access there waits until the hold and pass registers
+are empty and holds the request ready low meanwhile, so that no younger
+write passes it and the write responses keep the order of the port.
+
 A load that misses while a write to its line is outstanding parks until the
 write response. A store to a line with an MSHR or a pending serve parks until
 the fill is done, and then updates the line if the fill installed it. A fill

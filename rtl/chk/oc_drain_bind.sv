@@ -27,6 +27,7 @@ bind oc_sm oc_drain_chk #(
     .lc_sc_bar_release_l       (lc_sc_bar_release_l),
     .lsu_l1_req_valid_m1       (lsu_l1_req_valid_m1),
     .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
+    .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
     .req_kind                  (lsu_l1_req_m1.kind),
     .req_cta                   (lsu_l1_req_m1.cta),
     .req_line                  (lsu_l1_req_m1.line),

@@ -36,6 +36,7 @@ module oc_drain_chk
     // load-store unit to L1
     input logic                         lsu_l1_req_valid_m1,
     input logic                         l1_lsu_req_ready_m1,
+    input logic                         l1_lsu_kept_ready_m1,
     input oc_l1_kind_e                  req_kind,
     input oc_cta_t                      req_cta,
     input oc_line_addr_t                req_line,
@@ -270,7 +271,7 @@ module oc_drain_chk
       end
 
       // requests and answers at the L1
-      if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
+      if (lsu_l1_req_valid_m1 && (l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1)) begin
         activity_q[req_cta].request      <= cycle_q;
         activity_q[req_cta].request_kind <= req_kind;
         if (req_kind == OC_L1_LOAD) begin

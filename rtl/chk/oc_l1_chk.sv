@@ -52,6 +52,12 @@ module oc_l1_chk
     input logic                           pass_valid_q,
     input logic                           hold_admit,
     input logic                           pk_pick_valid,
+    input logic                           pk_leaving,
+    input logic                           kept_valid_q,
+    input logic                           kept_flow,
+    input logic                           kept_block_q,
+    input oc_cta_t                        kept_cta,
+    input logic                           m2_load_kept,
     input logic                           m2_valid_q,
     input logic                           m2_go,
     input logic                           m2_park,
@@ -126,6 +132,35 @@ module oc_l1_chk
   // ---- kept ready covers the live ready ----
   a_kept_ready :
   assert property (@(posedge clk) disable iff (!rst_n) l1_lsu_req_ready_m1 |-> l1_lsu_kept_ready_m1);
+
+  // ---- kept register ----
+  // The load-store unit offers a request on the kept ready alone only for a
+  // killed CTA.
+  a_kept_alone_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1
+      |-> l1_lsu_kept_ready_m1 && lc_l1_kill_l[lsu_l1_req_m1.cta]);
+
+  a_kept_holds_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_valid_q |-> lc_l1_kill_l[kept_cta]);
+
+  a_kept_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !kept_valid_q |-> l1_lsu_kept_ready_m1);
+
+  a_kept_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_block_q |-> kept_valid_q && !kept_flow && !l1_lsu_req_ready_m1);
+
+  // A kept load or shared pass waits only for parked re-entries, killed
+  // entries leaving the queue, and m2.
+  a_kept_flow_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_valid_q && kept_flow && !pk_pick_valid && !pk_leaving && (!m2_valid_q || m2_go || m2_park)
+      |-> m2_load_kept);
+
+  a_kept_writes_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m2_load_kept && !kept_flow |-> !hold_valid_q && !pass_valid_q);
 
   // ---- request hold register ----
   a_req_ready_hold :

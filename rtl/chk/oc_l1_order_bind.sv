@@ -7,6 +7,7 @@ bind oc_l1 oc_l1_order_chk u_l1_order_chk (
     .rst_n                (rst_n),
     .lsu_l1_req_valid_m1  (lsu_l1_req_valid_m1),
     .l1_lsu_req_ready_m1  (l1_lsu_req_ready_m1),
+    .l1_lsu_kept_ready_m1 (l1_lsu_kept_ready_m1),
     .lsu_l1_req_kind_m1   (lsu_l1_req_m1.kind),
     .lsu_l1_req_line_m1   (lsu_l1_req_m1.line),
     .lsu_l1_req_cta_m1    (lsu_l1_req_m1.cta),

@@ -12,6 +12,7 @@ module oc_l1_order_chk
     input logic                            rst_n,
     input logic                            lsu_l1_req_valid_m1,
     input logic                            l1_lsu_req_ready_m1,
+    input logic                            l1_lsu_kept_ready_m1,
     input oc_l1_kind_e                     lsu_l1_req_kind_m1,
     input oc_line_addr_t                   lsu_l1_req_line_m1,
     input oc_cta_t                         lsu_l1_req_cta_m1,
@@ -131,7 +132,7 @@ module oc_l1_order_chk
   logic          [STORE_W-1:0] done_slot;
   logic          [STORE_W-1:0] head_slot;
 
-  assign store_take = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1
+  assign store_take = lsu_l1_req_valid_m1 && (l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1)
                    && (lsu_l1_req_kind_m1 == OC_L1_STORE);
   assign store_answer = l1_lsu_wr_rsp_valid_a;
   assign sent_slot = store_sent_q[STORE_W-1:0];

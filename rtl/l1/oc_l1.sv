@@ -189,6 +189,14 @@ module oc_l1
   logic                                         pass_admit;
   logic                                         pass_fill;
   logic                                         m2_load_pass;
+  logic                                         kept_valid_q;
+  oc_l1_req_t                                   kept_req_q;
+  logic          [        SET_W-1:0]            kept_set_q;
+  logic                                         kept_take_m1;
+  logic                                         kept_flow;
+  logic                                         kept_block_q;
+  logic                                         kept_admit;
+  logic                                         m2_load_kept;
 
   logic                                         pk_room;
   logic          [ PARK_COUNT_W-1:0]            pk_count;
@@ -332,13 +340,20 @@ module oc_l1
   // never parks (a shared pass, or a killed CTA's load or store) enters m2
   // ahead of the held one, so a full park queue never holds a drain; any
   // other request waits there in order.
-  assign l1_lsu_req_ready_m1 = !hold_valid_q || (hold_stuck_q && !pass_valid_q);
+  assign l1_lsu_req_ready_m1 = (!hold_valid_q || (hold_stuck_q && !pass_valid_q)) && !kept_block_q;
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
 
-  // ---- ready for a recorded CTA's request ----
-  // Set in every cycle in which l1_lsu_req_ready_m1 is set, and may be set
-  // alone when the L1 can take a killed CTA's request but no live one.
-  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1;
+  // ---- kept register ----
+  // The load-store unit offers a request while only the kept ready is set
+  // only if its CTA is killed, and it goes into this register. A load or
+  // shared pass there enters m2 behind parked re-entries and ahead of the
+  // hold and pass registers, so live work that fills them never holds it.
+  // A store or exclusive access keeps its place among the writes: it waits
+  // until the hold and pass registers are empty, and the live ready stays
+  // low meanwhile, so nothing younger passes it.
+  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
+  assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
+  assign kept_flow = kept_req_q.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE};
 
   assign m2_leave = m2_valid_q && (m2_go || m2_park);
   assign m2_take = !m2_valid_q || m2_leave;
@@ -390,12 +405,18 @@ module oc_l1
   assign hold_admit = admit(
       hold_req_q.kind, hold_req_q.cta, pk_room, pk_leaving, store_clear, lc_l1_kill_l
   );
-  assign m2_load_hold = m2_take && !pk_pick_valid && hold_valid_q && hold_admit;
+  assign kept_admit = kept_flow ? !pk_leaving : (!hold_valid_q && !pass_valid_q && admit(
+      kept_req_q.kind, kept_req_q.cta, pk_room, pk_leaving, store_clear, lc_l1_kill_l
+  ));
+  assign m2_load_kept = m2_take && !pk_pick_valid && kept_valid_q && kept_admit;
+  assign m2_load_hold = m2_take && !pk_pick_valid && !m2_load_kept && hold_valid_q && hold_admit;
   assign pass_admit = admit(
       pass_req_q.kind, pass_req_q.cta, 1'b0, pk_leaving, hold_store_clear, lc_l1_kill_l
   ) && !((pass_req_q.kind == OC_L1_ATOM_WRITE) && (pass_req_q.line == hold_req_q.line));
-  assign m2_load_pass = m2_take && !pk_pick_valid && !m2_load_hold && pass_valid_q && pass_admit;
-  assign m2_load_port = m2_take && !pk_pick_valid && !hold_valid_q && lsu_l1_req_valid_m1 && admit(
+  assign m2_load_pass = m2_take && !pk_pick_valid && !m2_load_kept && !m2_load_hold && pass_valid_q
+                     && pass_admit;
+  assign m2_load_port = m2_take && !pk_pick_valid && !m2_load_kept && !hold_valid_q
+                     && req_take_m1 && admit(
       lsu_l1_req_m1.kind, lsu_l1_req_m1.cta, pk_room, pk_leaving, store_clear, lc_l1_kill_l
   );
 
@@ -415,6 +436,29 @@ module oc_l1
       hold_stuck_q <= hold_valid_q && !m2_load_hold && !hold_admit && !m2_swap;
       if (pass_fill) pass_valid_q <= 1'b1;
       else if (m2_load_pass || (m2_load_hold && pass_valid_q)) pass_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= 1'b0;
+      kept_block_q <= 1'b0;
+    end else begin
+      if (kept_take_m1) begin
+        kept_valid_q <= 1'b1;
+        kept_block_q <= !(lsu_l1_req_m1.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+      end else if (m2_load_kept) begin
+        kept_valid_q <= 1'b0;
+        kept_block_q <= 1'b0;
+      end
+    end
+  end
+
+  // Kept fields are read only while kept_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (kept_take_m1) begin
+      kept_req_q <= lsu_l1_req_m1;
+      kept_set_q <= set_m1;
     end
   end
 
@@ -440,6 +484,7 @@ module oc_l1
   // a tag that m2 rewrote in the cycle it was read.
   always_comb begin
     if (m2_load_park) tag_rd_set = pk_pick_set;
+    else if (m2_load_kept) tag_rd_set = kept_set_q;
     else if (m2_swap || m2_load_hold) tag_rd_set = hold_set_q;
     else if (m2_load_pass) tag_rd_set = pass_set_q;
     else if (m2_load_port) tag_rd_set = set_m1;
@@ -448,7 +493,8 @@ module oc_l1
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) m2_valid_q <= 1'b0;
-    else if (m2_take) m2_valid_q <= m2_load_park || m2_load_hold || m2_load_pass || m2_load_port;
+    else if (m2_take)
+      m2_valid_q <= m2_load_park || m2_load_kept || m2_load_hold || m2_load_pass || m2_load_port;
   end
 
   // Request fields are read only while m2_valid_q is set.
@@ -457,6 +503,10 @@ module oc_l1
       m2_req_q <= pk_pick_req;
       m2_set_q <= pk_pick_set;
       m2_tag_q <= pk_pick_req.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_load_kept) begin
+      m2_req_q <= kept_req_q;
+      m2_set_q <= kept_set_q;
+      m2_tag_q <= kept_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
     end else if (m2_swap || m2_load_hold) begin
       m2_req_q <= hold_req_q;
       m2_set_q <= hold_set_q;
@@ -958,7 +1008,7 @@ module oc_l1
   assign l1_lc_inval_done_m = inval_done_q;
   assign l1_lc_hit_m = hit_q;
   assign l1_lc_miss_m = miss_q;
-  assign l1_lc_idle_m = !hold_valid_q && !pass_valid_q && !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_busy && !mshr_busy
+  assign l1_lc_idle_m = !hold_valid_q && !pass_valid_q && !kept_valid_q && !m2_valid_q && !m3_valid_q && !m4_valid_q && !rsp_busy && !mshr_busy
                       && !sv_busy && !wr_busy && !ex_busy && !pk_busy && !pr_busy;
 
 endmodule

@@ -35,6 +35,7 @@ module oc_l1_tb;
   always #5 clk = ~clk;
 
   logic                                   lsu_l1_req_valid_m1;
+  logic                                   req_offer_q;
   oc_l1_req_t                             lsu_l1_req_m1;
   logic                                   l1_lsu_req_ready_m1;
   logic                                   l1_lsu_kept_ready_m1;
@@ -202,6 +203,12 @@ module oc_l1_tb;
     lc_l1_rec_l  <= rec_set;
   end
 
+  // ---- request offer ----
+  // As the load-store unit does, a request is offered only in a cycle in
+  // which the L1 takes it, on the kept ready alone only for a killed CTA.
+  assign lsu_l1_req_valid_m1 = req_offer_q && (l1_lsu_req_ready_m1 ||
+      (l1_lsu_kept_ready_m1 && lc_l1_kill_l[lsu_l1_req_m1.cta]));
+
   // ---- memory image ----
   // Words never written hold a hash of their address.
   bit [31:0] mem[longint unsigned];
@@ -297,6 +304,7 @@ module oc_l1_tb;
   int                n_misses = 0;
   int                n_yields = 0;
   int                n_killed_rsp = 0;
+  int                n_kept_alone = 0;
   // Loads whose answers are timed, and the cycles of the last R beat,
   // their acceptance and their answers
   int unsigned       timed_id = 0;
@@ -501,7 +509,7 @@ module oc_l1_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      lsu_l1_req_valid_m1   <= 1'b0;
+      req_offer_q           <= 1'b0;
       lsu_l1_rsp_ready_m4   <= 1'b0;
       ic_l1_refill_valid_f1 <= 1'b0;
       m_axi_arready         <= 1'b0;
@@ -511,15 +519,16 @@ module oc_l1_tb;
       m_axi_bvalid          <= 1'b0;
     end else begin
       // ---- request port ----
-      if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
+      if (lsu_l1_req_valid_m1) begin
+        if (!l1_lsu_req_ready_m1) n_kept_alone++;
         accept(lsu_l1_req_m1);
         void'(send_q.pop_front());
       end
       if (send_q.size() > 0) begin
-        lsu_l1_req_valid_m1 <= 1'b1;
-        lsu_l1_req_m1       <= send_q[0];
+        req_offer_q   <= 1'b1;
+        lsu_l1_req_m1 <= send_q[0];
       end else begin
-        lsu_l1_req_valid_m1 <= 1'b0;
+        req_offer_q <= 1'b0;
       end
 
       // ---- responses ----
@@ -1427,6 +1436,73 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- killed CTA's requests while the live ready is low ----
+  // CTA 1 holds every MSHR at 600 cycles of latency, fills the park queue
+  // and waits in the hold and pass registers. Killed CTA 2 then sends a kept
+  // hit, a kept miss, a load that is not kept and a kept store. The loads
+  // must be taken on the kept ready and answered while every live fill is
+  // still out, and the store must wait for the live requests ahead of it.
+  task automatic kept_ready_alone(int unsigned split);
+    int unsigned base = 17000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 300;
+    longint unsigned line_s = longint'(base) * 64 + 301;
+    int unsigned ids[3];
+    int alone_before;
+    int worst = 0;
+    int waited;
+    send_q.push_back(load_req(resident, 2));
+    drain("line for the kept hit");
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int line = 0; line < 8; line++) begin
+      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+    end
+    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
+    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+    if (l1_lsu_req_ready_m1) fail("kept ready alone: the live ready is still set");
+    lat_min = 20;
+    lat_max = 20;
+    rec_set[2] = record_at(10);
+    kill_cta(2);
+    kill_at = cycle;
+    alone_before = n_kept_alone;
+    send_q.push_back(with_seq(load_req(resident, 2), 5));
+    ids[0] = send_q[$].lanes;
+    send_q.push_back(with_seq(load_req(longint'(base) * 64 + 302, 2), 6));
+    ids[1] = send_q[$].lanes;
+    send_q.push_back(with_seq(load_req(longint'(base) * 64 + 303, 2), 12));
+    ids[2] = send_q[$].lanes;
+    send_q.push_back(with_seq(store_req(line_s, 2), 7));
+    while (!answered_at.exists(
+        ids[0]
+    ) || !answered_at.exists(
+        ids[1]
+    ) || !answered_at.exists(
+        ids[2]
+    )) begin
+      @(posedge clk);
+    end
+    foreach (ids[i]) begin
+      waited = int'(answered_at[ids[i]] - kill_at);
+      if (waited > worst) worst = waited;
+    end
+    $display(
+        "split %0d: kept ready alone: %0d requests taken on it, loads answered at most %0d cycles after the kill, live fills outstanding: %0d",
+        split, n_kept_alone - alone_before, worst, ar_out > 0);
+    if (n_kept_alone - alone_before < 3)
+      fail("kept ready alone: loads not taken on the kept ready");
+    if (worst > 60) fail("kept ready alone: a killed CTA's load waited for live work");
+    if (ar_out == 0) fail("kept ready alone: the live fills returned before the loads");
+    drain("kept ready alone");
+    if (!aw_at.exists(line_s)) fail("kept ready alone: the kept store was not written");
+    kill_set = '0;
+    rec_set  = '0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1435,7 +1511,7 @@ module oc_l1_tb;
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    lsu_l1_req_valid_m1   = 1'b0;
+    req_offer_q           = 1'b0;
     lsu_l1_req_m1         = '0;
     lsu_l1_rsp_ready_m4   = 1'b0;
     ic_l1_refill_valid_f1 = 1'b0;
@@ -1499,6 +1575,7 @@ module oc_l1_tb;
       kept_past_fill(1);
       kept_store_tracker(1, 15);
       kept_store_tracker(1, 16);
+      kept_ready_alone(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
