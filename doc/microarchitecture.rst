@@ -836,13 +836,15 @@ fill in two cycles in a row, ``rready`` is held low for one cycle. This is
 the only time ``rready`` drops.
 
 The L1 is built from the modules in the following table. The top module
-``oc_l1`` holds the request port and its hold register, the m2, m3 and m4
-registers, the set and row mapping, the read address arbiter and
-the status outputs.
+``oc_l1`` holds only their instances and the nets between them.
 
 =================  ============================================================
 Module             Job
 =================  ============================================================
+oc_l1_port         request port, hold, pass and kept registers, set mapping,
+                   admission into m2 and the m2 request register
+oc_l1_ctl          m2 go and park, the pushes into the miss, write, probe and
+                   exclusive units, tag updates and the status outputs
 oc_l1_tags         tag, valid and reserved bits and pseudo-LRU state of every set
 oc_l1_lookup       m2 tag compare and the decision for each request kind
 oc_l1_fill         MSHRs (``oc_l1_mshr``) and serve queue (``oc_l1_serve``)
@@ -852,6 +854,8 @@ oc_l1_park         park queue of global requests that m2 cannot complete
 oc_l1_probe        probe reads of kept loads
 oc_l1_bank         bank arbitration, fill yield and the array (``oc_smem_array``)
 oc_l1_rsp          two-entry response queue and response port select
+oc_l1_ar           read address arbiter and read data routing by ID
+oc_l1_access       m3 and m4 registers and the row mapping of every array access
 =================  ============================================================
 
 The L1 pipeline has four stages: request and tag read (m1), lookup and

@@ -23,7 +23,7 @@ bind oc_l1 oc_l1_park_chk #(
     .pk_pick_slot       (u_park.pick_slot),
     .pk_valid           (u_park.valid_q),
     .pk_leaving         (u_park.leaving),
-    .hold_valid_q       (hold_valid_q),
+    .hold_valid_q       (u_port.hold_valid_q),
     .l1_lsu_rsp_valid_m4(l1_lsu_rsp_valid_m4),
     .lsu_l1_rsp_ready_m4(lsu_l1_rsp_ready_m4),
     .l1_lsu_rsp_m4      (l1_lsu_rsp_m4),

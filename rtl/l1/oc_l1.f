@@ -11,4 +11,8 @@ oc_l1_park.sv
 oc_l1_probe.sv
 oc_l1_bank.sv
 oc_l1_rsp.sv
+oc_l1_port.sv
+oc_l1_ctl.sv
+oc_l1_ar.sv
+oc_l1_access.sv
 oc_l1.sv

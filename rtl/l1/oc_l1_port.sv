@@ -1,0 +1,322 @@
+// ============================================================================
+// oc_l1_port.sv : L1 request port, hold, pass and kept registers, m2 register
+// ============================================================================
+
+module oc_l1_port
+  import oc_pkg::*;
+#(
+    parameter  int unsigned SET_W        = 8,
+    parameter  int unsigned PARK_ENTRIES = 8,
+    localparam int unsigned SET_LO_W     = SET_W - 2,
+    localparam int unsigned TAG_W        = OC_LINE_ADDR_W - SET_LO_W,
+    localparam int unsigned PARK_COUNT_W = $clog2(PARK_ENTRIES + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // ---- request port ----
+    input  logic                          lsu_l1_req_valid_m1,
+    input  oc_l1_req_t                    lsu_l1_req_m1,
+    output logic                          l1_lsu_req_ready_m1,
+    output logic                          l1_lsu_kept_ready_m1,
+    input  logic       [             1:0] lc_l1_split_l,
+    input  logic       [OC_CTA_SLOTS-1:0] lc_l1_kill_l,
+    // ---- park queue ----
+    input  logic                          pk_port_pick_valid_m1,
+    input  oc_l1_req_t                    pk_port_pick_req_m1,
+    input  logic       [       SET_W-1:0] pk_port_pick_set_m1,
+    output logic                          port_pk_take_m1,
+    input  logic       [PARK_COUNT_W-1:0] pk_port_count_m,
+    input  logic                          pk_port_leaving_m,
+    input  logic                          pk_port_reentry_m2,
+    input  logic                          pk_port_store_parked_m2,
+    // ---- m2 ----
+    input  logic                          ctl_port_go_m2,
+    input  logic                          ctl_port_park_m2,
+    output logic       [       SET_W-1:0] port_tag_rd_set_m1,
+    output logic                          port_l1_valid_m2,
+    output oc_l1_req_t                    port_l1_req_m2,
+    output logic       [       SET_W-1:0] port_l1_set_m2,
+    output logic       [       TAG_W-1:0] port_l1_tag_m2,
+    output logic                          port_l1_busy_m
+);
+
+  localparam int unsigned DIGITS = (TAG_W + 1) / 2;
+
+  // ---- set and row mapping ----
+  // Three slices select by the line address above the set bits modulo 3,
+  // computed as a sum of base-4 digits because 4 is 1 modulo 3.
+  function automatic logic [1:0] mod3(logic [TAG_W-1:0] value);
+    logic [2*DIGITS-1:0] padded;
+    logic [7:0] sum;
+    logic [3:0] folded;
+    padded = '0;
+    padded[TAG_W-1:0] = value;
+    sum = '0;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      sum = sum + 8'(padded[2*digit+:2]);
+    end
+    folded = 4'(sum[1:0]) + 4'(sum[3:2]) + 4'(sum[5:4]) + 4'(sum[7:6]);
+    case (folded)
+      4'd0, 4'd3, 4'd6, 4'd9, 4'd12: mod3 = 2'd0;
+      4'd1, 4'd4, 4'd7, 4'd10, 4'd13: mod3 = 2'd1;
+      default: mod3 = 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [SET_W-1:0] set_of(oc_line_addr_t line, logic [1:0] split);
+    logic [TAG_W-1:0] upper;
+    logic [1:0] slice;
+    upper = line[OC_LINE_ADDR_W-1:SET_LO_W];
+    case (split)
+      2'd3: slice = 2'd0;
+      2'd2: slice = {1'b0, upper[0]};
+      default: slice = mod3(upper);
+    endcase
+    return {slice, line[SET_LO_W-1:0]};
+  endfunction
+
+  // ---- signals ----
+  logic                   m2_valid_q;
+  oc_l1_req_t             m2_req_q;
+  logic       [SET_W-1:0] m2_set_q;
+  logic       [TAG_W-1:0] m2_tag_q;
+  logic       [SET_W-1:0] set_m1;
+  logic       [SET_W-1:0] tag_rd_set;
+  logic                   m2_take;
+  logic                   m2_leave;
+  logic                   m2_swap;
+  logic                   m2_withdraw;
+  logic                   m2_fresh_global;
+  logic                   m2_load_park;
+  logic                   m2_load_kept;
+  logic                   m2_load_hold;
+  logic                   m2_load_pass;
+  logic                   m2_load_port;
+  logic                   req_take_m1;
+  logic                   pk_room;
+  logic                   store_clear;
+  logic                   hold_store_clear;
+  logic                   hold_valid_q;
+  oc_l1_req_t             hold_req_q;
+  logic       [SET_W-1:0] hold_set_q;
+  logic                   hold_stuck_q;
+  logic                   hold_withdraw;
+  logic                   hold_admit;
+  logic                   hold_refill;
+  logic                   pass_valid_q;
+  oc_l1_req_t             pass_req_q;
+  logic       [SET_W-1:0] pass_set_q;
+  logic                   pass_admit;
+  logic                   pass_fill;
+  logic                   kept_valid_q;
+  oc_l1_req_t             kept_req_q;
+  logic       [SET_W-1:0] kept_set_q;
+  logic                   kept_take_m1;
+  logic                   kept_flow;
+  logic                   kept_block_q;
+  logic                   kept_admit;
+
+  assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
+
+  // ---- request hold register ----
+  // The ready comes from a flop, so that the load-store unit's request stream
+  // does not wait on the m2 decision and the bank arbitration in one cycle.
+  // A request taken while m2 cannot take it is held here until it can.
+  // While a new request in the hold register waits for a park slot, one more
+  // request is taken into a pass register behind it. A request there that
+  // never parks (a shared pass, or a killed CTA's load or store) enters m2
+  // ahead of the held one, so a full park queue never holds a drain; any
+  // other request waits there in order.
+  assign l1_lsu_req_ready_m1 = (!hold_valid_q || (hold_stuck_q && !pass_valid_q)) && !kept_block_q;
+  assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
+
+  // ---- kept register ----
+  // The load-store unit offers a request while only the kept ready is set
+  // only if its CTA is killed, and it goes into this register. A load or
+  // shared pass there enters m2 behind parked re-entries and ahead of the
+  // hold and pass registers, so live work that fills them never holds it.
+  // A store or exclusive access keeps its place among the writes: it waits
+  // until the hold and pass registers are empty, and the live ready stays
+  // low meanwhile, so nothing younger passes it.
+  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
+  assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
+  assign kept_flow = kept_req_q.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE};
+
+  assign m2_leave = m2_valid_q && (ctl_port_go_m2 || ctl_port_park_m2);
+  assign m2_take = !m2_valid_q || m2_leave;
+
+  // A killed CTA's load line or shared pass in the hold register changes
+  // place with a waiting request in m2, so it never waits for a request of
+  // another CTA. Only such kinds pass, and the two are of different CTAs or
+  // the one in m2 is not of these kinds, so the order of stores, atomics and
+  // a live CTA's requests is kept. A re-entered request is not swapped,
+  // because it keeps its park slot.
+  function automatic logic withdrawable(oc_l1_kind_e kind, oc_cta_t cta,
+                                        logic [OC_CTA_SLOTS-1:0] kill);
+    return kill[cta] && (kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+  endfunction
+
+  assign hold_withdraw = withdrawable(hold_req_q.kind, hold_req_q.cta, lc_l1_kill_l);
+  assign m2_withdraw = withdrawable(m2_req_q.kind, m2_req_q.cta, lc_l1_kill_l);
+  assign m2_swap = m2_valid_q && !m2_leave && !pk_port_reentry_m2 && hold_valid_q && hold_withdraw
+                && !m2_withdraw;
+
+  // ---- admission into m2 ----
+  // Parked requests re-enter ahead of new ones. A new global request that
+  // might park enters only while a park slot is sure to be free for it, so a
+  // full queue holds new requests here and in the port, never in m2. Requests
+  // that never park (shared passes, a killed CTA's loads) still enter. A
+  // killed CTA's store parks behind an older store, so it enters without a
+  // slot only while no store is parked or in m2 and none waits ahead of it.
+  // The exclusive write of an atomic never parks and enters regardless,
+  // because parked stores of any line may wait for the end of its sequence.
+  // From the pass register it waits behind a held request of its own line.
+  // While a killed CTA's entries leave the queue nothing new enters, so a
+  // kept store never passes an older parked store of its line.
+  function automatic logic admit(oc_l1_kind_e kind, oc_cta_t cta, logic room, logic leaving,
+                                 logic clear, logic [OC_CTA_SLOTS-1:0] kill);
+    if (leaving) return 1'b0;
+    if (kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE, OC_L1_ATOM_WRITE}) return 1'b1;
+    if (kill[cta] && (kind == OC_L1_LOAD)) return 1'b1;
+    if (kill[cta] && (kind == OC_L1_STORE)) return clear || room;
+    return room;
+  endfunction
+
+  assign store_clear = !pk_port_store_parked_m2 && !(m2_valid_q && (m2_req_q.kind == OC_L1_STORE));
+  assign hold_store_clear = store_clear && !(hold_req_q.kind == OC_L1_STORE);
+
+  assign m2_fresh_global = m2_valid_q && !pk_port_reentry_m2
+                        && !(m2_req_q.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+  assign pk_room = 32'(pk_port_count_m) + 32'(m2_fresh_global) < PARK_ENTRIES;
+  assign m2_load_park = m2_take && pk_port_pick_valid_m1;
+  assign hold_admit = admit(
+      hold_req_q.kind, hold_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
+  );
+  assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_valid_q && !pass_valid_q && admit(
+      kept_req_q.kind, kept_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
+  ));
+  assign m2_load_kept = m2_take && !pk_port_pick_valid_m1 && kept_valid_q && kept_admit;
+  assign m2_load_hold = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && hold_valid_q && hold_admit;
+  assign pass_admit = admit(
+      pass_req_q.kind, pass_req_q.cta, 1'b0, pk_port_leaving_m, hold_store_clear, lc_l1_kill_l
+  ) && !((pass_req_q.kind == OC_L1_ATOM_WRITE) && (pass_req_q.line == hold_req_q.line));
+  assign m2_load_pass = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !m2_load_hold && pass_valid_q
+                     && pass_admit;
+  assign m2_load_port = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !hold_valid_q
+                     && req_take_m1 && admit(
+      lsu_l1_req_m1.kind, lsu_l1_req_m1.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
+  );
+
+  // ---- hold and pass registers ----
+  assign hold_refill = hold_valid_q ? (m2_load_hold && (pass_valid_q || req_take_m1))
+                                    : (req_take_m1 && !m2_load_port);
+  assign pass_fill = hold_valid_q && req_take_m1 && !m2_load_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_stuck_q <= 1'b0;
+      pass_valid_q <= 1'b0;
+    end else begin
+      if (hold_valid_q) hold_valid_q <= !m2_load_hold || hold_refill;
+      else hold_valid_q <= hold_refill;
+      hold_stuck_q <= hold_valid_q && !m2_load_hold && !hold_admit && !m2_swap;
+      if (pass_fill) pass_valid_q <= 1'b1;
+      else if (m2_load_pass || (m2_load_hold && pass_valid_q)) pass_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= 1'b0;
+      kept_block_q <= 1'b0;
+    end else begin
+      if (kept_take_m1) begin
+        kept_valid_q <= 1'b1;
+        kept_block_q <= !(lsu_l1_req_m1.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+      end else if (m2_load_kept) begin
+        kept_valid_q <= 1'b0;
+        kept_block_q <= 1'b0;
+      end
+    end
+  end
+
+  // Kept fields are read only while kept_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (kept_take_m1) begin
+      kept_req_q <= lsu_l1_req_m1;
+      kept_set_q <= set_m1;
+    end
+  end
+
+  // Held fields are read only while their valid bit is set.
+  always_ff @(posedge clk) begin
+    if (m2_swap) begin
+      hold_req_q <= m2_req_q;
+      hold_set_q <= m2_set_q;
+    end else if (hold_refill && hold_valid_q && pass_valid_q) begin
+      hold_req_q <= pass_req_q;
+      hold_set_q <= pass_set_q;
+    end else if (hold_refill) begin
+      hold_req_q <= lsu_l1_req_m1;
+      hold_set_q <= set_m1;
+    end
+    if (pass_fill) begin
+      pass_req_q <= lsu_l1_req_m1;
+      pass_set_q <= set_m1;
+    end
+  end
+
+  // A waiting request reads its tags again every cycle, so it never decides on
+  // a tag that m2 rewrote in the cycle it was read.
+  always_comb begin
+    if (m2_load_park) tag_rd_set = pk_port_pick_set_m1;
+    else if (m2_load_kept) tag_rd_set = kept_set_q;
+    else if (m2_swap || m2_load_hold) tag_rd_set = hold_set_q;
+    else if (m2_load_pass) tag_rd_set = pass_set_q;
+    else if (m2_load_port) tag_rd_set = set_m1;
+    else tag_rd_set = m2_set_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m2_valid_q <= 1'b0;
+    else if (m2_take)
+      m2_valid_q <= m2_load_park || m2_load_kept || m2_load_hold || m2_load_pass || m2_load_port;
+  end
+
+  // Request fields are read only while m2_valid_q is set.
+  always_ff @(posedge clk) begin
+    if (m2_load_park) begin
+      m2_req_q <= pk_port_pick_req_m1;
+      m2_set_q <= pk_port_pick_set_m1;
+      m2_tag_q <= pk_port_pick_req_m1.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_load_kept) begin
+      m2_req_q <= kept_req_q;
+      m2_set_q <= kept_set_q;
+      m2_tag_q <= kept_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_swap || m2_load_hold) begin
+      m2_req_q <= hold_req_q;
+      m2_set_q <= hold_set_q;
+      m2_tag_q <= hold_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_load_pass) begin
+      m2_req_q <= pass_req_q;
+      m2_set_q <= pass_set_q;
+      m2_tag_q <= pass_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end else if (m2_load_port) begin
+      m2_req_q <= lsu_l1_req_m1;
+      m2_set_q <= set_m1;
+      m2_tag_q <= lsu_l1_req_m1.line[OC_LINE_ADDR_W-1:SET_LO_W];
+    end
+  end
+
+
+  // ---- outputs ----
+  assign port_pk_take_m1    = m2_load_park;
+  assign port_tag_rd_set_m1 = tag_rd_set;
+  assign port_l1_valid_m2   = m2_valid_q;
+  assign port_l1_req_m2     = m2_req_q;
+  assign port_l1_set_m2     = m2_set_q;
+  assign port_l1_tag_m2     = m2_tag_q;
+  assign port_l1_busy_m     = hold_valid_q || pass_valid_q || kept_valid_q;
+
+endmodule
