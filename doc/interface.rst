@@ -441,8 +441,13 @@ return credits       an empty return, its turn at   configuration)
                      the return port
 Store credit at the  a kept global store or spill   live work: until a live store of its none
 sub-core port        that finds no store credit     sub-core has its write response
-L1 request port      the kept register, which       the request ahead of it in the kept  oc_l1_chk
-                     another killed CTA's request   register
+L1 request port      a request of the CTA in the    live work: until the L1 takes the    none
+                     load-store unit's port         live request
+                     register's stage or earlier,
+                     behind a live request that the
+                     live ready holds
+L1 request port,     the kept register, which       the request ahead of it in the kept  oc_l1_chk
+kept ready           another killed CTA's request   register
                      can hold
 L1 kept register     a load line or shared pass:    enters m2 in the first cycle in      oc_l1_chk
                      parked re-entries, killed      which m2 moves and no parked entry
