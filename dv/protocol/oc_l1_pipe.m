@@ -124,6 +124,8 @@ var
   killed      : boolean;
   port        : request_r;
   port_valid  : boolean;
+  kport       : request_r;
+  kport_valid : boolean;
   m2          : m2_r;
   m3          : m3_r;
   queue       : array [qindex_t] of entry_r;
@@ -322,7 +324,7 @@ end;
 
 function quiet() : boolean;
 begin
-  return !port_valid & !m2.valid & !m3.valid & queue_count = 0
+  return !port_valid & !kport_valid & !m2.valid & !m3.valid & queue_count = 0
        & write_count = 0 & probe_count = 0 & excl.state = EX_NONE
        & forall m : mshr_t do mshrs[m].state = MSHR_FREE endforall;
 end;
@@ -358,12 +360,34 @@ ruleset op : op_t; line : line_t; src : src_t do
   endrule;
 endruleset;
 
+-- ---- kept ready ----
+-- While a live request waits at the port, the kept register takes a kept
+-- load of the killed CTA that the load-store unit offers on the kept ready
+-- alone. Kept stores wait at the port in order and are not offered here.
+ruleset line : line_t do
+  rule "kept request"
+    killed & port_valid & !is_killed(port) & !kport_valid
+    & issued < REQS & kissued < KREQS
+  ==>
+  begin
+    issued      := issued + 1;
+    kissued     := kissued + 1;
+    kport_valid := true;
+    kport.op    := OP_LOAD;
+    kport.line  := line;
+    undefine kport.age;
+    kport.src   := SRC_KEPT;
+  endrule;
+endruleset;
+
 -- ---- kill ----
--- The record reaches the L1 at a clock edge. The load-store unit withdraws a
+-- The record reaches the L1 at a clock edge. It can also come before any
+-- request of the CTA while a live request waits at the port, so that a
+-- kept load can then reach the kept register. The load-store unit withdraws a
 -- load of the killed CTA that is not kept from the port. Its store lines are
 -- never withdrawn. The CTA's parked loads and stores leave through m2.
 rule "kill"
-  !killed & kissued > 0
+  !killed & (kissued > 0 | (port_valid & port.src = SRC_LIVE))
 ==>
 begin
   killed := true;
@@ -941,7 +965,7 @@ ruleset resp : resp_t do
       endif;
     endfor;
 
-    -- ---- m2 input: kept entry, handed-off miss, woken entry, then port ----
+    -- ---- m2 input: kept entry, handed-off miss, woken entry, kept register, port ----
     -- The port takes m2 only while a slot is free for it beyond those of the
     -- queue, so a request that must park always finds one. A kept request
     -- never parks and needs no slot.
@@ -977,6 +1001,14 @@ ruleset resp : resp_t do
         n_m2.req    := queue[pick].req;
         n_m2.queued := true;
         n_m2.tags   := tag_ram;
+      elsif kport_valid & !leaving then
+        n_m2.valid  := true;
+        n_m2.req    := kport;
+        n_m2.queued := false;
+        n_m2.tags   := tag_ram;
+        loads       := loads + 1;
+        kport_valid := false;
+        undefine kport;
       elsif port_valid & !leaving
             & ((is_killed(port) & port.op != OP_ATOMIC) | qc0 + (new_in_m2 ? 1 : 0) < QUEUE) then
         n_m2.valid  := true;
@@ -1034,6 +1066,8 @@ begin
   killed  := false;
   port_valid := false;
   undefine port;
+  kport_valid := false;
+  undefine kport;
   clear_m2();
   clear_m3();
   undefine queue;
@@ -1156,6 +1190,9 @@ invariant "memory settles to the latest store"
 cover "park queue full with a request at the port"
   queue_count = QUEUE & port_valid;
 
+cover "kept load taken while a live request waits at the port"
+  kport_valid & port_valid;
+
 cover "parked entry re-enters behind a full queue"
   queue_count = QUEUE & port_valid & m2.valid & m2.queued;
 
@@ -1196,4 +1233,4 @@ cover "exclusive write failed and retried"
 -- Checked once the stream has ended, so that no later request can wake a
 -- parked one that its own event missed.
 liveness "the pipeline drains"
-  issued < REQS | (!port_valid & !m2.valid & queue_count = 0);
+  issued < REQS | (!port_valid & !kport_valid & !m2.valid & queue_count = 0);
