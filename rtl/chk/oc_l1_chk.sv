@@ -162,6 +162,12 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m2_load_kept && !kept_flow |-> !hold_valid_q && !pass_valid_q);
 
+  c_kept_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
+
+  c_kept_write_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_block_q && (hold_valid_q || pass_valid_q));
+
   // ---- request hold register ----
   a_req_ready_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
