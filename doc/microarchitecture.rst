@@ -853,7 +853,7 @@ oc_l1_excl         exclusive line read and sequence of a global atomic
 oc_l1_park         park queue of global requests that m2 cannot complete
 oc_l1_probe        probe reads of kept loads
 oc_l1_bank         bank arbitration, fill yield and the array (``oc_smem_array``)
-oc_l1_rsp          two-entry response queue and response port select
+oc_l1_rsp          three-entry response queue and response port select
 oc_l1_ar           read address arbiter and read data routing by ID
 oc_l1_access       m3 and m4 registers and the row mapping of every array access
 =================  ============================================================
@@ -928,7 +928,7 @@ response. A live target of the same line keeps its data and its place in the
 serve order, and the install follows the rules above.
 
 Responses of the pipeline (hits, shared passes and errors) normally yield to
-served targets. When a killed CTA's access is in m3 or m4 or in the two-entry
+served targets. When a killed CTA's access is in m3 or m4 or in the three-entry
 response queue, the queue takes the port ahead of served targets until that
 access has left, together with the responses queued before it. A served
 response that was offered and refused keeps the port for one more cycle

@@ -17,7 +17,7 @@ module oc_fifo_chk #(
 
   // ---- occupancy ----
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
   a_full_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) (count == CNT_W'(DEPTH)) |-> !in_ready);
   a_empty_idle :

@@ -34,7 +34,9 @@ module oc_l1_rsp
     input  logic                               lsu_l1_rsp_ready_m4
 );
 
-  localparam int unsigned RSP_DEPTH = 2;
+  // A credit comes back three cycles after m3 takes it, so three entries let
+  // m3 take a hit or shared pass in every cycle.
+  localparam int unsigned RSP_DEPTH = 3;
 
   // Pipeline responses keep their CTA, so a killed CTA's hits can go first.
   typedef struct packed {
