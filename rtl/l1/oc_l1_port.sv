@@ -42,7 +42,7 @@ module oc_l1_port
 
   localparam int unsigned DIGITS = (TAG_W + 1) / 2;
 
-  // ---- set and row mapping ----
+  // ---- set mapping ----
   // Three slices select by the line address above the set bits modulo 3,
   // computed as a sum of base-4 digits because 4 is 1 modulo 3.
   function automatic logic [1:0] mod3(logic [TAG_W-1:0] value);
