@@ -153,10 +153,12 @@ module oc_l1_chk
 
   // A kept load or shared pass waits only for parked re-entries, killed
   // entries leaving the queue, and m2.
+  logic m2_free;
+  assign m2_free = !m2_valid_q || m2_go || m2_park;
+
   a_kept_flow_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kept_valid_q && kept_flow && !pk_pick_valid && !pk_leaving && (!m2_valid_q || m2_go || m2_park)
-      |-> m2_load_kept);
+      kept_valid_q && kept_flow && !pk_pick_valid && !pk_leaving && m2_free |-> m2_load_kept);
 
   a_kept_writes_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +168,8 @@ module oc_l1_chk
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
 
   c_kept_write_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) kept_block_q && (hold_valid_q || pass_valid_q));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kept_block_q && (hold_valid_q || pass_valid_q));
 
   // ---- request hold register ----
   a_req_ready_hold :

@@ -118,42 +118,33 @@ module oc_l1_port
 
   assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
 
+  // Load lines and shared passes, which never park
+  function automatic logic flows(oc_l1_kind_e kind);
+    return kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE};
+  endfunction
+
   // ---- request hold register ----
-  // The ready comes from a flop, so that the load-store unit's request stream
-  // does not wait on the m2 decision and the bank arbitration in one cycle.
-  // A request taken while m2 cannot take it is held here until it can.
-  // While a new request in the hold register waits for a park slot, one more
-  // request is taken into a pass register behind it. A request there that
-  // never parks (a shared pass, or a killed CTA's load or store) enters m2
-  // ahead of the held one, so a full park queue never holds a drain; any
-  // other request waits there in order.
+  // Both readies come from flops, so the load-store unit never waits on the
+  // m2 decision and the bank arbitration of the same cycle.
   assign l1_lsu_req_ready_m1 = (!hold_valid_q || (hold_stuck_q && !pass_valid_q)) && !kept_block_q;
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
 
   // ---- kept register ----
-  // The load-store unit offers a request while only the kept ready is set
-  // only if its CTA is killed, and it goes into this register. A load or
-  // shared pass there enters m2 behind parked re-entries and ahead of the
-  // hold and pass registers, so live work that fills them never holds it.
-  // A store or exclusive access keeps its place among the writes: it waits
-  // until the hold and pass registers are empty, and the live ready stays
-  // low meanwhile, so nothing younger passes it.
+  // A store or exclusive access taken here holds the live ready low until it
+  // enters m2, so that no younger write passes it and the write responses
+  // keep the order of the port.
   assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
   assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
-  assign kept_flow = kept_req_q.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE};
+  assign kept_flow = flows(kept_req_q.kind);
 
   assign m2_leave = m2_valid_q && (ctl_port_go_m2 || ctl_port_park_m2);
   assign m2_take = !m2_valid_q || m2_leave;
 
-  // A killed CTA's load line or shared pass in the hold register changes
-  // place with a waiting request in m2, so it never waits for a request of
-  // another CTA. Only such kinds pass, and the two are of different CTAs or
-  // the one in m2 is not of these kinds, so the order of stores, atomics and
-  // a live CTA's requests is kept. A re-entered request is not swapped,
-  // because it keeps its park slot.
+  // ---- swap of a killed CTA's request ----
+  // A re-entered request is not swapped, because it keeps its park slot.
   function automatic logic withdrawable(oc_l1_kind_e kind, oc_cta_t cta,
                                         logic [OC_CTA_SLOTS-1:0] kill);
-    return kill[cta] && (kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+    return kill[cta] && flows(kind);
   endfunction
 
   assign hold_withdraw = withdrawable(hold_req_q.kind, hold_req_q.cta, lc_l1_kill_l);
@@ -162,17 +153,10 @@ module oc_l1_port
                 && !m2_withdraw;
 
   // ---- admission into m2 ----
-  // Parked requests re-enter ahead of new ones. A new global request that
-  // might park enters only while a park slot is sure to be free for it, so a
-  // full queue holds new requests here and in the port, never in m2. Requests
-  // that never park (shared passes, a killed CTA's loads) still enter. A
-  // killed CTA's store parks behind an older store, so it enters without a
-  // slot only while no store is parked or in m2 and none waits ahead of it.
-  // The exclusive write of an atomic never parks and enters regardless,
-  // because parked stores of any line may wait for the end of its sequence.
-  // From the pass register it waits behind a held request of its own line.
-  // While a killed CTA's entries leave the queue nothing new enters, so a
-  // kept store never passes an older parked store of its line.
+  // A request that might park enters only with a park slot sure to be free
+  // for it, so a full queue holds requests in front of m2, never in it. The
+  // exclusive write enters regardless, because parked stores may wait for
+  // the end of its sequence.
   function automatic logic admit(oc_l1_kind_e kind, oc_cta_t cta, logic room, logic leaving,
                                  logic clear, logic [OC_CTA_SLOTS-1:0] kill);
     if (leaving) return 1'b0;
@@ -196,12 +180,13 @@ module oc_l1_port
       kept_req_q.kind, kept_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   ));
   assign m2_load_kept = m2_take && !pk_port_pick_valid_m1 && kept_valid_q && kept_admit;
-  assign m2_load_hold = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && hold_valid_q && hold_admit;
+  assign m2_load_hold = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && hold_valid_q
+                     && hold_admit;
   assign pass_admit = admit(
       pass_req_q.kind, pass_req_q.cta, 1'b0, pk_port_leaving_m, hold_store_clear, lc_l1_kill_l
   ) && !((pass_req_q.kind == OC_L1_ATOM_WRITE) && (pass_req_q.line == hold_req_q.line));
-  assign m2_load_pass = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !m2_load_hold && pass_valid_q
-                     && pass_admit;
+  assign m2_load_pass = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !m2_load_hold
+                     && pass_valid_q && pass_admit;
   assign m2_load_port = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !hold_valid_q
                      && req_take_m1 && admit(
       lsu_l1_req_m1.kind, lsu_l1_req_m1.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
@@ -233,7 +218,7 @@ module oc_l1_port
     end else begin
       if (kept_take_m1) begin
         kept_valid_q <= 1'b1;
-        kept_block_q <= !(lsu_l1_req_m1.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+        kept_block_q <= !flows(lsu_l1_req_m1.kind);
       end else if (m2_load_kept) begin
         kept_valid_q <= 1'b0;
         kept_block_q <= 1'b0;
@@ -308,7 +293,6 @@ module oc_l1_port
       m2_tag_q <= lsu_l1_req_m1.line[OC_LINE_ADDR_W-1:SET_LO_W];
     end
   end
-
 
   // ---- outputs ----
   assign port_pk_take_m1    = m2_load_park;
