@@ -309,12 +309,13 @@ the L1's one-entry kept register is empty. A request is offered only in a
 cycle in which the L1 takes it, and it is offered while the live ready is
 low only if its CTA is killed. The load-store unit sees a kill one cycle
 after the L1 does, so the L1 always sees such a CTA as killed. A request
-taken while the live ready is low goes into the kept register. The kinds
-that the load-store unit offers there are kept load lines, the store lines
-of a killed CTA, the shared passes of the recorded warp, and the exclusive
-reads and writes of a kept global atomic. Load lines and shared passes of a
-killed CTA that are not kept are withdrawn before the port and never
-offered.
+taken while the live ready is low goes into the kept register. The
+load-store unit offers there every request of a killed CTA that it does not
+withdraw: kept load lines, the store lines of a killed CTA, the shared
+passes of the recorded warp, the passes of a shared atomic pass pair that
+any warp of the CTA has started, and the exclusive reads and writes of a
+kept global atomic. Other load lines and shared passes of a killed CTA are
+withdrawn before the port and never offered.
 
 A load line or shared pass in the kept register enters m2 after the parked
 requests that re-enter and ahead of the hold and pass registers. A killed
