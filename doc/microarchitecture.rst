@@ -836,13 +836,15 @@ fill in two cycles in a row, ``rready`` is held low for one cycle. This is
 the only time ``rready`` drops.
 
 The L1 is built from the modules in the following table. The top module
-``oc_l1`` holds the request port and its hold register, the m2, m3 and m4
-registers, the set and row mapping, the read address arbiter and
-the status outputs.
+``oc_l1`` holds only their instances and the nets between them.
 
 =================  ============================================================
 Module             Job
 =================  ============================================================
+oc_l1_port         request port, hold, pass and kept registers, set mapping,
+                   admission into m2 and the m2 request register
+oc_l1_ctl          m2 go and park, the pushes into the miss, write, probe and
+                   exclusive units, tag updates and the status outputs
 oc_l1_tags         tag, valid and reserved bits and pseudo-LRU state of every set
 oc_l1_lookup       m2 tag compare and the decision for each request kind
 oc_l1_fill         MSHRs (``oc_l1_mshr``) and serve queue (``oc_l1_serve``)
@@ -851,7 +853,9 @@ oc_l1_excl         exclusive line read and sequence of a global atomic
 oc_l1_park         park queue of global requests that m2 cannot complete
 oc_l1_probe        probe reads of kept loads
 oc_l1_bank         bank arbitration, fill yield and the array (``oc_smem_array``)
-oc_l1_rsp          two-entry response queue and response port select
+oc_l1_rsp          three-entry response queue and response port select
+oc_l1_ar           read address arbiter and read data routing by ID
+oc_l1_access       m3 and m4 registers and the row mapping of every array access
 =================  ============================================================
 
 The L1 pipeline has four stages: request and tag read (m1), lookup and
@@ -882,6 +886,16 @@ has entered m2. When the hold register has a load line or
 shared pass of a killed CTA and m2 waits with any other request that is not a
 parked one, the two change places, so that the killed CTA's request waits
 behind a live CTA's request for at most one cycle.
+
+A second ready, the kept ready, is also a flop. It is set with the request
+ready and while a one-entry kept register is empty, and the load-store unit
+offers a request on it alone only for a killed CTA. Such a request goes into
+the kept register. A load line or shared pass there enters m2 after parked
+re-entries and ahead of the hold and pass registers, so a full park queue, a
+full write tracker or live requests held in both registers never delay it.
+A store or exclusive access there waits until the hold and pass registers
+are empty and holds the request ready low meanwhile, so that no younger
+write passes it and the write responses keep the order of the port.
 
 A load that misses while a write to its line is outstanding parks until the
 write response. A store to a line with an MSHR or a pending serve parks until
@@ -914,7 +928,7 @@ response. A live target of the same line keeps its data and its place in the
 serve order, and the install follows the rules above.
 
 Responses of the pipeline (hits, shared passes and errors) normally yield to
-served targets. When a killed CTA's access is in m3 or m4 or in the two-entry
+served targets. When a killed CTA's access is in m3 or m4 or in the three-entry
 response queue, the queue takes the port ahead of served targets until that
 access has left, together with the responses queued before it. A served
 response that was offered and refused keeps the port for one more cycle
