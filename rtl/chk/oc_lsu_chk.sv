@@ -54,9 +54,14 @@ module oc_lsu_chk
   ));
 
   // ---- L1 request offered only when taken ----
+  // On the kept ready alone, only a killed CTA's request
   a_l1_req_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 |-> l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1);
+
+  a_l1_req_kept_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 |-> lc_all_kill_l[lsu_l1_req_m1.cta]);
 
   // ---- L1 request holds until accepted ----
   // A killed CTA's request may be withdrawn.
@@ -79,7 +84,7 @@ module oc_lsu_chk
 
   a_smem_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_lc_smem_pass_m |-> lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 &&
+      lsu_lc_smem_pass_m |-> lsu_l1_req_valid_m1 && l1_lsu_kept_ready_m1 &&
                              (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}));
 
   // ---- responses name live entries ----
@@ -125,7 +130,7 @@ module oc_lsu_chk
   a_atom_req_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 && (lsu_l1_req_m1.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE})
-      |-> l1_lsu_req_ready_m1);
+      |-> l1_lsu_req_ready_m1 || (l1_lsu_kept_ready_m1 && lc_all_kill_l[lsu_l1_req_m1.cta]));
 
   logic at_dead;
 

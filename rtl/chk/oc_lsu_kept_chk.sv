@@ -33,7 +33,7 @@ module oc_lsu_kept_chk
     input logic                           kp_ldt_want,
     input logic                           kp_ldt_alloc,
     input logic                           ret_ok_m5,
-    input logic                           l1_lsu_req_ready_m1
+    input logic                           l1_lsu_kept_ready_m1
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -53,7 +53,7 @@ module oc_lsu_kept_chk
   // Cycles in which nothing but the kept engine can hold a kept instruction
   logic free_cycle;
 
-  assign free_cycle = !kp_busy && ret_ok_m5 && l1_lsu_req_ready_m1;
+  assign free_cycle = !kp_busy && ret_ok_m5 && l1_lsu_kept_ready_m1;
 
   // ==========================================================================
   // Places where a kept instruction waits for the kept engine
@@ -128,7 +128,7 @@ module oc_lsu_kept_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) step_wait_q <= '0;
     else if (!kp_busy || kp_step) step_wait_q <= '0;
-    else if (ret_ok_m5 && l1_lsu_req_ready_m1 && (step_wait_q <= WAIT_W'(STEP_BOUND))) begin
+    else if (ret_ok_m5 && l1_lsu_kept_ready_m1 && (step_wait_q <= WAIT_W'(STEP_BOUND))) begin
       step_wait_q <= step_wait_q + 1'b1;
     end
   end

@@ -12,4 +12,5 @@ oc_lsu_return.sv
 oc_lsu_wrtrack.sv
 oc_lsu_atom.sv
 oc_lsu_event.sv
+oc_lsu_l1req_slice.sv
 oc_lsu.sv

@@ -78,33 +78,11 @@ module oc_lsu_l1req
   end
 
   // ==========================================================================
-  // m4: line address and store data
+  // m4: line address
   // ==========================================================================
 
-  logic       [OC_LINE_WORDS-1:0][ OC_LANES-1:0] word_lanes_m4;
-  logic       [OC_LINE_WORDS-1:0][ OC_LANES-1:0] word_writer_m4;
-  logic       [OC_LINE_WORDS-1:0]                word_en_m4;
-  logic       [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_data_m4;
-  logic       [OC_LINE_BYTES-1:0]                byte_en_m4;
-  oc_l1_req_t                                    req_m4;
-  logic                                          global_store_m4;
-
-  // Lanes storing to one word: the highest lane's data is written, as if the
-  // lanes stored one after another in lane order.
-  always_comb begin
-    for (int word = 0; word < OC_LINE_WORDS; word++) begin
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        word_lanes_m4[word][lane] = beat_m4_q.lanes[lane] && (beat_m4_q.wofs[lane] == LSU_WOFS_W'(word));
-      end
-      word_en_m4[word]     = word_lanes_m4[word] != '0;
-      word_writer_m4[word] = oc_lsu_last_one(word_lanes_m4[word]);
-      word_data_m4[word]   = '0;
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        word_data_m4[word] |= word_writer_m4[word][lane] ? beat_m4_q.data[lane] : '0;
-      end
-      byte_en_m4[word*4+:4] = {4{word_en_m4[word] && beat_m4_q.store}};
-    end
-  end
+  oc_l1_req_t req_m4;
+  logic       global_store_m4;
 
   always_comb begin
     req_m4.cta      = beat_m4_q.id.cta;
@@ -114,10 +92,10 @@ module oc_lsu_l1req
     req_m4.line     = beat_m4_q.base_line + OC_LINE_ADDR_W'(beat_m4_q.key);
     req_m4.ldt_idx  = beat_m4_q.ldt_idx;
     req_m4.lanes    = beat_m4_q.lanes;
-    req_m4.byte_en  = byte_en_m4;
+    req_m4.byte_en  = '0;  // in the word slices
     req_m4.bank_en  = (beat_m4_q.path == LSU_PATH_SHARED) ? beat_m4_q.bank_en : '0;
     req_m4.bank_row = beat_m4_q.bank_row;
-    req_m4.data     = word_data_m4;
+    req_m4.data     = '0;  // in the word slices
     if (beat_m4_q.path == LSU_PATH_SHARED) begin
       req_m4.kind = beat_m4_q.store ? OC_L1_SMEM_WRITE : OC_L1_SMEM_READ;
     end else begin
@@ -135,6 +113,42 @@ module oc_lsu_l1req
   assign l1q_wt_m4.last  = beat_m4_q.last;
 
   // ==========================================================================
+  // Store words, in slices of the line
+  // ==========================================================================
+
+  // Each slice assembles its words of a store line in m4, holds them in m5
+  // and drives them onto the port. The byte enables go with the words.
+  localparam int unsigned SLICE_WORDS = 8;
+  localparam int unsigned SLICES = OC_LINE_WORDS / SLICE_WORDS;
+  localparam int unsigned SLICE_BITS = SLICE_WORDS * OC_WORD_W;
+  localparam int unsigned SLICE_BYTES = SLICE_WORDS * 4;
+
+  logic                     pick_at;
+  logic                     pick_kp;
+  logic [    OC_LINE_W-1:0] port_data_m1;
+  logic [OC_LINE_BYTES-1:0] port_byte_en_m1;
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    oc_lsu_l1req_slice #(
+        .FIRST_WORD(slice * SLICE_WORDS),
+        .WORDS     (SLICE_WORDS)
+    ) u_slice (
+        .clk              (clk),
+        .beat_lanes_m4    (beat_m4_q.lanes),
+        .beat_wofs_m4     (beat_m4_q.wofs),
+        .beat_data_m4     (beat_m4_q.data),
+        .beat_store_m4    (beat_m4_q.store),
+        .move_m4          (move_m4),
+        .pick_at          (pick_at),
+        .pick_kp          (pick_kp),
+        .at_data          (at_l1q_req.data[slice*SLICE_BITS+:SLICE_BITS]),
+        .at_byte_en       (at_l1q_req.byte_en[slice*SLICE_BYTES+:SLICE_BYTES]),
+        .lsu_l1_data_m1   (port_data_m1[slice*SLICE_BITS+:SLICE_BITS]),
+        .lsu_l1_byte_en_m1(port_byte_en_m1[slice*SLICE_BYTES+:SLICE_BYTES])
+    );
+  end
+
+  // ==========================================================================
   // m5 request register
   // ==========================================================================
 
@@ -146,9 +160,10 @@ module oc_lsu_l1req
   logic        line_kind_m5;
   logic        stream_go_m5;
   logic        taken_m5;
-  logic        pick_at;
-  logic        pick_kp;
   logic        dead_m5;
+  logic        dead_m5_q;
+  logic        killed_m5_q;
+  logic        hazard_m5_q;
   logic        withdraw_ok_m5;
   logic        withdraw_m5;
 
@@ -156,17 +171,48 @@ module oc_lsu_l1req
   assign noacc_go_m5 = (fault_ok_m5 || (out_m5_q.cause == OC_CAUSE_NONE)) && (ret_ok_m5 || !out_m5_q.load);
 
   // ---- exclusive accesses and kept lines share the port ----
-  // The sequencer's requests go first and kept load lines next. A global
-  // line of the stream that meets an atomic line without a result waits. A
-  // kept line does not, because its data is discarded.
-  assign line_kind_m5 = out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_STORE};
-  assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && at_l1q_hazard_m5) &&
+  // The sequencer's requests go first, kept load lines next and the stream
+  // last. A request of a killed CTA may also go on the kept ready, so it
+  // passes a live request that the live ready holds. A global line of the
+  // stream that meets an atomic line without a result waits. A killed CTA's
+  // load line does not, because its data is discarded.
+  logic [OC_CTA_SLOTS-1:0] kill_q;
+  logic                    at_killed;
+  logic                    at_ready;
+  logic                    stream_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_q <= '0;
+    else kill_q <= lc_all_kill_l;
+  end
+
+  assign at_killed = kill_q[at_l1q_req.cta];
+  assign at_ready = l1_lsu_req_ready_m1 || (at_killed && l1_lsu_kept_ready_m1);
+  assign stream_ready = l1_lsu_req_ready_m1 || (killed_m5_q && l1_lsu_kept_ready_m1);
+
+  assign line_kind_m5 = (out_m5_q.req.kind == OC_L1_STORE) ||
+                        ((out_m5_q.req.kind == OC_L1_LOAD) && !killed_m5_q);
+  assign stream_go_m5 = valid_m5_q && access_m5 && !(line_kind_m5 && hazard_m5_q) &&
                         !withdraw_ok_m5;
-  assign pick_at = at_l1q_req_valid;
-  assign pick_kp = kp_l1q_req_valid && !at_l1q_req_valid;
-  assign l1q_at_req_ready = pick_at && l1_lsu_req_ready_m1;
-  assign l1q_kp_req_ready = pick_kp && l1_lsu_kept_ready_m1;
-  assign l1q_at_line_m5 = out_m5_q.req.line;
+  assign pick_at = at_l1q_req_valid && at_ready;
+  assign pick_kp = kp_l1q_req_valid && !pick_at && l1_lsu_kept_ready_m1;
+  assign l1q_at_req_ready = pick_at;
+  assign l1q_kp_req_ready = pick_kp;
+
+  // ---- atomic line hazard, a cycle ahead ----
+  // The sequencer checks the line that m5 will hold in the next cycle, and
+  // the result is registered, so the port's ready chain never starts at the
+  // sequencer's line compare. A hazard that clears is seen a cycle late,
+  // which only holds a line one cycle more. A new hazard for a younger line
+  // appears only when an atomic's marker leaves m5, so the line after a
+  // marker always waits one cycle and is then checked against the entered
+  // atomic.
+  assign l1q_at_line_m5 = move_m4 ? req_m4.line : out_m5_q.req.line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hazard_m5_q <= 1'b0;
+    else hazard_m5_q <= at_l1q_hazard_m5 || l1q_at_enter_m5;
+  end
 
   // ---- killed CTA's request withdrawn ----
   // A load line or shared pass of a killed CTA that the L1 has not taken is
@@ -176,12 +222,17 @@ module oc_lsu_l1req
   // and global store lines stay, as the coalescer keeps them.
   // Loaded from the kill inputs a cycle ahead, as the rest of the unit
   // registers them, so the port's ready chain never starts at those inputs.
-  logic dead_m5_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dead_m5_q <= 1'b0;
-    else if (move_m4) dead_m5_q <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, beat_m4_q.id);
-    else dead_m5_q <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, out_m5_q.id);
+    if (!rst_n) begin
+      dead_m5_q   <= 1'b0;
+      killed_m5_q <= 1'b0;
+    end else if (move_m4) begin
+      dead_m5_q   <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, beat_m4_q.id);
+      killed_m5_q <= lc_all_kill_l[beat_m4_q.id.cta];
+    end else begin
+      dead_m5_q   <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, out_m5_q.id);
+      killed_m5_q <= lc_all_kill_l[out_m5_q.id.cta];
+    end
   end
 
   assign dead_m5 = valid_m5_q && dead_m5_q;
@@ -192,7 +243,7 @@ module oc_lsu_l1req
   assign l1q_ret_idx_m5 = out_m5_q.req.ldt_idx;
   assign l1q_ret_lanes_m5 = out_m5_q.req.lanes;
 
-  assign taken_m5 = stream_go_m5 && !pick_at && !pick_kp && l1_lsu_req_ready_m1;
+  assign taken_m5 = stream_go_m5 && !pick_at && !pick_kp && stream_ready;
   assign retire_m5 = valid_m5_q && (access_m5 ? (taken_m5 || withdraw_m5) : noacc_go_m5);
   assign ready_m5 = !valid_m5_q || retire_m5;
 
@@ -222,12 +273,17 @@ module oc_lsu_l1req
 
   // Every request is offered only in a cycle in which the L1 takes it, so an
   // exclusive request or kept line can pass a stream request that the L1
-  // holds off, and the L1 can let it through ahead of a held live request.
-  // The L1 ready comes from a flop and never depends on the request. A kept
-  // line has a ready of its own, so live work in the L1 does not hold it.
-  assign lsu_l1_req_valid_m1 = (l1_lsu_req_ready_m1 && (pick_at || stream_go_m5)) ||
-                               (l1_lsu_kept_ready_m1 && pick_kp);
-  assign lsu_l1_req_m1 = pick_at ? at_l1q_req : pick_kp ? kp_l1q_req : out_m5_q.req;
+  // holds off. Both readies come from flops and never depend on the request.
+  // A killed CTA's request may go on the kept ready alone, so live work in
+  // the L1 never holds its drain.
+  assign lsu_l1_req_valid_m1 = pick_at || pick_kp || taken_m5;
+
+  always_comb begin
+    lsu_l1_req_m1         = pick_at ? at_l1q_req : pick_kp ? kp_l1q_req : out_m5_q.req;
+    lsu_l1_req_m1.data    = port_data_m1;
+    lsu_l1_req_m1.byte_en = port_byte_en_m1;
+  end
+
   assign lsu_lc_smem_pass_m = taken_m5 && (out_m5_q.path == LSU_PATH_SHARED);
 
   // ==========================================================================

@@ -46,18 +46,16 @@ module oc_lsu_tb
   logic                             l1_lsu_req_ready_m1;
   logic                             l1_lsu_kept_ready_m1;
 
-  // The stand-in takes a kept line whenever it takes any request.
-  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1;
-  logic                l1_lsu_rsp_valid_m4;
-  oc_l1_rsp_t          l1_lsu_rsp_m4;
-  logic                lsu_l1_rsp_ready_m4;
-  logic                l1_lsu_wr_rsp_valid_a;
-  oc_l1_wr_rsp_t       l1_lsu_wr_rsp_a;
-  logic                l1_lsu_atom_rsp_valid_a;
-  oc_l1_rsp_t          l1_lsu_atom_rsp_a;
-  logic                l1_lsu_atom_wr_rsp_valid_a;
-  oc_l1_wr_rsp_t       l1_lsu_atom_wr_rsp_a;
-  logic          [7:0] lc_lsu_atom_retry_l;
+  logic                             l1_lsu_rsp_valid_m4;
+  oc_l1_rsp_t                       l1_lsu_rsp_m4;
+  logic                             lsu_l1_rsp_ready_m4;
+  logic                             l1_lsu_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                    l1_lsu_wr_rsp_a;
+  logic                             l1_lsu_atom_rsp_valid_a;
+  oc_l1_rsp_t                       l1_lsu_atom_rsp_a;
+  logic                             l1_lsu_atom_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                    l1_lsu_atom_wr_rsp_a;
+  logic          [             7:0] lc_lsu_atom_retry_l;
 
   oc_lsu #(
       .NUM_SUBCORES(NUM_SUBCORES),
@@ -186,6 +184,7 @@ module oc_lsu_tb
   int delay_ids[int];  // fixed answer delay of an instruction's lines
   int ldt_row[int];  // load-table row of a global load, from its last line
   int n_killed_lines = 0;
+  int n_kept_alone = 0;  // requests taken on the kept ready alone
   instr_c l1_order[$];  // access instructions in acceptance order
   instr_c gatom_q[$];  // global atomics in acceptance order, head in sequence
   int next_id = 1;
@@ -438,6 +437,7 @@ module oc_lsu_tb
   // test knobs
   int p_issue = 50;  // percent of cycles a port offers a new request
   int p_l1_ready = 70;
+  int p_kept_alone = 0;  // percent of cycles with the kept ready set alone
   int p_sc_ready = 80;
   int p_err = 2;  // percent of L1 responses with an error
   int p_bad = 6;  // percent of requests with a bad lane
@@ -1084,7 +1084,15 @@ module oc_lsu_tb
         fail("two requests accepted in a cycle");
 
       // ---- L1 request ----
-      if (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1) begin
+      // On the kept ready alone the stand-in takes only a killed CTA's request.
+      if (lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1) begin
+        if (!l1_lsu_kept_ready_m1) fail("L1 request offered while neither ready is set");
+        else if (!lc_all_kill_l[lsu_l1_req_m1.cta])
+          fail($sformatf("live CTA %0d offered a request on the kept ready alone", lsu_l1_req_m1.cta
+               ));
+        else n_kept_alone++;
+      end
+      if (lsu_l1_req_valid_m1 && (l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1)) begin
         l1_accept(lsu_l1_req_m1);
         l1_at = cycle;
         if (first_req_cycle < 0) first_req_cycle = cycle;
@@ -1094,7 +1102,7 @@ module oc_lsu_tb
           last_pass_cycle = cycle;
         end
       end
-      if (lsu_lc_smem_pass_m != (lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 &&
+      if (lsu_lc_smem_pass_m != (lsu_l1_req_valid_m1 && l1_lsu_kept_ready_m1 &&
                                  (lsu_l1_req_m1.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}))) begin
         fail("smem pass count does not follow accepted passes");
       end
@@ -1169,7 +1177,13 @@ module oc_lsu_tb
     end
 
     // ---- L1 stand-in outputs ----
-    l1_lsu_req_ready_m1   <= rst_n && ($urandom_range(0, 99) < p_l1_ready);
+    // The kept ready is set with the live one, and alone in some cycles.
+    begin
+      automatic bit live_ready = rst_n && ($urandom_range(0, 99) < p_l1_ready);
+      automatic bit kept_alone = (p_kept_alone > 0) && ($urandom_range(0, 99) < p_kept_alone);
+      l1_lsu_req_ready_m1  <= live_ready;
+      l1_lsu_kept_ready_m1 <= live_ready || (rst_n && kept_alone);
+    end
 
     l1_lsu_atom_rsp_valid_a    <= 1'b0;
     l1_lsu_atom_wr_rsp_valid_a <= 1'b0;
@@ -1556,6 +1570,128 @@ module oc_lsu_tb
           "directed kill drop: kept line taken after %0d of 32 live passes", recs[live_id].passes
       );
     wait_drain("kill drop");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_l[2].by_seq <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Lines of an instruction not yet taken by the L1, or not yet accepted
+  function automatic bit lines_left(int id);
+    return !recs.exists(id) || (recs[id].lines.num() != 0);
+  endfunction
+
+  // The L1 holds its live ready low throughout and sets the kept ready alone.
+  // A kept global store of the recorded warp waits at the request port ahead
+  // of a live load when its CTA is killed. The store, and the lines of a kept
+  // global load issued after the kill, must be taken on the kept ready while
+  // the live load still waits, and both must complete.
+  task automatic directed_kill_kept_alone();
+    oc_lsu_req_t req;
+    int live_id;
+    int store_id;
+    int load_id;
+    int taken_before;
+    int waited;
+
+    p_l1_ready   = 0;
+    p_kept_alone = 0;
+
+    // CTA 2, warp 6: one global store line, older than the recorded fault
+    req          = '0;
+    req.op       = OC_MEM_STORE;
+    req.space    = OC_SPACE_G0;
+    req.cta      = 2;
+    req.wslot    = 6;
+    req.mask     = '1;
+    req.seq      = 8'd5;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(3072 + 4 * lane);
+      req.data[lane] = 32'hCAFE_0000 + 32'(lane);
+    end
+    store_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(store_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // live CTA 0, warp 1: one global load line behind it
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.cta   = 0;
+    req.wslot = 1;
+    req.mask  = '1;
+    req.seq   = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(512 + 4 * lane);
+    live_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_id);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+
+    // kill once the store waits at the port
+    waited = 0;
+    while (!(u_dut.u_l1req.valid_m5_q && (u_dut.u_l1req.out_m5_q.id.cta == 2)) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("kept alone: the kept store never reached the request port");
+    repeat (4) @(posedge clk);
+    lc_all_rec_l[2].warp   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_l[2].seq    <= 8'd20;
+    lc_all_rec_l[2].by_seq <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+    @(posedge clk);
+
+    // a kept global load over four lines, after the kill
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.cta   = 2;
+    req.wslot = 6;
+    req.mask  = '1;
+    req.seq   = 8'd6;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(4096 + 128 * (lane % 4) + 4 * (lane / 4));
+    end
+    load_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(load_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // both go on the kept ready alone, the live load still held
+    taken_before = n_kept_alone;
+    p_kept_alone = 100;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((lines_left(
+        store_id
+    ) || lines_left(
+        load_id
+    )) && waited < 200);
+    if (lines_left(store_id) || lines_left(load_id))
+      fail("kept alone: the kept requests waited behind the live load");
+    else if (!lines_left(live_id)) fail("kept alone: the live load was taken on the kept ready");
+    else
+      $display(
+          "directed kept alone: %0d kept requests taken in %0d cycles, live load held",
+          n_kept_alone - taken_before,
+          waited
+      );
+
+    // the kept instructions complete, the live load still held
+    waited = 0;
+    while ((exp_entered[0][6] + exp_load_done[0][6] + exp_store_done[0][6]) != 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if ((exp_entered[0][6] + exp_load_done[0][6] + exp_store_done[0][6]) != 0)
+      fail("kept alone: the kept instructions did not complete while the live load was held");
+    if (!lines_left(live_id)) fail("kept alone: the live load was taken on the kept ready");
+
+    p_kept_alone = 0;
+    p_l1_ready   = 100;
+    wait_drain("kept alone");
     lc_all_kill_l          <= '0;
     lc_all_rec_l[2].by_seq <= 1'b0;
     @(posedge clk);
@@ -3002,6 +3138,8 @@ module oc_lsu_tb
              n_accepted, n_faults_seen, n_lines_seen, n_passes_seen, n_fill_err, n_wr_err);
     $display("bus-error faults over several lines %0d, with DECERR among them %0d", n_multi_err,
              n_mixed_err);
+    $display("requests taken on the kept ready alone %0d", n_kept_alone);
+    if (n_kept_alone == 0) fail("no request was taken on the kept ready alone");
     if ((n_multi_err < 10) || (n_mixed_err < 5)) fail("too few faults over several lines");
     if (errors == 0) $display("PASS oc_lsu_tb seed %0d", seed);
     else $display("FAIL oc_lsu_tb seed %0d: %0d errors", seed, errors);
@@ -3049,6 +3187,7 @@ module oc_lsu_tb
     if (NUM_SUBCORES == 1) begin
       kill_backlog_phase();
       kill_no_credit_phase();
+      directed_kill_kept_alone();
       p_excl_fail = 20;
       mode        = "random";
       p_issue     = 50;
@@ -3087,6 +3226,7 @@ module oc_lsu_tb
     directed_atomic("atomic killed", OC_ATOM_ADD, 0, 10, 64);
     directed_kill_drop();
     directed_kill_kept();
+    directed_kill_kept_alone();
     directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
     directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
     directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
@@ -3168,11 +3308,13 @@ module oc_lsu_tb
     p_sc_ready  = 80;
     p_err       = 2;
     run_phase("random", count);
-    p_issue    = 90;
-    p_l1_ready = 30;
-    p_sc_ready = 20;
-    max_delay  = 120;
+    p_issue      = 90;
+    p_l1_ready   = 30;
+    p_kept_alone = 40;
+    p_sc_ready   = 20;
+    max_delay    = 120;
     run_phase("backpressure", count / 2);
+    p_kept_alone = 0;
     p_issue    = 100;
     p_l1_ready = 100;
     p_sc_ready = 100;
@@ -3236,7 +3378,7 @@ module oc_lsu_tb
   // ---- progress watchdog ----
   longint last_progress = 0;
   always @(posedge clk) begin
-    if (!rst_n || (sc_lsu_req_valid_c & lsu_sc_req_ready_m0) != 0 || lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1 ||
+    if (!rst_n || (sc_lsu_req_valid_c & lsu_sc_req_ready_m0) != 0 || lsu_l1_req_valid_m1 ||
         (sc_lsu_req_valid_c == 0 && l1_order.size() == 0)) begin
       last_progress <= cycle;
     end else if (cycle - last_progress > 3000) begin
