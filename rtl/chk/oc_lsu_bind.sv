@@ -46,7 +46,7 @@ bind oc_lsu oc_lsu_chk #(
 
 bind oc_lsu oc_lsu_kill_chk #(
     .NUM_SUBCORES(NUM_SUBCORES),
-    .SOURCES     (DROP_SOURCES)
+    .SOURCES     (oc_lsu_pkg::LSU_DROP_SOURCES)
 ) u_lsu_kill_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -56,12 +56,12 @@ bind oc_lsu oc_lsu_kill_chk #(
     .sc_lsu_req_c       (sc_lsu_req_c),
     .lsu_sc_req_ready_m0(lsu_sc_req_ready_m0),
     .ret_ok_m5          (ret_ok_m5),
-    .src_dr_valid       (src_dr_valid),
-    .src_dr             (src_dr),
-    .src_dr_stall       (src_dr_stall),
-    .dr_src_fire        (dr_src_fire),
-    .dr_ev_valid        (dr_ev_valid),
-    .dr_ev              (dr_ev),
+    .src_dr_valid       (u_retire.src_dr_valid),
+    .src_dr             (u_retire.src_dr),
+    .src_dr_stall       (u_retire.src_dr_stall),
+    .dr_src_fire        (u_retire.dr_src_fire),
+    .dr_ev_valid        (u_retire.dr_ev_valid),
+    .dr_ev              (u_retire.dr_ev),
     .co_dr_valid_m3     (co_dr_valid_m3),
     .co_l1q_m3          (co_l1q_m3),
     .co_l1q_valid_m3    (co_l1q_valid_m3),

@@ -12,5 +12,10 @@ oc_lsu_return.sv
 oc_lsu_wrtrack.sv
 oc_lsu_atom.sv
 oc_lsu_event.sv
+oc_lsu_kill.sv
+oc_lsu_gate.sv
+oc_lsu_retire.sv
+oc_lsu_ldtport.sv
+oc_lsu_fault.sv
 oc_lsu_l1req_slice.sv
 oc_lsu.sv

@@ -59,7 +59,6 @@ module oc_lsu
   logic                                   ldt_co_free_m2;
   logic              [      OC_LDT_W-1:0] ldt_co_free_idx_m2;
   logic                                   co_ldt_alloc_m2;
-  oc_lsu_ldt_info_t                       co_ldt_info_m2;
   logic                                   wt_co_credit_ok_m2;
   logic                                   co_wt_credit_take_m2;
   logic                                   co_l1q_valid_m3;
@@ -142,152 +141,103 @@ module oc_lsu
   // verilator lint_on UNUSEDSIGNAL
 
   // ---- kill drop and kept instructions ----
-  localparam int unsigned DROP_SOURCES = 6;
-  localparam int unsigned DROP_KEPT = 0;
-  localparam int unsigned DROP_CO = 1;
-  localparam int unsigned DROP_AGU = 2;
-  localparam int unsigned DROP_ARB = 3;
-
-  logic                                l1q_ret_own_m5;
-  logic             [             2:0] arb_dr_valid_m1;
-  oc_lsu_drop_t     [             2:0] arb_dr_m1;
-  logic             [             2:0] arb_dr_stall_m1;
-  logic             [             2:0] dr_arb_fire_m1;
-  logic                                agu_dr_valid_m2;
-  oc_lsu_drop_t                        agu_dr_m2;
-  logic                                agu_dr_stall_m2;
-  logic                                dr_agu_fire_m2;
-  logic                                co_dr_valid_m3;
-  oc_lsu_drop_t                        co_dr_m3;
-  logic                                co_dr_stall_m3;
-  logic                                co_dr_fault_m3;
-  oc_fault_t                           co_dr_flt_m3;
-  logic                                co_fault_fire_m3;
-  logic                                dr_co_fire_m3;
-  logic                                l1q_ret_abort_m5;
-  logic             [    OC_LDT_W-1:0] l1q_ret_idx_m5;
-  oc_lane_mask_t                       l1q_ret_lanes_m5;
-  logic                                ret_l1q_ready_m5;
-  logic                                abort_valid_m3;
-  logic             [    OC_LDT_W-1:0] abort_idx_m3;
-  oc_lane_mask_t                       abort_lanes_m3;
-  logic                                abort_ready_m3;
-  logic             [DROP_SOURCES-1:0] src_dr_valid;
-  oc_lsu_drop_t     [DROP_SOURCES-1:0] src_dr;
-  logic             [DROP_SOURCES-1:0] src_dr_stall;
-  logic             [DROP_SOURCES-1:0] dr_src_fire;
-  logic                                dr_ev_valid;
-  oc_sc_t                              dr_ev_sc;
-  oc_mem_event_t                       dr_ev;
-  oc_sc_t                              dr_ret_sc;
-  logic                                dr_ret_fire;
-  oc_ld_rsp_t                          dr_ret;
-  logic                                empty_ret_fire_m5;
-  oc_sc_t                              empty_ret_sc_m5;
-  oc_ld_rsp_t                          empty_ret_m5;
-  logic                                ev_valid_m5;
-  oc_sc_t                              ev_sc_m5;
-  oc_mem_event_t                       ev_m5;
-  logic             [DROP_SOURCES-1:0] src_dr_wait;
-  logic                                arb_kp_valid_m1;
-  oc_lsu_acc_t                         arb_kp_m1;
-  logic                                agu_kp_ready_m1;
-  logic                                kp_agu_free;
-  logic                                agu_kp_load;
-  oc_lsu_acc_t                         agu_kp_acc;
-  oc_lsu_win_t                         agu_kp_win;
-  logic                                kp_dr_valid;
-  oc_lsu_drop_t                        kp_dr;
-  logic                                kp_dr_wait;
-  logic                                kp_fault_ok;
-  logic                                kp_fault_fire;
-  oc_fault_t                           kp_fault;
-  logic                                kp_ldt_want;
-  logic                                kp_ldt_alloc;
-  oc_lsu_ldt_info_t                    kp_ldt_info;
-  oc_lane_mask_t                       kp_ldt_mask;
-  oc_lsu_wofs_t                        kp_ldt_wofs;
-  logic                                ldt_alloc_m2;
-  oc_lsu_ldt_info_t                    ldt_info_m2;
-  logic                                kp_l1q_req_valid;
-  oc_l1_req_t                          kp_l1q_req;
-  logic                                l1q_kp_req_ready;
+  logic                                   l1q_ret_own_m5;
+  logic              [               2:0] arb_dr_valid_m1;
+  oc_lsu_drop_t      [               2:0] arb_dr_m1;
+  logic              [               2:0] arb_dr_stall_m1;
+  logic              [               2:0] dr_arb_fire_m1;
+  logic                                   agu_dr_valid_m2;
+  oc_lsu_drop_t                           agu_dr_m2;
+  logic                                   agu_dr_stall_m2;
+  logic                                   dr_agu_fire_m2;
+  logic                                   co_dr_valid_m3;
+  oc_lsu_drop_t                           co_dr_m3;
+  logic                                   co_dr_stall_m3;
+  logic                                   co_dr_fault_m3;
+  oc_fault_t                              co_dr_flt_m3;
+  logic                                   co_fault_fire_m3;
+  logic                                   dr_co_fire_m3;
+  logic                                   l1q_ret_abort_m5;
+  logic              [      OC_LDT_W-1:0] l1q_ret_idx_m5;
+  oc_lane_mask_t                          l1q_ret_lanes_m5;
+  logic                                   ret_l1q_ready_m5;
+  logic                                   abort_valid_m3;
+  logic              [      OC_LDT_W-1:0] abort_idx_m3;
+  oc_lane_mask_t                          abort_lanes_m3;
+  logic                                   abort_ready_m3;
+  logic                                   empty_ret_fire_m5;
+  oc_sc_t                                 empty_ret_sc_m5;
+  oc_ld_rsp_t                             empty_ret_m5;
+  logic                                   ev_valid_m5;
+  oc_sc_t                                 ev_sc_m5;
+  oc_mem_event_t                          ev_m5;
+  logic                                   arb_kp_valid_m1;
+  oc_lsu_acc_t                            arb_kp_m1;
+  logic                                   agu_kp_ready_m1;
+  logic                                   kp_agu_free;
+  logic                                   agu_kp_load;
+  oc_lsu_acc_t                            agu_kp_acc;
+  oc_lsu_win_t                            agu_kp_win;
+  logic                                   kp_dr_valid;
+  oc_lsu_drop_t                           kp_dr;
+  logic                                   kp_dr_wait;
+  logic                                   kp_fault_ok;
+  logic                                   kp_fault_fire;
+  oc_fault_t                              kp_fault;
+  logic                                   kp_ldt_want;
+  logic                                   kp_ldt_alloc;
+  oc_lsu_ldt_info_t                       kp_ldt_info;
+  oc_lane_mask_t                          kp_ldt_mask;
+  oc_lsu_wofs_t                           kp_ldt_wofs;
+  logic                                   ldt_alloc_m2;
+  oc_lsu_ldt_info_t                       ldt_info_m2;
+  oc_lane_mask_t                          ldt_mask_m2;
+  oc_lsu_wofs_t                           ldt_wofs_m2;
+  logic                                   ldt_co_free_gate_m2;
+  logic                                   dr_kp_fire;
+  logic                                   kp_l1q_req_valid;
+  oc_l1_req_t                             kp_l1q_req;
+  logic                                   l1q_kp_req_ready;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                kp_busy;
-  logic                                kp_step;
+  logic                                   kp_busy;
+  logic                                   kp_step;
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Kill level and records
   // ==========================================================================
 
-  // Registered here, so the stream's long stall chain never starts at the
-  // kill inputs. Every step sees a kill one cycle late. The coalescer and
-  // the request port load their kill flags from the inputs with the same
-  // delay.
-  logic             [OC_CTA_SLOTS-1:0] kill_q;
-  oc_rec_t          [OC_CTA_SLOTS-1:0] rec_q;
+  logic              [  OC_CTA_SLOTS-1:0] kill_q;
+  oc_rec_t           [  OC_CTA_SLOTS-1:0] rec_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_q <= '0;
-      rec_q  <= '0;
-    end else begin
-      kill_q <= lc_all_kill_l;
-      rec_q  <= lc_all_rec_l;
-    end
-  end
+  oc_lsu_kill u_kill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_all_kill_l(lc_all_kill_l),
+      .lc_all_rec_l (lc_all_rec_l),
+      .kill_q       (kill_q),
+      .rec_q        (rec_q)
+  );
 
   // ==========================================================================
-  // m0-m1: arbitration
+  // m0-m1: return credits and arbitration
   // ==========================================================================
 
-  // A load, fill or atomic waits at its port until its sub-core has a return
-  // credit, so it never holds up the in-order stream for want of one. A
-  // killed one that will be dropped, or a kept shared one that needs no
-  // load-table entry, uses the credits kept for killed work. A kept global
-  // load or fill needs an entry, so it may use them only where its slice has
-  // an entry for every credit (the pnr configuration). In the full
-  // configuration every entry is needed for the 64 misses in flight, so it
-  // takes a live credit.
-  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_credit_gate
-    logic returns;
-    logic dead;
-    logic side;
-    logic credit_ok;
-
-    assign returns = sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM};
-    assign dead = oc_lsu_dead(
-        kill_q[sc_lsu_req_c[sc].cta],
-        rec_q[sc_lsu_req_c[sc].cta],
-        oc_sc_t'(sc),
-        sc_lsu_req_c[sc].wslot,
-        sc_lsu_req_c[sc].seq
-    );
-    assign side = oc_lsu_side(
-        kill_q[sc_lsu_req_c[sc].cta],
-        rec_q[sc_lsu_req_c[sc].cta],
-        oc_sc_t'(sc),
-        sc_lsu_req_c[sc].wslot,
-        sc_lsu_req_c[sc].seq,
-        sc_lsu_req_c[sc].op,
-        sc_lsu_req_c[sc].space
-    );
-
-    always_comb begin
-      if (dead || (side && (sc_lsu_req_c[sc].space == OC_SPACE_SHARED))) begin
-        credit_ok = ret_arb_kill_ok_m0[sc];
-      end else if (side) begin
-        credit_ok = ret_arb_kept_ok_m0[sc];
-      end else begin
-        credit_ok = ret_arb_credit_ok_m0[sc];
-      end
-    end
-
-    assign arb_req_valid_c[sc] = sc_lsu_req_valid_c[sc] && (!returns || credit_ok);
-    assign arb_ret_credit_take_m0[sc] = arb_req_valid_c[sc] && lsu_sc_req_ready_m0[sc] && returns;
-  end
+  oc_lsu_gate #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_gate (
+      .kill_q                (kill_q),
+      .rec_q                 (rec_q),
+      .sc_lsu_req_valid_c    (sc_lsu_req_valid_c),
+      .sc_lsu_req_c          (sc_lsu_req_c),
+      .lsu_sc_req_ready_m0   (lsu_sc_req_ready_m0),
+      .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
+      .ret_arb_kill_ok_m0    (ret_arb_kill_ok_m0),
+      .ret_arb_kept_ok_m0    (ret_arb_kept_ok_m0),
+      .arb_req_valid_c       (arb_req_valid_c),
+      .arb_ret_credit_take_m0(arb_ret_credit_take_m0)
+  );
 
   oc_lsu_arb #(
       .NUM_SUBCORES(NUM_SUBCORES)
@@ -372,7 +322,7 @@ module oc_lsu
       .kp_dr_valid     (kp_dr_valid),
       .kp_dr           (kp_dr),
       .kp_dr_wait      (kp_dr_wait),
-      .dr_kp_fire      (dr_src_fire[DROP_KEPT]),
+      .dr_kp_fire      (dr_kp_fire),
       .kp_fault_ok     (kp_fault_ok),
       .kp_fault_fire   (kp_fault_fire),
       .kp_fault        (kp_fault),
@@ -394,63 +344,41 @@ module oc_lsu
   // Killed instructions that wait before the coalescer
   // ==========================================================================
 
-  // Sources in priority order: kept engine, then killed instructions oldest
-  // first (coalescer, AGU, arbiter main, skid, port drop register). The
-  // kept engine never moves otherwise, so it is always held.
-  always_comb begin
-    src_dr_valid            = '0;
-    src_dr_wait             = '0;
-    src_dr_valid[DROP_KEPT] = kp_dr_valid;
-    src_dr[DROP_KEPT]       = kp_dr;
-    src_dr_stall[DROP_KEPT] = 1'b1;
-    src_dr_wait[DROP_KEPT]  = kp_dr_wait;
-    src_dr_valid[DROP_CO]   = co_dr_valid_m3;
-    src_dr[DROP_CO]         = co_dr_m3;
-    src_dr_stall[DROP_CO]   = co_dr_stall_m3;
-    src_dr_wait[DROP_CO]    = co_dr_fault_m3 && !kp_fault_ok;
-    src_dr_valid[DROP_AGU]  = agu_dr_valid_m2;
-    src_dr[DROP_AGU]        = agu_dr_m2;
-    src_dr_stall[DROP_AGU]  = agu_dr_stall_m2;
-    for (int src = DROP_ARB; src < DROP_SOURCES; src++) begin
-      src_dr_valid[src] = arb_dr_valid_m1[DROP_SOURCES-1-src];
-      src_dr[src]       = arb_dr_m1[DROP_SOURCES-1-src];
-      src_dr_stall[src] = arb_dr_stall_m1[DROP_SOURCES-1-src];
-    end
-  end
-
-  assign dr_co_fire_m3  = dr_src_fire[DROP_CO];
-  assign dr_agu_fire_m2 = dr_src_fire[DROP_AGU];
-
-  for (genvar src = DROP_ARB; src < DROP_SOURCES; src++) begin : g_drop_fire
-    assign dr_arb_fire_m1[DROP_SOURCES-1-src] = dr_src_fire[src];
-  end
-
-  oc_lsu_drop #(
-      .SOURCES(DROP_SOURCES)
-  ) u_drop (
-      .src_dr_valid(src_dr_valid),
-      .src_dr(src_dr),
-      .src_dr_stall(src_dr_stall),
-      .src_dr_wait(src_dr_wait),
-      .dr_src_fire(dr_src_fire),
-      .l1q_ev_valid_m5(l1q_ev_valid_m5),
-      .dr_ev_valid(dr_ev_valid),
-      .dr_ev_sc(dr_ev_sc),
-      .dr_ev(dr_ev),
-      .l1q_ret_own_m5(l1q_ret_own_m5),
-      .ret_ok_m5(ret_ok_m5),
-      .dr_ret_sc(dr_ret_sc),
-      .dr_ret_fire(dr_ret_fire),
-      .dr_ret(dr_ret)
+  oc_lsu_retire u_retire (
+      .kp_dr_valid      (kp_dr_valid),
+      .kp_dr            (kp_dr),
+      .kp_dr_wait       (kp_dr_wait),
+      .dr_kp_fire       (dr_kp_fire),
+      .co_dr_valid_m3   (co_dr_valid_m3),
+      .co_dr_m3         (co_dr_m3),
+      .co_dr_stall_m3   (co_dr_stall_m3),
+      .co_dr_fault_m3   (co_dr_fault_m3),
+      .kp_fault_ok      (kp_fault_ok),
+      .dr_co_fire_m3    (dr_co_fire_m3),
+      .co_fault_fire_m3 (co_fault_fire_m3),
+      .agu_dr_valid_m2  (agu_dr_valid_m2),
+      .agu_dr_m2        (agu_dr_m2),
+      .agu_dr_stall_m2  (agu_dr_stall_m2),
+      .dr_agu_fire_m2   (dr_agu_fire_m2),
+      .arb_dr_valid_m1  (arb_dr_valid_m1),
+      .arb_dr_m1        (arb_dr_m1),
+      .arb_dr_stall_m1  (arb_dr_stall_m1),
+      .dr_arb_fire_m1   (dr_arb_fire_m1),
+      .l1q_ev_valid_m5  (l1q_ev_valid_m5),
+      .l1q_ev_sc_m5     (l1q_ev_sc_m5),
+      .l1q_ev_m5        (l1q_ev_m5),
+      .l1q_ret_own_m5   (l1q_ret_own_m5),
+      .ret_ok_m5        (ret_ok_m5),
+      .l1q_ret_fire_m5  (l1q_ret_fire_m5),
+      .l1q_ret_sc_m5    (l1q_ret_sc_m5),
+      .l1q_ret_m5       (l1q_ret_m5),
+      .ev_valid_m5      (ev_valid_m5),
+      .ev_sc_m5         (ev_sc_m5),
+      .ev_m5            (ev_m5),
+      .empty_ret_fire_m5(empty_ret_fire_m5),
+      .empty_ret_sc_m5  (empty_ret_sc_m5),
+      .empty_ret_m5     (empty_ret_m5)
   );
-
-  // The stream owns the empty-return and event inputs whenever it uses them.
-  assign empty_ret_fire_m5 = l1q_ret_fire_m5 || dr_ret_fire;
-  assign empty_ret_sc_m5   = l1q_ret_own_m5 ? l1q_ret_sc_m5 : dr_ret_sc;
-  assign empty_ret_m5      = l1q_ret_own_m5 ? l1q_ret_m5 : dr_ret;
-  assign ev_valid_m5       = l1q_ev_valid_m5 || dr_ev_valid;
-  assign ev_sc_m5          = l1q_ev_valid_m5 ? l1q_ev_sc_m5 : dr_ev_sc;
-  assign ev_m5             = l1q_ev_valid_m5 ? l1q_ev_m5 : dr_ev;
 
   // ==========================================================================
   // m3: coalescing and shared passes
@@ -464,7 +392,7 @@ module oc_lsu
       .agu_co_valid_m2      (agu_co_valid_m2),
       .agu_co_m2            (agu_co_m2),
       .co_agu_ready_m2      (co_agu_ready_m2),
-      .ldt_co_free_m2       (ldt_co_free_m2 && !kp_ldt_want),
+      .ldt_co_free_m2       (ldt_co_free_gate_m2),
       .ldt_co_free_idx_m2   (ldt_co_free_idx_m2),
       .co_ldt_alloc_m2      (co_ldt_alloc_m2),
       .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
@@ -572,13 +500,33 @@ module oc_lsu
   // Load table and returns
   // ==========================================================================
 
-  assign co_ldt_info_m2.id       = agu_co_m2.id;
-  assign co_ldt_info_m2.to_stack = agu_co_m2.to_stack;
-  assign co_ldt_info_m2.tag      = agu_co_m2.tag;
-
-  // The kept engine takes the allocation port ahead of the coalescer.
-  assign ldt_info_m2             = kp_ldt_want ? kp_ldt_info : co_ldt_info_m2;
-  assign ldt_alloc_m2            = co_ldt_alloc_m2 || kp_ldt_alloc;
+  oc_lsu_ldtport u_ldtport (
+      .ldt_co_free_m2       (ldt_co_free_m2),
+      .ldt_co_free_gate_m2  (ldt_co_free_gate_m2),
+      .co_ldt_alloc_m2      (co_ldt_alloc_m2),
+      .agu_co_m2            (agu_co_m2),
+      .kp_ldt_want          (kp_ldt_want),
+      .kp_ldt_alloc         (kp_ldt_alloc),
+      .kp_ldt_info          (kp_ldt_info),
+      .kp_ldt_mask          (kp_ldt_mask),
+      .kp_ldt_wofs          (kp_ldt_wofs),
+      .ldt_alloc_m2         (ldt_alloc_m2),
+      .ldt_info_m2          (ldt_info_m2),
+      .ldt_mask_m2          (ldt_mask_m2),
+      .ldt_wofs_m2          (ldt_wofs_m2),
+      .l1q_ret_abort_m5     (l1q_ret_abort_m5),
+      .l1q_ret_idx_m5       (l1q_ret_idx_m5),
+      .l1q_ret_lanes_m5     (l1q_ret_lanes_m5),
+      .ret_l1q_ready_m5     (ret_l1q_ready_m5),
+      .co_ret_abort_valid_m3(co_ret_abort_valid_m3),
+      .co_ret_abort_idx_m3  (co_ret_abort_idx_m3),
+      .co_ret_abort_lanes_m3(co_ret_abort_lanes_m3),
+      .ret_co_abort_ready_m3(ret_co_abort_ready_m3),
+      .abort_valid_m3       (abort_valid_m3),
+      .abort_idx_m3         (abort_idx_m3),
+      .abort_lanes_m3       (abort_lanes_m3),
+      .abort_ready_m3       (abort_ready_m3)
+  );
 
   oc_lsu_ldtable #(
       .NUM_SUBCORES(NUM_SUBCORES)
@@ -589,8 +537,8 @@ module oc_lsu
       .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
       .co_ldt_alloc_m2     (ldt_alloc_m2),
       .co_ldt_info_m2      (ldt_info_m2),
-      .co_ldt_mask_m2      (kp_ldt_want ? kp_ldt_mask : agu_co_m2.mask),
-      .co_ldt_wofs_m2      (kp_ldt_want ? kp_ldt_wofs : agu_co_m2.wofs),
+      .co_ldt_mask_m2      (ldt_mask_m2),
+      .co_ldt_wofs_m2      (ldt_wofs_m2),
       .ret_ldt_valid_m4    (ret_ldt_valid_m4),
       .ret_ldt_idx_m4      (ret_ldt_idx_m4),
       .ret_ldt_lanes_m4    (ret_ldt_lanes_m4),
@@ -605,13 +553,6 @@ module oc_lsu
       .ldt_ret_info_q      (ldt_ret_info_q),
       .ldt_busy_q          (ldt_busy_q)
   );
-
-  // ---- lane aborts: a withdrawn port request goes ahead of the coalescer ----
-  assign abort_valid_m3        = l1q_ret_abort_m5 || co_ret_abort_valid_m3;
-  assign abort_idx_m3          = l1q_ret_abort_m5 ? l1q_ret_idx_m5 : co_ret_abort_idx_m3;
-  assign abort_lanes_m3        = l1q_ret_abort_m5 ? l1q_ret_lanes_m5 : co_ret_abort_lanes_m3;
-  assign ret_l1q_ready_m5      = abort_ready_m3;
-  assign ret_co_abort_ready_m3 = abort_ready_m3 && !l1q_ret_abort_m5;
 
   oc_lsu_return #(
       .NUM_SUBCORES(NUM_SUBCORES)
@@ -715,37 +656,26 @@ module oc_lsu
   // Fault port
   // ==========================================================================
 
-  // Write responses cannot wait, so the tracker wins, then fill errors, then
-  // atomic sequence faults, then the check faults of the in-order stream and
-  // last those of kept instructions. The drop unit retires one instruction a
-  // cycle, so the kept engine and the coalescer never fault together.
-  logic      fault_valid_q;
-  oc_fault_t fault_q;
-  logic      at_fault_fire;
-
-  assign at_fault_ok = !wt_fault_fire_a && !ret_fault_fire_m5;
-  assign at_fault_fire = at_fault_valid && at_fault_ok;
-  assign fault_ok_m5 = !wt_fault_fire_a && !ret_fault_fire_m5 && !at_fault_valid;
-  assign kp_fault_ok = fault_ok_m5 && !l1q_fault_fire_m5;
-  assign co_fault_fire_m3 = dr_co_fire_m3 && co_dr_fault_m3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_valid_q <= 1'b0;
-      fault_q       <= '0;
-    end else begin
-      fault_valid_q <= wt_fault_fire_a || ret_fault_fire_m5 || at_fault_fire || l1q_fault_fire_m5 ||
-                       kp_fault_fire || co_fault_fire_m3;
-      if (wt_fault_fire_a) fault_q <= wt_fault_a;
-      else if (ret_fault_fire_m5) fault_q <= ret_fault_m5;
-      else if (at_fault_fire) fault_q <= at_fault;
-      else if (l1q_fault_fire_m5) fault_q <= l1q_fault_m5;
-      else if (kp_fault_fire) fault_q <= kp_fault;
-      else if (co_fault_fire_m3) fault_q <= co_dr_flt_m3;
-    end
-  end
-
-  assign lsu_lc_fault_valid_m = fault_valid_q;
-  assign lsu_lc_fault_m       = fault_q;
+  oc_lsu_fault u_fault (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wt_fault_fire_a     (wt_fault_fire_a),
+      .wt_fault_a          (wt_fault_a),
+      .ret_fault_fire_m5   (ret_fault_fire_m5),
+      .ret_fault_m5        (ret_fault_m5),
+      .at_fault_valid      (at_fault_valid),
+      .at_fault            (at_fault),
+      .at_fault_ok         (at_fault_ok),
+      .l1q_fault_fire_m5   (l1q_fault_fire_m5),
+      .l1q_fault_m5        (l1q_fault_m5),
+      .fault_ok_m5         (fault_ok_m5),
+      .kp_fault_fire       (kp_fault_fire),
+      .kp_fault            (kp_fault),
+      .kp_fault_ok         (kp_fault_ok),
+      .co_fault_fire_m3    (co_fault_fire_m3),
+      .co_dr_flt_m3        (co_dr_flt_m3),
+      .lsu_lc_fault_valid_m(lsu_lc_fault_valid_m),
+      .lsu_lc_fault_m      (lsu_lc_fault_m)
+  );
 
 endmodule
