@@ -466,11 +466,23 @@ one word share a pass, so a conflict-free instruction takes one pass and a
 stride-2 instruction exactly two.
 
 Instructions enter the L1 and shared-memory pipeline in the order the unit
-accepted them. Every request is offered to the L1 only in a cycle in which
-the L1 ready is asserted, which comes from a flop in the L1, so a request
-never waits on the port and an exclusive request or a kept line can take the
-port ahead of a stream request in any cycle. A warp's barrier arrival or fence counts only after all its
+accepted them. A warp's barrier arrival or fence counts only after all its
 earlier memory instructions have entered this pipeline.
+
+The L1 has two readies, both driven from flops in the L1. The live ready
+(``l1_lsu_req_ready_m1``) takes any request. The kept ready
+(``l1_lsu_kept_ready_m1``) is asserted in every cycle in which the live ready
+is, and it can be asserted alone when the L1 can take a killed CTA's request
+but no live one. Every request is offered only in a cycle in which the L1
+takes it, so a request never waits on the port. The port serves three
+candidates in the following order: the exclusive sequencer's request, a line
+of the kept engine and the request in the port register (m5). A request of a
+CTA whose registered kill level is set goes on either ready, and any other
+request only on the live ready. A candidate whose ready is low does not hold
+a later one, so a kept line or a killed CTA's request in the port register
+passes a live exclusive request that the live ready holds. Live requests
+keep their order. A request in a stage before the port register still waits
+while the port register holds a live request that the live ready holds.
 
 The kill level and the record of every CTA slot are registered at the unit's
 inputs, so the stream's stall chain never starts at those inputs, and every
@@ -558,11 +570,12 @@ off the stream, on a path that no live instruction uses.
 * A global load or fill sends its entered event through the drop unit and
   takes a load-table entry from the coalescer's allocation port, in the same
   cycle when both are free. It then cuts its lanes into lines as the
-  coalescer does and offers one line a cycle to the L1 request port. The
-  exclusive sequencer goes first, and the kept line goes ahead of every
-  stream request, so it also passes a live request that the L1 holds off.
-  It ignores the atomic line hazard, because its data is discarded. Its
-  responses return through the load table like any killed CTA's load.
+  coalescer does and offers one line a cycle to the L1 request port on the
+  kept ready. Only an exclusive request taken in the same cycle goes first,
+  and the kept line goes ahead of every stream request, so it passes a live
+  request that the L1 holds off. It ignores the atomic line hazard, because
+  its data is discarded. Its responses return through the load table like
+  any killed CTA's load.
 
 A kept shared load or atomic takes a return credit from those kept for
 killed work, as a dropped instruction does. A kept global load or fill also
@@ -574,7 +587,11 @@ configuration the slice holds exactly the 16 live credits, because the 64
 misses in flight with one-line loads need every entry of the table, so a kept
 global load or fill still waits at its port until a live load of its sub-core
 returns. The kept engine then finds an entry in the cycle in which it wants
-one.
+one. A kept credit cannot be added at full size within the present
+interface. An entry set aside in every slice would leave 60 entries for live
+loads, and the vadd case (make top-vadd) requires 64 reads in flight with
+one-line loads. An entry outside the 64 needs a seventh bit in the load-table
+index, which the L1 request, every MSHR target and the L1 response carry.
 
 With the L1 taking requests and the load-return path with room, a kept
 instruction is therefore bounded as follows, in cycles.
@@ -589,8 +606,8 @@ to the engine
 retirement without access      1      fault port, event port free
 entered event and load-table   1      event port free
 entry
-each load line                 1      no exclusive request, no held stream
-                                      request
+each load line                 1      kept ready set, no exclusive request
+                                      taken
 ============================== ====== ======================================
 
 Kept instructions come from one warp per killed CTA. A kept instruction
@@ -602,8 +619,8 @@ own AXI response, and one that hits is answered ahead of live loads (section
 port, in the main or kept register or in the AGU register for at most 6
 cycles in which the kept engine is empty, counted at a port only while the
 instruction has its credit, and each step of the engine follows the last
-within 6 cycles, counting only the cycles in which the L1 is ready and the
-load-return path has room. The checker also asserts that the engine takes a
+within 6 cycles, counting only the cycles in which the L1's kept ready is set
+and the load-return path has room. The checker also asserts that the engine takes a
 load-table entry in the cycle in which it wants one, and that no kept
 instruction enters the coalescer.
 
@@ -615,6 +632,16 @@ sends its line once the port opens and reports the DECERR of its answer
 (seeds 1 to 3). On the design before this change the out-of-window load's
 fault waited behind the live loads (seed 1).
 
+The unit test's L1 stand-in also sets the kept ready alone, in 40% of the
+cycles of its backpressure phase and in a directed case, and it fails when a
+live CTA's request is offered on the kept ready alone or when no request is
+taken on it. The directed case holds the live ready low while a global store
+of the recorded warp that is older than the recorded fault waits in the port
+register ahead of a live load. It kills the CTA, issues a kept global load
+over four lines and then sets the kept ready alone. The store and the four
+lines are taken within 8 cycles, both instructions complete, and the live
+load still waits (make test-lsu, seeds 1 to 3 in both configurations).
+
 The following kept instructions still keep their place or wait for live
 work: a global store, spill or atomic, whose writes or exclusive sequence must
 follow the stream, a global access that was in the coalescer or a later stage when the kill
@@ -623,9 +650,11 @@ return credit. A global store or spill also needs a store credit, which only the
 write tracker returns, so it can wait at the coalescer for the write
 responses of live stores of its sub-core. A kept global atomic takes a live
 return credit at its port. A global store or atomic counts the drain from its
-own AXI responses once it reaches the L1. A kept line in the request port
-register still waits while the L1 holds its request ready low, which the L1
-does only while its park queue is full. In the collector a kept instruction
+own AXI responses once it reaches the L1. A killed CTA's request in the port
+register goes on the kept ready, but one in an earlier stage waits while the
+port register holds a live request that the live ready holds. A global store
+line of a killed CTA also waits at the port register for an atomic line
+hazard, which can belong to a live CTA's atomic. In the collector a kept instruction
 passes a live one as every killed CTA's instruction does.
 
 The L1 answers the lines of a killed CTA as follows, and the load table takes
@@ -635,6 +664,33 @@ zero data and ``err`` and ``decerr`` set as for a fill, so a bus error still
 faults the instruction and can replace the record. A killed CTA's parked load
 that is not kept is answered without data. A kept store goes to AXI at once,
 and its write response returns through the write tracker in order.
+
+The unit's top module (``oc_lsu``) holds only instances and their
+connections. Its modules are listed in the following table.
+
+====================== ===========================================================
+Module                 Job
+====================== ===========================================================
+``oc_lsu_kill``        kill level and records registered at the inputs
+``oc_lsu_gate``        return-credit gate at the sub-core ports
+``oc_lsu_arb``         sub-core arbiter, skid, drop and kept registers (m0, m1)
+``oc_lsu_cfg``         CTA windows
+``oc_lsu_agu``         offsets and checks (m1, m2)
+``oc_lsu_check``       window, alignment and permission checks
+``oc_lsu_kept``        kept engine
+``oc_lsu_retire``      drop sources, merged event and empty-return ports
+``oc_lsu_drop``        drop unit
+``oc_lsu_coalesce``    coalescer and shared passes (m3)
+``oc_lsu_l1req``       line assembly and the L1 request port (m4, m5)
+``oc_lsu_l1req_slice`` store words and byte enables of 8 words of a line
+``oc_lsu_atom``        global-atomic sequencer
+``oc_lsu_ldtport``     load-table allocation and lane-abort ports
+``oc_lsu_ldtable``     load table
+``oc_lsu_return``      load returns and return credits
+``oc_lsu_wrtrack``     write tracker
+``oc_lsu_event``       completion events
+``oc_lsu_fault``       fault port
+====================== ===========================================================
 
 6.1.1 Load returns
 ~~~~~~~~~~~~~~~~~~
@@ -782,9 +838,19 @@ instruction returns after its last line.
 
 While the sequencer or the queue holds an instruction whose marker has
 entered, a later global load or store whose line is the line of one of its
-lanes without a result waits at the request port, with the stream behind it. It would otherwise either pass the exclusive write or
-refill the L1 with the word from before it. Requests to other lines pass.
-The sequencer's own requests take the port ahead of the stream.
+lanes without a result waits at the request port, with the stream behind it.
+It would otherwise either pass the exclusive write or refill the L1 with the
+word from before it. Requests to other lines pass. A killed CTA's load line
+does not wait, because its data is discarded. The sequencer's own requests
+take the port ahead of the stream.
+
+The sequencer checks the line that the port register will hold in the next
+cycle against its present state, and the port registers the result, so the
+port's ready chain never starts at the line compare. A hazard that clears is
+seen one cycle late, which holds a line one cycle more. A new hazard for a
+line already in the port register can appear only when an atomic's marker
+leaves the port register, so the line after a marker always waits one cycle
+and is then checked against the entered atomic.
 
 The sequencer faults the instruction before its last lane result. An OKAY
 answer to an exclusive read, or an exclusive write answered OKAY after
