@@ -17,5 +17,6 @@ oc_lsu_gate.sv
 oc_lsu_retire.sv
 oc_lsu_ldtport.sv
 oc_lsu_fault.sv
+oc_lsu_l1req_ctrl.sv
 oc_lsu_l1req_slice.sv
 oc_lsu.sv
