@@ -681,7 +681,8 @@ Module                 Job
 ``oc_lsu_retire``      drop sources, merged event and empty-return ports
 ``oc_lsu_drop``        drop unit
 ``oc_lsu_coalesce``    coalescer and shared passes (m3)
-``oc_lsu_l1req``       line assembly and the L1 request port (m4, m5)
+``oc_lsu_l1req``       L1 request port (m4, m5): its control and four word slices
+``oc_lsu_l1req_ctrl``  line addresses, stage registers, port order and retirement
 ``oc_lsu_l1req_slice`` store words and byte enables of 8 words of a line
 ``oc_lsu_atom``        global-atomic sequencer
 ``oc_lsu_ldtport``     load-table allocation and lane-abort ports
