@@ -412,9 +412,6 @@ Kept register and    a kept instruction, the kept   6 cycles in which the engine
 kept engine          engine                         free, per place, and 6 cycles with
                                                     the L1 kept ready and return room,
                                                     per engine step
-Load-store port      a live request ahead of it     live work: until the L1 takes the    none
-stages m3 and m4     in the port register, which    live request
-                     the live ready holds
 Load-store port      a global store line of the     live work: until the atomic's last   none
 register, store line CTA whose line an atomic of    lane on the line has its result
                      another CTA holds
