@@ -72,7 +72,7 @@ module oc_lsu_l1req
   // verilator lint_on UNUSEDSIGNAL
 
   logic                              pick_at;
-  logic                              pick_kp;
+  logic                              word_zero_m1;
   logic          [    OC_LINE_W-1:0] port_data_m1;
   logic          [OC_LINE_BYTES-1:0] port_byte_en_m1;
 
@@ -122,7 +122,7 @@ module oc_lsu_l1req
       .beat_store_m4       (beat_store_m4),
       .move_m4             (move_m4),
       .pick_at             (pick_at),
-      .pick_kp             (pick_kp),
+      .word_zero_m1        (word_zero_m1),
       .port_data_m1        (port_data_m1),
       .port_byte_en_m1     (port_byte_en_m1),
       .valid_m4_q          (valid_m4_q),
@@ -153,7 +153,7 @@ module oc_lsu_l1req
         .beat_store_m4    (beat_store_m4),
         .move_m4          (move_m4),
         .pick_at          (pick_at),
-        .pick_kp          (pick_kp),
+        .pick_kp          (word_zero_m1),
         .at_data          (at_l1q_req.data[slice*SLICE_BITS+:SLICE_BITS]),
         .at_byte_en       (at_l1q_req.byte_en[slice*SLICE_BYTES+:SLICE_BYTES]),
         .lsu_l1_data_m1   (port_data_m1[slice*SLICE_BITS+:SLICE_BITS]),

@@ -63,7 +63,7 @@ module oc_lsu_l1req_ctrl
     output logic                              beat_store_m4,
     output logic                              move_m4,
     output logic                              pick_at,
-    output logic                              pick_kp,
+    output logic                              word_zero_m1,
     input  logic          [    OC_LINE_W-1:0] port_data_m1,
     input  logic          [OC_LINE_BYTES-1:0] port_byte_en_m1,
     // stage registers, read by the testbench
@@ -79,8 +79,10 @@ module oc_lsu_l1req_ctrl
   oc_lsu_beat_t beat_m4_q;
   logic         ready_m4;
   logic         ready_m5;
+  logic         retire_m5;
+  logic         bypass_m4;
 
-  assign l1q_co_ready_m3 = !valid_m4_q || move_m4;
+  assign l1q_co_ready_m3 = !valid_m4_q || move_m4 || bypass_m4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m4_q <= 1'b0;
@@ -138,7 +140,6 @@ module oc_lsu_l1req_ctrl
   // ==========================================================================
 
   logic access_m5;
-  logic retire_m5;
   logic noacc_go_m5;
   logic line_kind_m5;
   logic stream_go_m5;
@@ -146,6 +147,7 @@ module oc_lsu_l1req_ctrl
   logic dead_m5;
   logic dead_m5_q;
   logic killed_m5_q;
+  logic pick_kp;
   logic hazard_m5_q;
   logic withdraw_ok_m5;
   logic withdraw_m5;
@@ -196,6 +198,35 @@ module oc_lsu_l1req_ctrl
     if (!rst_n) hazard_m5_q <= 1'b0;
     else hazard_m5_q <= at_l1q_hazard_m5 || l1q_at_enter_m5;
   end
+
+  // ---- kept load line past a held live request ----
+  // A kept load line of a killed CTA in m4 goes to the port on the kept
+  // ready while m5 holds a request that does not leave, so a kept load that
+  // was already in the stream at the kill never waits for live work. Only
+  // kept load lines pass. Their data is discarded, they push nothing into the
+  // write tracker, and a dead load's lanes are dropped in m5 instead.
+  logic killed_m4_q;
+  logic dead_m4_q;
+  logic kept_line_m4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed_m4_q <= 1'b0;
+      dead_m4_q   <= 1'b0;
+    end else if (co_l1q_valid_m3 && l1q_co_ready_m3) begin
+      killed_m4_q <= lc_all_kill_l[co_l1q_m3.id.cta];
+      dead_m4_q   <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, co_l1q_m3.id);
+    end else begin
+      killed_m4_q <= lc_all_kill_l[beat_m4_q.id.cta];
+      dead_m4_q   <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, beat_m4_q.id);
+    end
+  end
+
+  assign kept_line_m4 = valid_m4_q && killed_m4_q && !dead_m4_q &&
+                        (beat_m4_q.path == LSU_PATH_GLOBAL) && beat_m4_q.load &&
+                        !beat_m4_q.store && !beat_m4_q.atomic && !beat_m4_q.gatom;
+  assign bypass_m4 = kept_line_m4 && valid_m5_q && !retire_m5 && l1_lsu_kept_ready_m1 &&
+                     !pick_at && !pick_kp;
 
   // ---- killed CTA's request withdrawn ----
   // A load line or shared pass of a killed CTA that the L1 has not taken is
@@ -259,10 +290,14 @@ module oc_lsu_l1req_ctrl
   // holds off. Both readies come from flops and never depend on the request.
   // A killed CTA's request may go on the kept ready alone, so live work in
   // the L1 never holds its drain.
-  assign lsu_l1_req_valid_m1 = pick_at || pick_kp || taken_m5;
+  assign lsu_l1_req_valid_m1 = pick_at || pick_kp || taken_m5 || bypass_m4;
+  assign word_zero_m1 = pick_kp || bypass_m4;
 
   always_comb begin
-    lsu_l1_req_m1         = pick_at ? at_l1q_req : pick_kp ? kp_l1q_req : out_m5_q.req;
+    if (pick_at) lsu_l1_req_m1 = at_l1q_req;
+    else if (pick_kp) lsu_l1_req_m1 = kp_l1q_req;
+    else if (bypass_m4) lsu_l1_req_m1 = req_m4;
+    else lsu_l1_req_m1 = out_m5_q.req;
     lsu_l1_req_m1.data    = port_data_m1;
     lsu_l1_req_m1.byte_en = port_byte_en_m1;
   end
@@ -291,19 +326,28 @@ module oc_lsu_l1req_ctrl
 
   // ---- events ----
   // A shared store is done when its last pass is accepted; an instruction
-  // without access is entered and, for a store, done at once.
+  // without access is entered and, for a store, done at once. A kept load
+  // line that passes m5 sends its entered event from m4, in a cycle in which
+  // m5 sends none.
   logic stream_store_done_m5;
 
   assign stream_store_done_m5 = out_m5_q.last && out_m5_q.store && !out_m5_q.atomic &&
                                 (out_m5_q.path != LSU_PATH_GLOBAL);
-  assign l1q_ev_valid_m5 = retire_m5 && (out_m5_q.first || stream_store_done_m5);
-  assign l1q_ev_sc_m5 = out_m5_q.id.sc;
+  assign l1q_ev_valid_m5 = (retire_m5 && (out_m5_q.first || stream_store_done_m5)) ||
+                           (bypass_m4 && beat_m4_q.first);
+  assign l1q_ev_sc_m5 = bypass_m4 ? beat_m4_q.id.sc : out_m5_q.id.sc;
 
   always_comb begin
-    l1q_ev_m5.entered    = out_m5_q.first;
-    l1q_ev_m5.load_done  = 1'b0;
-    l1q_ev_m5.store_done = stream_store_done_m5;
-    l1q_ev_m5.wslot      = out_m5_q.id.wslot;
+    l1q_ev_m5.load_done = 1'b0;
+    if (bypass_m4) begin
+      l1q_ev_m5.entered    = 1'b1;
+      l1q_ev_m5.store_done = 1'b0;
+      l1q_ev_m5.wslot      = beat_m4_q.id.wslot;
+    end else begin
+      l1q_ev_m5.entered    = out_m5_q.first;
+      l1q_ev_m5.store_done = stream_store_done_m5;
+      l1q_ev_m5.wslot      = out_m5_q.id.wslot;
+    end
   end
 
 endmodule

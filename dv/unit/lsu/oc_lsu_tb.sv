@@ -1697,6 +1697,102 @@ module oc_lsu_tb
     @(posedge clk);
   endtask
 
+  // A load of the recorded warp over four lines waits in the coalescer behind
+  // a live load that the L1 holds in the port register when its CTA is
+  // killed with a younger record. With the kept ready set alone, its four
+  // lines must pass the held live load and the load must complete.
+  task automatic directed_kill_kept_stream();
+    oc_lsu_req_t req;
+    int live_id;
+    int load_id;
+    int taken_before;
+    int waited;
+
+    p_l1_ready   = 0;
+    p_kept_alone = 0;
+
+    // live CTA 0, warp 1: one global load line, held in the port register
+    req          = '0;
+    req.op       = OC_MEM_LOAD;
+    req.space    = OC_SPACE_G0;
+    req.cta      = 0;
+    req.wslot    = 1;
+    req.mask     = '1;
+    req.seq      = seq_q[0][1]++;
+    for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(640 + 4 * lane);
+    live_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(live_id);
+    req.tag.wslot = 1;
+    directed_q.push_back(req);
+
+    // CTA 2, warp 6: a global load over four lines, older than the record
+    req       = '0;
+    req.op    = OC_MEM_LOAD;
+    req.space = OC_SPACE_G0;
+    req.cta   = 2;
+    req.wslot = 6;
+    req.mask  = '1;
+    req.seq   = 8'd7;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(5120 + 128 * (lane % 4) + 4 * (lane / 4));
+    end
+    load_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(load_id);
+    req.tag.wslot = 6;
+    directed_q.push_back(req);
+
+    // kill once the kept load has reached the coalescer
+    waited = 0;
+    while (!(u_dut.u_coalesce.valid_m3_q && (u_dut.u_coalesce.instr_m3_q.id.cta == 2)) &&
+           waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("kept stream: the kept load never reached the coalescer");
+    repeat (4) @(posedge clk);
+    lc_all_rec_l[2].warp   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_l[2].seq    <= 8'd20;
+    lc_all_rec_l[2].by_seq <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+    @(posedge clk);
+
+    // its lines pass the held live load on the kept ready alone
+    taken_before = n_kept_alone;
+    p_kept_alone = 100;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (lines_left(
+        load_id
+    ) && waited < 200);
+    if (lines_left(load_id)) fail("kept stream: the kept load's lines waited behind the live load");
+    else if (!lines_left(live_id)) fail("kept stream: the live load was taken on the kept ready");
+    else
+      $display(
+          "directed kept stream: %0d kept lines taken in %0d cycles, live load held",
+          n_kept_alone - taken_before,
+          waited
+      );
+
+    // the kept load completes, the live load still held
+    waited = 0;
+    while ((exp_entered[0][6] + exp_load_done[0][6]) != 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if ((exp_entered[0][6] + exp_load_done[0][6]) != 0)
+      fail("kept stream: the kept load did not complete while the live load was held");
+    if (!lines_left(live_id)) fail("kept stream: the live load was taken on the kept ready");
+
+    p_kept_alone = 0;
+    p_l1_ready   = 100;
+    wait_drain("kept stream");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_l[2].by_seq <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // Kept instructions of the recorded warp wait behind a live 32-pass shared
   // load while the L1 holds its port. After the kill the kept shared load
   // retires without a pass and the kept global load sends its entered event,
@@ -3188,6 +3284,7 @@ module oc_lsu_tb
       kill_backlog_phase();
       kill_no_credit_phase();
       directed_kill_kept_alone();
+      directed_kill_kept_stream();
       p_excl_fail = 20;
       mode        = "random";
       p_issue     = 50;
@@ -3227,6 +3324,7 @@ module oc_lsu_tb
     directed_kill_drop();
     directed_kill_kept();
     directed_kill_kept_alone();
+    directed_kill_kept_stream();
     directed_kill_cut("killed load cut", OC_MEM_LOAD, OC_SPACE_G0, 4);
     directed_kill_cut("killed shared load cut", OC_MEM_LOAD, OC_SPACE_SHARED, 4);
     directed_kill_cut("killed shared store cut", OC_MEM_STORE, OC_SPACE_SHARED, 4);
