@@ -481,8 +481,18 @@ CTA whose registered kill level is set goes on either ready, and any other
 request only on the live ready. A candidate whose ready is low does not hold
 a later one, so a kept line or a killed CTA's request in the port register
 passes a live exclusive request that the live ready holds. Live requests
-keep their order. A request in a stage before the port register still waits
-while the port register holds a live request that the live ready holds.
+keep their order.
+
+A kept load line of a killed CTA in the stage before the port register (m4)
+also goes to the port on the kept ready while the port register holds a
+request that does not leave in that cycle, and it sends its entered event
+from there. A kept load that was already in the coalescer at the kill thus
+passes a live request that the L1 holds. Only kept global load lines pass.
+Their data is discarded and they push nothing into the write tracker, whose
+order must follow the L1's write responses, and a dead load's lanes are
+dropped in the port register. Any other request in an earlier stage still
+waits while the port register holds a live request that the live ready
+holds.
 
 The kill level and the record of every CTA slot are registered at the unit's
 inputs, so the stream's stall chain never starts at those inputs, and every
@@ -640,7 +650,11 @@ of the recorded warp that is older than the recorded fault waits in the port
 register ahead of a live load. It kills the CTA, issues a kept global load
 over four lines and then sets the kept ready alone. The store and the four
 lines are taken within 8 cycles, both instructions complete, and the live
-load still waits (make test-lsu, seeds 1 to 3 in both configurations).
+load still waits. A second directed case kills the CTA while a kept global
+load over four lines waits in the coalescer behind a live load that the L1
+holds in the port register. Its four lines pass the live load within 5
+cycles of the kept ready and the load completes (make test-lsu, seeds 1 to 3
+in both configurations).
 
 The following kept instructions still keep their place or wait for live
 work: a global store, spill or atomic, whose writes or exclusive sequence must
@@ -651,8 +665,9 @@ write tracker returns, so it can wait at the coalescer for the write
 responses of live stores of its sub-core. A kept global atomic takes a live
 return credit at its port. A global store or atomic counts the drain from its
 own AXI responses once it reaches the L1. A killed CTA's request in the port
-register goes on the kept ready, but one in an earlier stage waits while the
-port register holds a live request that the live ready holds. A global store
+register goes on the kept ready, and so does a kept load line from the stage
+before it, but any other request in an earlier stage waits while the port
+register holds a live request that the live ready holds. A global store
 line of a killed CTA also waits at the port register for an atomic line
 hazard, which can belong to a live CTA's atomic. In the collector a kept instruction
 passes a live one as every killed CTA's instruction does.
