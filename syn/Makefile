@@ -113,6 +113,8 @@ UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
 UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
 UNIT_TOP_lsu_l1req           := oc_lsu_l1req
 UNIT_TOP_lsu_atom            := oc_lsu_atom
+UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl
+UNIT_TOP_lsu_atom_slice      := oc_lsu_atom_slice
 UNIT_TOP_lsu_return          := oc_lsu_return
 UNIT_PARAMS_lsu_return       := NUM_SUBCORES 1
 UNIT_TOP_lsu_wrtrack         := oc_lsu_wrtrack

@@ -10,6 +10,8 @@ oc_lsu_kept.sv
 oc_lsu_ldtable.sv
 oc_lsu_return.sv
 oc_lsu_wrtrack.sv
+oc_lsu_atom_ctrl.sv
+oc_lsu_atom_slice.sv
 oc_lsu_atom.sv
 oc_lsu_event.sv
 oc_lsu.sv

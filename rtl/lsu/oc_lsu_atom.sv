@@ -26,10 +26,7 @@ module oc_lsu_atom
     input  logic                                 l1q_at_req_ready,
     // exclusive responses
     input  logic                                 l1_lsu_atom_rsp_valid_a,
-    // The sequencer keeps the line's lanes and load-table entry itself.
-    // verilator lint_off UNUSEDSIGNAL
     input  oc_l1_rsp_t                           l1_lsu_atom_rsp_a,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                 l1_lsu_atom_wr_rsp_valid_a,
     input  oc_l1_wr_rsp_t                        l1_lsu_atom_wr_rsp_a,
     // lane results to the return stage
@@ -44,443 +41,152 @@ module oc_lsu_atom
     output logic                                 at_busy
 );
 
-  typedef enum logic [2:0] {
-    AT_IDLE   = 3'd0,  // free for the next waiting instruction
-    AT_ENTER  = 3'd1,  // earlier requests still ahead in the stream
-    AT_LINE   = 3'd2,  // pick the next line
-    AT_READ   = 3'd3,  // exclusive read request, then its line
-    AT_CALC   = 3'd4,  // lanes applied in lane order, one per word a cycle
-    AT_WRITE  = 3'd5,  // exclusive write request, then its response
-    AT_RESULT = 3'd6,  // line lanes to the load table
-    AT_STOP   = 3'd7   // remaining lanes to the load table without data
-  } at_state_e;
+  localparam int unsigned LANES = LSU_ATOM_SLICE_LANES;
 
-  localparam int unsigned RETRY_W = 8;
-  localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned SLOT_W = $clog2(QUEUE_DEPTH);
+  // The load-store checker reads the running instruction here.
+  // verilator lint_off UNUSEDSIGNAL
+  oc_lsu_atom_head_t                                        instr_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                     queue_load;
+  logic              [LSU_ATOM_QUEUE-1:0][LSU_ATOM_QUEUE:0] queue_src;
+  logic                                                     take;
+  oc_lsu_atom_lane_t [      OC_LANES-1:0]                   instr_lane_q;
+  oc_lsu_keys_t                                             instr_key;
+  oc_lsu_wofs_t                                             instr_wofs;
+  oc_warp_data_t                                            instr_data;
+  oc_warp_data_t                                            instr_cmp;
+  oc_lane_mask_t                                            calc_q;
+  logic                                                     calc_en;
+  logic              [ OC_LINE_WORDS-1:0][    OC_LANES-1:0] word_leader;
+  logic              [ OC_LINE_WORDS-1:0]                   word_busy;
+  logic                                                     read_done;
+  logic              [ OC_LINE_WORDS-1:0][   OC_WORD_W-1:0] words_q;
+  oc_lane_mask_t                                            step_lanes;
+  oc_warp_data_t                                            old_q;
+  logic              [     LSU_KEY_W-1:0]                   leader_key;
+  logic              [     LSU_KEY_W-1:0]                   instr_offset_key;
+  logic              [LSU_ATOM_QUEUE-1:0][   LSU_KEY_W-1:0] queue_offset_key;
+  oc_lane_mask_t                                            leader_hit;
+  oc_lane_mask_t                                            instr_hit;
+  logic              [LSU_ATOM_QUEUE-1:0][    OC_LANES-1:0] queue_hit;
+  oc_lsu_atom_head_t                                        co_at_head_m3;
+  oc_lsu_atom_lane_t [      OC_LANES-1:0]                   co_at_lane_m3;
 
   // ==========================================================================
-  // Instruction and sequence state
+  // Instruction and lane parts
   // ==========================================================================
 
-  at_state_e                                        state_q;
-  logic                                             sent_q;  // request accepted, response due
-  oc_lsu_gatom_t                                    instr_q;
-  oc_lane_mask_t                                    remain_q;  // lanes without a result yet
-  oc_lane_mask_t                                    line_lanes_q;
-  oc_line_addr_t                                    line_q;
-  oc_lane_mask_t                                    calc_q;  // lanes of the line still to apply
-  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] words_q;
-  logic          [OC_LINE_WORDS-1:0]                touched_q;
-  oc_warp_data_t                                    old_q;
-  logic          [      RETRY_W-1:0]                retry_q;
-  logic                                             success_q;
-  oc_lane_mask_t                                    fail_lanes_q;
-  logic                                             decerr_q;
-  logic                                             atomic_q;
-  logic                                             fault_sent_q;
+  assign co_at_head_m3.id            = co_at_m3.id;
+  assign co_at_head_m3.atom          = co_at_m3.atom;
+  assign co_at_head_m3.atom_unsigned = co_at_m3.atom_unsigned;
+  assign co_at_head_m3.ldt_idx       = co_at_m3.ldt_idx;
+  assign co_at_head_m3.mask          = co_at_m3.mask;
+  assign co_at_head_m3.base_line     = co_at_m3.base_line;
 
-  logic                                             killed;
-  logic                                             dead;
-  logic                                             read_done;
-  logic                                             write_done;
-  logic                                             final_ret;
-  logic                                             need_fault;
-  logic                                             seq_ret_valid;
-  logic                                             ret_fire;
-  oc_lane_mask_t                                    remain_next;
-  logic                                             take;
-  logic                                             take_entered;
+  for (genvar lane = 0; lane < OC_LANES; lane++) begin : g_lane
+    assign co_at_lane_m3[lane].key  = co_at_m3.key[lane];
+    assign co_at_lane_m3[lane].wofs = co_at_m3.wofs[lane];
+    assign co_at_lane_m3[lane].data = co_at_m3.data[lane];
+    assign co_at_lane_m3[lane].cmp  = co_at_m3.cmp[lane];
+    assign instr_key[lane]          = instr_lane_q[lane].key;
+    assign instr_wofs[lane]         = instr_lane_q[lane].wofs;
+    assign instr_data[lane]         = instr_lane_q[lane].data;
+    assign instr_cmp[lane]          = instr_lane_q[lane].cmp;
+  end
 
-  assign killed = lc_all_kill_l[instr_q.id.cta];
-  assign dead = oc_lsu_dead(
-      killed, lc_all_rec_l[instr_q.id.cta], instr_q.id.sc, instr_q.id.wslot, instr_q.id.seq
+  // ==========================================================================
+  // Sequencer control
+  // ==========================================================================
+
+  oc_lsu_atom_ctrl u_ctrl (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lc_all_kill_l             (lc_all_kill_l),
+      .lc_all_rec_l              (lc_all_rec_l),
+      .lc_lsu_atom_retry_l       (lc_lsu_atom_retry_l),
+      .co_at_valid_m3            (co_at_valid_m3),
+      .co_at_head_m3             (co_at_head_m3),
+      .at_co_ready_m3            (at_co_ready_m3),
+      .l1q_at_enter_m5           (l1q_at_enter_m5),
+      .l1q_at_line_m5            (l1q_at_line_m5),
+      .at_l1q_hazard_m5          (at_l1q_hazard_m5),
+      .at_l1q_req_valid          (at_l1q_req_valid),
+      .at_l1q_req                (at_l1q_req),
+      .l1q_at_req_ready          (l1q_at_req_ready),
+      .l1_lsu_atom_rsp_valid_a   (l1_lsu_atom_rsp_valid_a),
+      .l1_lsu_atom_rsp_a         (l1_lsu_atom_rsp_a),
+      .l1_lsu_atom_wr_rsp_valid_a(l1_lsu_atom_wr_rsp_valid_a),
+      .l1_lsu_atom_wr_rsp_a      (l1_lsu_atom_wr_rsp_a),
+      .at_ret_valid_m4           (at_ret_valid_m4),
+      .at_ret_m4                 (at_ret_m4),
+      .ret_at_ready_m4           (ret_at_ready_m4),
+      .at_fault_valid            (at_fault_valid),
+      .at_fault                  (at_fault),
+      .at_fault_ok               (at_fault_ok),
+      .at_busy                   (at_busy),
+      .queue_load                (queue_load),
+      .queue_src                 (queue_src),
+      .take                      (take),
+      .instr_q                   (instr_q),
+      .instr_key                 (instr_key),
+      .calc_q                    (calc_q),
+      .calc_en                   (calc_en),
+      .word_leader               (word_leader),
+      .word_busy                 (word_busy),
+      .read_done                 (read_done),
+      .words_q                   (words_q),
+      .step_lanes                (step_lanes),
+      .old_q                     (old_q),
+      .leader_key                (leader_key),
+      .instr_offset_key          (instr_offset_key),
+      .queue_offset_key          (queue_offset_key),
+      .leader_hit                (leader_hit),
+      .instr_hit                 (instr_hit),
+      .queue_hit                 (queue_hit)
   );
-  assign read_done = (state_q == AT_READ) && sent_q && l1_lsu_atom_rsp_valid_a;
-  assign write_done = (state_q == AT_WRITE) && sent_q && l1_lsu_atom_wr_rsp_valid_a;
-  assign remain_next = remain_q & ~((state_q == AT_STOP) ? remain_q : line_lanes_q);
-  assign final_ret = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && (remain_next == '0);
-  assign need_fault = ((fail_lanes_q != '0) || atomic_q) && !fault_sent_q;
-  assign ret_fire = seq_ret_valid && ret_at_ready_m4;
-  assign at_busy = state_q != AT_IDLE;
 
   // ==========================================================================
-  // Waiting instructions
+  // Slices, a group of lanes and the line words of the same numbers
   // ==========================================================================
 
-  // Global atomics wait here in order, so the stream behind them goes on. An
-  // entry is entered once its marker has left the request port, and markers
-  // leave in the order of the entries, after the sequencer's own.
-  oc_lsu_gatom_t [QUEUE_DEPTH-1:0] queue_q;
-  logic          [QUEUE_DEPTH-1:0] queue_valid_q;
-  logic          [QUEUE_DEPTH-1:0] queue_entered_q;
+  for (genvar part = 0; part < LSU_ATOM_SLICES; part++) begin : g_slice
+    logic [LSU_ATOM_QUEUE-1:0][LANES-1:0] part_queue_hit;
 
-  oc_lsu_gatom_t [QUEUE_DEPTH-1:0] queue_next;
-  logic          [QUEUE_DEPTH-1:0] queue_valid_next;
-  logic          [QUEUE_DEPTH-1:0] queue_entered_next;
-  logic          [QUEUE_DEPTH-1:0] enter_hit;
-  logic          [QUEUE_DEPTH-1:0] drop_pick;
-  logic          [QUEUE_DEPTH-1:0] remove;
-  logic          [     SLOT_W-1:0] slot;
-  logic                            enter_found;
-  logic                            drop_valid;
-  logic                            drop_fire;
-  logic                            push;
+    oc_lsu_atom_slice #(
+        .FIRST(part * LANES)
+    ) u_slice (
+        .clk                (clk),
+        .co_at_lane_m3      (co_at_lane_m3[part*LANES+:LANES]),
+        .queue_load         (queue_load),
+        .queue_src          (queue_src),
+        .take               (take),
+        .instr_lane_q       (instr_lane_q[part*LANES+:LANES]),
+        .instr_atom         (instr_q.atom),
+        .instr_atom_unsigned(instr_q.atom_unsigned),
+        .instr_wofs         (instr_wofs),
+        .instr_data         (instr_data),
+        .instr_cmp          (instr_cmp),
+        .calc_q             (calc_q),
+        .calc_en            (calc_en),
+        .word_leader        (word_leader[part*LANES+:LANES]),
+        .word_busy          (word_busy[part*LANES+:LANES]),
+        .read_done          (read_done),
+        .read_words         (l1_lsu_atom_rsp_a.data[part*LANES*OC_WORD_W+:LANES*OC_WORD_W]),
+        .words_q            (words_q[part*LANES+:LANES]),
+        .step_lanes         (step_lanes[part*LANES+:LANES]),
+        .line_words_q       (words_q),
+        .old_q              (old_q[part*LANES+:LANES]),
+        .leader_key         (leader_key),
+        .instr_offset_key   (instr_offset_key),
+        .queue_offset_key   (queue_offset_key),
+        .leader_hit         (leader_hit[part*LANES+:LANES]),
+        .instr_hit          (instr_hit[part*LANES+:LANES]),
+        .queue_hit          (part_queue_hit)
+    );
 
-  // ---- marker of the oldest entry not yet entered ----
-  always_comb begin
-    enter_hit   = '0;
-    enter_found = 1'b0;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_q[entry] && !queue_entered_q[entry] && !enter_found) begin
-        enter_hit[entry] = l1q_at_enter_m5 && (state_q != AT_ENTER);
-        enter_found      = 1'b1;
-      end
+    for (genvar entry = 0; entry < LSU_ATOM_QUEUE; entry++) begin : g_entry
+      assign queue_hit[entry][part*LANES+:LANES] = part_queue_hit[entry];
     end
   end
-
-  // ---- killed entries ----
-  // An entered entry of a killed CTA returns its lanes without data at once,
-  // so its drain never waits for the sequence ahead of it. An entry whose
-  // fault could still replace the record runs its sequence as if alive.
-  always_comb begin
-    drop_pick = '0;
-    for (int entry = QUEUE_DEPTH - 1; entry >= 0; entry--) begin
-      if (queue_valid_q[entry] && queue_entered_q[entry] && oc_lsu_dead(
-              lc_all_kill_l[queue_q[entry].id.cta],
-              lc_all_rec_l[queue_q[entry].id.cta],
-              queue_q[entry].id.sc,
-              queue_q[entry].id.wslot,
-              queue_q[entry].id.seq
-          )) begin
-        drop_pick = '0;
-        drop_pick[entry] = 1'b1;
-      end
-    end
-  end
-
-  assign drop_valid   = drop_pick != '0;
-  assign drop_fire    = drop_valid && !seq_ret_valid && ret_at_ready_m4;
-  assign push         = co_at_valid_m3;
-  assign take         = (state_q == AT_IDLE) && queue_valid_q[0] && !(drop_fire && drop_pick[0]);
-  assign take_entered = queue_entered_q[0] || enter_hit[0];
-  assign remove       = (drop_fire ? drop_pick : '0) | QUEUE_DEPTH'(take);
-
-  // ---- survivors move up, then the new entry ----
-  always_comb begin
-    queue_next         = queue_q;
-    queue_valid_next   = '0;
-    queue_entered_next = '0;
-    slot               = '0;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_q[entry] && !remove[entry]) begin
-        queue_next[slot]         = queue_q[entry];
-        queue_valid_next[slot]   = 1'b1;
-        queue_entered_next[slot] = queue_entered_q[entry] || enter_hit[entry];
-        slot                     = slot + SLOT_W'(1);
-      end
-    end
-    if (push) begin
-      queue_next[slot]       = co_at_m3;
-      queue_valid_next[slot] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_valid_q   <= '0;
-      queue_entered_q <= '0;
-    end else if (push || (remove != '0) || (enter_hit != '0)) begin
-      queue_valid_q   <= queue_valid_next;
-      queue_entered_q <= queue_entered_next;
-    end
-  end
-
-  // Payload is read only while its valid bit is set.
-  always_ff @(posedge clk) begin
-    if (push || (remove != '0)) queue_q <= queue_next;
-  end
-
-  assign at_co_ready_m3 = !queue_valid_q[QUEUE_DEPTH-1];
-
-  // ==========================================================================
-  // Next line: every remaining lane on the lowest remaining lane's line
-  // ==========================================================================
-
-  oc_lane_mask_t                 leader;
-  logic          [LSU_KEY_W-1:0] leader_key;
-  oc_lane_mask_t                 next_lanes;
-
-  assign leader = oc_lsu_first_one(remain_q);
-
-  always_comb begin
-    leader_key = '0;
-    for (int lane = 0; lane < OC_LANES; lane++) begin
-      leader_key |= leader[lane] ? instr_q.key[lane] : '0;
-    end
-    for (int lane = 0; lane < OC_LANES; lane++) begin
-      next_lanes[lane] = remain_q[lane] && (instr_q.key[lane] == leader_key);
-    end
-  end
-
-  // ==========================================================================
-  // Lane-order application, the lowest waiting lane of each word a cycle
-  // ==========================================================================
-
-  logic          [OC_LINE_WORDS-1:0][ OC_LANES-1:0] in_word;
-  logic          [OC_LINE_WORDS-1:0][ OC_LANES-1:0] word_leader;
-  logic          [OC_LINE_WORDS-1:0]                word_busy;
-  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_value;
-  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_compare;
-  logic          [OC_LINE_WORDS-1:0][OC_WORD_W-1:0] word_new;
-  oc_lane_mask_t                                    step_lanes;
-
-  always_comb begin
-    step_lanes = '0;
-    for (int word = 0; word < OC_LINE_WORDS; word++) begin
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        in_word[word][lane] = calc_q[lane] && (instr_q.wofs[lane] == LSU_WOFS_W'(word));
-      end
-      word_leader[word]  = oc_lsu_first_one(in_word[word]);
-      word_busy[word]    = in_word[word] != '0;
-      word_value[word]   = '0;
-      word_compare[word] = '0;
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        word_value[word] |= word_leader[word][lane] ? instr_q.data[lane] : '0;
-        word_compare[word] |= word_leader[word][lane] ? instr_q.cmp[lane] : '0;
-      end
-      word_new[word] = oc_lsu_atom_op(instr_q.atom, instr_q.atom_unsigned, words_q[word],
-                                      word_value[word], word_compare[word]);
-      step_lanes |= word_leader[word];
-    end
-  end
-
-  // ==========================================================================
-  // Sequence
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= AT_IDLE;
-      sent_q       <= 1'b0;
-      remain_q     <= '0;
-      line_lanes_q <= '0;
-      calc_q       <= '0;
-      touched_q    <= '0;
-      retry_q      <= '0;
-      success_q    <= 1'b0;
-      fail_lanes_q <= '0;
-      decerr_q     <= 1'b0;
-      atomic_q     <= 1'b0;
-      fault_sent_q <= 1'b0;
-    end else begin
-      if (at_fault_valid && at_fault_ok) fault_sent_q <= 1'b1;
-      if (at_l1q_req_valid && l1q_at_req_ready) sent_q <= 1'b1;
-
-      case (state_q)
-        AT_IDLE: begin
-          if (take) begin
-            state_q      <= take_entered ? AT_LINE : AT_ENTER;
-            remain_q     <= queue_q[0].mask;
-            fail_lanes_q <= '0;
-            decerr_q     <= 1'b0;
-            atomic_q     <= 1'b0;
-            fault_sent_q <= 1'b0;
-          end
-        end
-
-        AT_ENTER: begin
-          if (l1q_at_enter_m5) state_q <= AT_LINE;
-        end
-
-        // A kill stops the sequence before its next exclusive read.
-        AT_LINE: begin
-          line_lanes_q <= next_lanes;
-          retry_q      <= '0;
-          sent_q       <= 1'b0;
-          state_q      <= dead ? AT_STOP : AT_READ;
-        end
-
-        // A request that the L1 has not taken yet is dropped at a kill.
-        AT_READ: begin
-          if (dead && !sent_q) begin
-            state_q <= AT_STOP;
-          end else if (read_done) begin
-            sent_q <= 1'b0;
-            if (l1_lsu_atom_rsp_a.err) begin
-              fail_lanes_q <= fail_lanes_q | line_lanes_q;
-              decerr_q     <= decerr_q || l1_lsu_atom_rsp_a.decerr;
-              success_q    <= 1'b0;
-              state_q      <= AT_RESULT;
-            end else if (!l1_lsu_atom_rsp_a.exokay) begin
-              atomic_q <= 1'b1;
-              state_q  <= AT_STOP;
-            end else if (dead) begin
-              state_q <= AT_STOP;
-            end else begin
-              calc_q    <= line_lanes_q;
-              touched_q <= '0;
-              state_q   <= AT_CALC;
-            end
-          end
-        end
-
-        // A kill also stops the sequence before its exclusive write.
-        AT_CALC: begin
-          calc_q    <= calc_q & ~step_lanes;
-          touched_q <= touched_q | word_busy;
-          if ((calc_q & ~step_lanes) == '0) state_q <= dead ? AT_STOP : AT_WRITE;
-        end
-
-        AT_WRITE: begin
-          if (dead && !sent_q) begin
-            state_q <= AT_STOP;
-          end else if (write_done) begin
-            sent_q <= 1'b0;
-            if (l1_lsu_atom_wr_rsp_a.err) begin
-              fail_lanes_q <= fail_lanes_q | line_lanes_q;
-              decerr_q     <= decerr_q || l1_lsu_atom_wr_rsp_a.decerr;
-              success_q    <= 1'b0;
-              state_q      <= AT_RESULT;
-            end else if (l1_lsu_atom_wr_rsp_a.exokay) begin
-              success_q <= 1'b1;
-              state_q   <= AT_RESULT;
-            end else if (retry_q == lc_lsu_atom_retry_l) begin
-              atomic_q <= 1'b1;
-              state_q  <= AT_STOP;
-            end else if (dead) begin
-              state_q <= AT_STOP;
-            end else begin
-              retry_q <= retry_q + 1'b1;
-              state_q <= AT_READ;
-            end
-          end
-        end
-
-        default: begin
-          if (ret_fire) begin
-            remain_q <= remain_next;
-            state_q  <= (remain_next == '0) ? AT_IDLE : AT_LINE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Payload registers are read only in the states that load them first.
-  always_ff @(posedge clk) begin
-    if (take) instr_q <= queue_q[0];
-    if (state_q == AT_LINE) line_q <= instr_q.base_line + OC_LINE_ADDR_W'(leader_key);
-    if (read_done) words_q <= l1_lsu_atom_rsp_a.data;
-    if (state_q == AT_CALC) begin
-      for (int word = 0; word < OC_LINE_WORDS; word++) begin
-        if (word_busy[word]) words_q[word] <= word_new[word];
-      end
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        if (step_lanes[lane]) old_q[lane] <= words_q[instr_q.wofs[lane]];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Exclusive requests
-  // ==========================================================================
-
-  logic [OC_LINE_BYTES-1:0] byte_en;
-
-  always_comb begin
-    for (int word = 0; word < OC_LINE_WORDS; word++) begin
-      byte_en[word*4+:4] = {4{touched_q[word]}};
-    end
-  end
-
-  // Dropped at a kill until taken. The request port offers it to the L1 only
-  // in a cycle in which the L1 takes it.
-  assign at_l1q_req_valid = ((state_q == AT_READ) || (state_q == AT_WRITE)) && !sent_q && !dead;
-
-  always_comb begin
-    at_l1q_req         = '0;
-    at_l1q_req.kind    = (state_q == AT_WRITE) ? OC_L1_ATOM_WRITE : OC_L1_ATOM_READ;
-    at_l1q_req.cta     = instr_q.id.cta;
-    at_l1q_req.sc      = instr_q.id.sc;
-    at_l1q_req.wslot   = instr_q.id.wslot;
-    at_l1q_req.seq     = instr_q.id.seq;
-    at_l1q_req.line    = line_q;
-    at_l1q_req.ldt_idx = instr_q.ldt_idx;
-    at_l1q_req.lanes   = line_lanes_q;
-    at_l1q_req.byte_en = (state_q == AT_WRITE) ? byte_en : '0;
-    at_l1q_req.data    = words_q;
-  end
-
-  // ==========================================================================
-  // Same-line check
-  // ==========================================================================
-
-  // A later stream request waits while any lane of an atomic without a
-  // result names its line, so it neither passes the exclusive write nor
-  // refills the line with the value from before it. Requests at m5 before an
-  // atomic's own place are older and never wait for it.
-  oc_line_addr_t                   offset_line;
-  logic                            in_window;
-  oc_lane_mask_t                   key_hit;
-  oc_line_addr_t [QUEUE_DEPTH-1:0] queue_offset;
-  logic          [QUEUE_DEPTH-1:0] queue_hazard;
-
-  assign offset_line = l1q_at_line_m5 - instr_q.base_line;
-  assign in_window   = offset_line[OC_LINE_ADDR_W-1:LSU_KEY_W] == '0;
-
-  always_comb begin
-    for (int lane = 0; lane < OC_LANES; lane++) begin
-      key_hit[lane] = remain_q[lane] && (instr_q.key[lane] == offset_line[LSU_KEY_W-1:0]);
-    end
-  end
-
-  // ---- waiting entries, all lanes ----
-  always_comb begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      queue_offset[entry] = l1q_at_line_m5 - queue_q[entry].base_line;
-      queue_hazard[entry] = 1'b0;
-      for (int lane = 0; lane < OC_LANES; lane++) begin
-        queue_hazard[entry] |= queue_q[entry].mask[lane] &&
-                               (queue_q[entry].key[lane] == queue_offset[entry][LSU_KEY_W-1:0]);
-      end
-      queue_hazard[entry] &= queue_valid_q[entry] && queue_entered_q[entry] &&
-                             (queue_offset[entry][OC_LINE_ADDR_W-1:LSU_KEY_W] == '0);
-    end
-  end
-
-  assign at_l1q_hazard_m5 = (at_busy && (state_q != AT_ENTER) && in_window && (key_hit != '0)) ||
-                            (queue_hazard != '0);
-
-  // ==========================================================================
-  // Lane results and fault
-  // ==========================================================================
-
-  assign at_fault_valid = final_ret && need_fault;
-  assign seq_ret_valid = ((state_q == AT_RESULT) || (state_q == AT_STOP)) && !(final_ret && need_fault);
-  assign at_ret_valid_m4 = seq_ret_valid || drop_valid;
-
-  // A dropped entry takes the port only when the sequencer leaves it free.
-  always_comb begin
-    at_ret_m4.ldt_idx = instr_q.ldt_idx;
-    at_ret_m4.lanes   = (state_q == AT_STOP) ? remain_q : line_lanes_q;
-    at_ret_m4.write   = (state_q == AT_RESULT) && success_q && !killed;
-    at_ret_m4.data    = old_q;
-    if (!seq_ret_valid) begin
-      at_ret_m4.write = 1'b0;
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (drop_pick[entry]) begin
-          at_ret_m4.ldt_idx = queue_q[entry].ldt_idx;
-          at_ret_m4.lanes   = queue_q[entry].mask;
-        end
-      end
-    end
-  end
-
-  assign at_fault = oc_lsu_fault_of(
-      instr_q.id,
-      atomic_q ? OC_CAUSE_ATOMIC : (decerr_q ? OC_CAUSE_DECERR : OC_CAUSE_SLVERR),
-      atomic_q ? instr_q.mask : fail_lanes_q
-  );
 
 endmodule

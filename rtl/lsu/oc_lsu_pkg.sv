@@ -341,4 +341,31 @@ package oc_lsu_pkg;
     return vec & ~(above >> 1);
   endfunction
 
+  // ==========================================================================
+  // Global atomic sequencer slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_ATOM_QUEUE = 2;  // global atomics waiting for the sequencer
+  localparam int unsigned LSU_ATOM_SLICES = 8;
+  // Lanes of a slice, and line words: a line has as many words as a warp has lanes.
+  localparam int unsigned LSU_ATOM_SLICE_LANES = OC_LANES / LSU_ATOM_SLICES;
+
+  // Per-lane part of a global atomic
+  typedef struct packed {
+    logic [LSU_KEY_W-1:0]  key;
+    logic [LSU_WOFS_W-1:0] wofs;
+    logic [OC_WORD_W-1:0]  data;
+    logic [OC_WORD_W-1:0]  cmp;
+  } oc_lsu_atom_lane_t;
+
+  // Instruction part of a global atomic
+  typedef struct packed {
+    oc_lsu_id_t          id;
+    oc_atom_e            atom;
+    logic                atom_unsigned;
+    logic [OC_LDT_W-1:0] ldt_idx;
+    oc_lane_mask_t       mask;
+    oc_line_addr_t       base_line;
+  } oc_lsu_atom_head_t;
+
 endpackage
