@@ -117,6 +117,10 @@ UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl
 UNIT_TOP_lsu_atom_slice      := oc_lsu_atom_slice
 UNIT_TOP_lsu_return          := oc_lsu_return
 UNIT_PARAMS_lsu_return       := NUM_SUBCORES 1
+UNIT_TOP_lsu_return_ctrl     := oc_lsu_return_ctrl
+UNIT_PARAMS_lsu_return_ctrl  := NUM_SUBCORES 1
+UNIT_TOP_lsu_return_slice    := oc_lsu_return_slice
+UNIT_PARAMS_lsu_return_slice := NUM_SUBCORES 1
 UNIT_TOP_lsu_wrtrack         := oc_lsu_wrtrack
 UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
 UNIT_TOP_lsu_event           := oc_lsu_event

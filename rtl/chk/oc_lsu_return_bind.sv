@@ -2,7 +2,7 @@
 // oc_lsu_return_bind.sv : binds the checker to the load returns
 // ============================================================================
 
-bind oc_lsu_return oc_lsu_return_chk #(
+bind oc_lsu_return_ctrl oc_lsu_return_chk #(
     .NUM_SUBCORES(NUM_SUBCORES),
     .SLICE       (SLICE),
     .CREDITS     (CREDITS),

@@ -368,4 +368,20 @@ package oc_lsu_pkg;
     oc_line_addr_t       base_line;
   } oc_lsu_atom_head_t;
 
+  // ==========================================================================
+  // Load return slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_RET_SLICES = 4;
+  // Lanes of a slice, and words of the line register
+  localparam int unsigned LSU_RET_SLICE_LANES = OC_LANES / LSU_RET_SLICES;
+
+  // Sub-core return without its lane data
+  typedef struct packed {
+    oc_lane_mask_t mask;
+    logic          last;
+    logic          to_stack;
+    oc_wb_tag_t    tag;
+  } oc_lsu_ret_head_t;
+
 endpackage
