@@ -109,6 +109,8 @@ UNIT_PARAMS_lsu_agu          := ARRAY_KB 64
 UNIT_TOP_lsu_drop            := oc_lsu_drop
 UNIT_PARAMS_lsu_drop         := SOURCES 5
 UNIT_TOP_lsu_coalesce        := oc_lsu_coalesce
+UNIT_TOP_lsu_coalesce_ctrl   := oc_lsu_coalesce_ctrl
+UNIT_TOP_lsu_coalesce_slice  := oc_lsu_coalesce_slice
 UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
 UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
 UNIT_TOP_lsu_l1req           := oc_lsu_l1req

@@ -3,6 +3,8 @@ oc_lsu_arb.sv
 oc_lsu_cfg.sv
 oc_lsu_check.sv
 oc_lsu_agu.sv
+oc_lsu_coalesce_ctrl.sv
+oc_lsu_coalesce_slice.sv
 oc_lsu_coalesce.sv
 oc_lsu_l1req.sv
 oc_lsu_drop.sv

@@ -384,4 +384,19 @@ package oc_lsu_pkg;
     oc_wb_tag_t    tag;
   } oc_lsu_ret_head_t;
 
+  // ==========================================================================
+  // Coalescer slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_CO_SLICES = 4;
+  // Lanes of a slice, and shared-memory banks
+  localparam int unsigned LSU_CO_SLICE_LANES = OC_LANES / LSU_CO_SLICES;
+
+  // Shared atomic pass pair
+  typedef enum logic [1:0] {
+    ATOM_READ  = 2'd0,  // next read pass, or abort when the CTA is killed
+    ATOM_WAIT  = 2'd1,  // read data on its way back
+    ATOM_WRITE = 2'd2   // write pass with the new words
+  } oc_lsu_atom_pass_e;
+
 endpackage
