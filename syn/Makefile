@@ -113,6 +113,9 @@ UNIT_TOP_lsu_coalesce_ctrl   := oc_lsu_coalesce_ctrl
 UNIT_TOP_lsu_coalesce_slice  := oc_lsu_coalesce_slice
 UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
 UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
+UNIT_TOP_lsu_ldtable_ctrl    := oc_lsu_ldtable_ctrl
+UNIT_PARAMS_lsu_ldtable_ctrl := NUM_SUBCORES 1
+UNIT_TOP_lsu_ldtable_slice   := oc_lsu_ldtable_slice
 UNIT_TOP_lsu_l1req           := oc_lsu_l1req
 UNIT_TOP_lsu_atom            := oc_lsu_atom
 UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl

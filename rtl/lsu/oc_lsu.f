@@ -9,6 +9,8 @@ oc_lsu_coalesce.sv
 oc_lsu_l1req.sv
 oc_lsu_drop.sv
 oc_lsu_kept.sv
+oc_lsu_ldtable_ctrl.sv
+oc_lsu_ldtable_slice.sv
 oc_lsu_ldtable.sv
 oc_lsu_return_ctrl.sv
 oc_lsu_return_slice.sv

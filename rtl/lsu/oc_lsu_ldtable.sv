@@ -34,122 +34,80 @@ module oc_lsu_ldtable
     output logic             [OC_LDT_ENTRIES-1:0] ldt_busy_q
 );
 
-  localparam int unsigned WOFS_BITS = OC_LANES * LSU_WOFS_W;
-  localparam int unsigned RAM_DEPTH = OC_LDT_ENTRIES;
-  localparam int unsigned SLICE = OC_LDT_ENTRIES / NUM_SUBCORES;
-  localparam int unsigned SLICE_W = $clog2(SLICE);
+  localparam int unsigned ENTRIES = LSU_LDT_SLICE_ENTRIES;
 
-  // ==========================================================================
-  // Entry state
-  // ==========================================================================
-
+  // The load-table checker reads the entries here.
+  // verilator lint_off UNUSEDSIGNAL
   logic             [OC_LDT_ENTRIES-1:0] busy_q;
-  oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] err_lanes_q;
-  logic             [OC_LDT_ENTRIES-1:0] decerr_q;
   oc_lane_mask_t    [OC_LDT_ENTRIES-1:0] remain_q;
-  oc_lsu_ldt_info_t [OC_LDT_ENTRIES-1:0] info_q;
-
+  // verilator lint_on UNUSEDSIGNAL
+  oc_lsu_ldt_info_t [LSU_LDT_SLICES-1:0] part_info_m4;
+  oc_lane_mask_t    [LSU_LDT_SLICES-1:0] part_remain_m4;
+  oc_lane_mask_t    [LSU_LDT_SLICES-1:0] part_err_lanes_m4;
+  logic             [LSU_LDT_SLICES-1:0] part_decerr_m4;
   oc_lane_mask_t                         remain_next_m4;
 
-  assign ldt_busy_q     = busy_q;
-  assign ldt_ret_info_q = info_q;
-
-  // ---- lowest free entry of the sub-core's slice ----
-  // Each sub-core owns one slice of entries, as many as its return credits,
-  // so a load that holds a credit always finds a free entry.
-  logic [SLICE-1:0] slice_busy_m2;
-  logic [SLICE-1:0] slice_free_m2;
-
-  always_comb begin
-    slice_busy_m2 = '1;
-    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-      if (co_ldt_info_m2.id.sc == oc_sc_t'(sc)) slice_busy_m2 = busy_q[sc*SLICE+:SLICE];
-    end
-  end
-
-  assign slice_free_m2  = ~slice_busy_m2 & (slice_busy_m2 + 1'b1);
-  assign ldt_co_free_m2 = slice_busy_m2 != '1;
-
-  logic [SLICE_W-1:0] slice_idx_m2;
-
-  always_comb begin
-    slice_idx_m2 = '0;
-    for (int entry = 0; entry < SLICE; entry++) begin
-      slice_idx_m2 |= slice_free_m2[entry] ? SLICE_W'(entry) : '0;
-    end
-  end
-
-  if (NUM_SUBCORES > 1) begin : g_slice_idx
-    assign ldt_co_free_idx_m2 = {co_ldt_info_m2.id.sc[OC_LDT_W-SLICE_W-1:0], slice_idx_m2};
-  end else begin : g_one_slice
-    assign ldt_co_free_idx_m2 = slice_idx_m2;
-  end
-
-  // ---- response lookup ----
-  assign ldt_ret_info_m4 = info_q[ret_ldt_idx_m4];
-  assign remain_next_m4 = remain_q[ret_ldt_idx_m4] & ~ret_ldt_lanes_m4;
-  assign ldt_ret_last_m4 = remain_next_m4 == '0;
-
-  // ---- bus errors of the instruction so far, this line included ----
-  assign ldt_ret_err_lanes_m4 = err_lanes_q[ret_ldt_idx_m4] | (ret_ldt_err_m4 ? ret_ldt_lanes_m4 : '0);
-  assign ldt_ret_decerr_m4 = decerr_q[ret_ldt_idx_m4] || (ret_ldt_err_m4 && ret_ldt_decerr_m4);
-
-  // ---- state update ----
-  logic [OC_LDT_ENTRIES-1:0] alloc_onehot_m2;
-
-  assign alloc_onehot_m2 = co_ldt_alloc_m2 ? (OC_LDT_ENTRIES'(1) << ldt_co_free_idx_m2) : '0;
-
-  // Allocation takes a free entry and a response names a busy one, so the
-  // two never touch the same entry in a cycle. An entry is freed only when
-  // its return is picked, after its last response, so a reused index never
-  // meets an older response of the same index.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q      <= '0;
-      err_lanes_q <= '0;
-      decerr_q    <= '0;
-      remain_q    <= '0;
-    end else begin
-      if (co_ldt_alloc_m2) begin
-        err_lanes_q[ldt_co_free_idx_m2] <= '0;
-        decerr_q[ldt_co_free_idx_m2]    <= 1'b0;
-        remain_q[ldt_co_free_idx_m2]    <= co_ldt_mask_m2;
-      end
-      if (ret_ldt_valid_m4) begin
-        remain_q[ret_ldt_idx_m4]    <= remain_next_m4;
-        err_lanes_q[ret_ldt_idx_m4] <= ldt_ret_err_lanes_m4;
-        decerr_q[ret_ldt_idx_m4]    <= ldt_ret_decerr_m4;
-      end
-      busy_q <= (busy_q & ~ret_ldt_free_m6) | alloc_onehot_m2;
-    end
-  end
-
-  // Info is read only for a busy entry.
-  always_ff @(posedge clk) begin
-    if (co_ldt_alloc_m2) info_q[ldt_co_free_idx_m2] <= co_ldt_info_m2;
-  end
+  assign busy_q = ldt_busy_q;
 
   // ==========================================================================
-  // Lane word offsets behind the RAM wrapper
+  // Allocation and lookup
   // ==========================================================================
 
-  logic [WOFS_BITS-1:0] wofs_rd_m5;
-
-  oc_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(WOFS_BITS)
-  ) u_wofs_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (ret_ldt_valid_m4),
-      .rd_addr(ret_ldt_idx_m4),
-      .rd_data(wofs_rd_m5),
-      .wr_en  (co_ldt_alloc_m2),
-      .wr_addr(ldt_co_free_idx_m2),
-      .wr_data(co_ldt_wofs_m2),
-      .wr_mask('1)
+  oc_lsu_ldtable_ctrl #(
+      .NUM_SUBCORES(NUM_SUBCORES)
+  ) u_ctrl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ldt_co_free_m2      (ldt_co_free_m2),
+      .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
+      .co_ldt_alloc_m2     (co_ldt_alloc_m2),
+      .co_ldt_info_m2      (co_ldt_info_m2),
+      .co_ldt_wofs_m2      (co_ldt_wofs_m2),
+      .ret_ldt_valid_m4    (ret_ldt_valid_m4),
+      .ret_ldt_idx_m4      (ret_ldt_idx_m4),
+      .ret_ldt_lanes_m4    (ret_ldt_lanes_m4),
+      .ret_ldt_err_m4      (ret_ldt_err_m4),
+      .ret_ldt_decerr_m4   (ret_ldt_decerr_m4),
+      .ldt_ret_info_m4     (ldt_ret_info_m4),
+      .ldt_ret_last_m4     (ldt_ret_last_m4),
+      .ldt_ret_err_lanes_m4(ldt_ret_err_lanes_m4),
+      .ldt_ret_decerr_m4   (ldt_ret_decerr_m4),
+      .ldt_ret_wofs_m5     (ldt_ret_wofs_m5),
+      .ret_ldt_free_m6     (ret_ldt_free_m6),
+      .ldt_busy_q          (ldt_busy_q),
+      .part_info_m4        (part_info_m4),
+      .part_remain_m4      (part_remain_m4),
+      .part_err_lanes_m4   (part_err_lanes_m4),
+      .part_decerr_m4      (part_decerr_m4),
+      .remain_next_m4      (remain_next_m4)
   );
 
-  assign ldt_ret_wofs_m5 = wofs_rd_m5;
+  // ==========================================================================
+  // Entry slices
+  // ==========================================================================
+
+  for (genvar part = 0; part < LSU_LDT_SLICES; part++) begin : g_slice
+    oc_lsu_ldtable_slice #(
+        .FIRST(part * ENTRIES)
+    ) u_slice (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .co_ldt_alloc_m2   (co_ldt_alloc_m2),
+        .ldt_co_free_idx_m2(ldt_co_free_idx_m2),
+        .co_ldt_info_m2    (co_ldt_info_m2),
+        .co_ldt_mask_m2    (co_ldt_mask_m2),
+        .ret_ldt_valid_m4  (ret_ldt_valid_m4),
+        .ret_ldt_idx_m4    (ret_ldt_idx_m4),
+        .remain_next_m4    (remain_next_m4),
+        .err_lanes_next_m4 (ldt_ret_err_lanes_m4),
+        .decerr_next_m4    (ldt_ret_decerr_m4),
+        .info_m4           (part_info_m4[part]),
+        .remain_m4         (part_remain_m4[part]),
+        .err_lanes_m4      (part_err_lanes_m4[part]),
+        .decerr_m4         (part_decerr_m4[part]),
+        .info_q            (ldt_ret_info_q[part*ENTRIES+:ENTRIES]),
+        .remain_q          (remain_q[part*ENTRIES+:ENTRIES])
+    );
+  end
 
 endmodule

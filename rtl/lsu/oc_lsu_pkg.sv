@@ -399,4 +399,12 @@ package oc_lsu_pkg;
     ATOM_WRITE = 2'd2   // write pass with the new words
   } oc_lsu_atom_pass_e;
 
+  // ==========================================================================
+  // Load-table slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_LDT_SLICES = 4;
+  localparam int unsigned LSU_LDT_SLICE_ENTRIES = OC_LDT_ENTRIES / LSU_LDT_SLICES;
+  localparam int unsigned LSU_LDT_SLICE_W = $clog2(LSU_LDT_SLICE_ENTRIES);
+
 endpackage
