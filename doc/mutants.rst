@@ -311,3 +311,13 @@ The split of the operand collector moved the line of M15 unchanged from
 ``rtl/collect/oc_opcoll.sv`` into ``rtl/collect/oc_collect_release.sv``
 (line 91 at revision be0b12a), so the row follows it there through a
 ``# moved:`` comment and stays in the table.
+
+The split of the coalescer and of the return stage into control parts and
+slices moved the lines of M24 and M25 unchanged. M24 moved from
+``rtl/lsu/oc_lsu_coalesce.sv`` into ``rtl/lsu/oc_lsu_coalesce_slice.sv``
+(line 52 at revision 0a27e7a), and M25 from ``rtl/lsu/oc_lsu_return.sv`` into
+``rtl/lsu/oc_lsu_return_ctrl.sv`` (line 201 at revision 2c17856). Both rows
+follow their lines through ``# moved:`` comments and stay in the table.
+Run alone at revision 01edc80 with
+``python3 dv/mutants/run_mutants.py --no-baseline --jobs 1 M24 M25``, both
+were killed by test-lsu at their new lines.
