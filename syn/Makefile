@@ -109,12 +109,23 @@ UNIT_PARAMS_lsu_agu          := ARRAY_KB 64
 UNIT_TOP_lsu_drop            := oc_lsu_drop
 UNIT_PARAMS_lsu_drop         := SOURCES 5
 UNIT_TOP_lsu_coalesce        := oc_lsu_coalesce
+UNIT_TOP_lsu_coalesce_ctrl   := oc_lsu_coalesce_ctrl
+UNIT_TOP_lsu_coalesce_slice  := oc_lsu_coalesce_slice
 UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
 UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
+UNIT_TOP_lsu_ldtable_ctrl    := oc_lsu_ldtable_ctrl
+UNIT_PARAMS_lsu_ldtable_ctrl := NUM_SUBCORES 1
+UNIT_TOP_lsu_ldtable_slice   := oc_lsu_ldtable_slice
 UNIT_TOP_lsu_l1req           := oc_lsu_l1req
 UNIT_TOP_lsu_atom            := oc_lsu_atom
+UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl
+UNIT_TOP_lsu_atom_slice      := oc_lsu_atom_slice
 UNIT_TOP_lsu_return          := oc_lsu_return
 UNIT_PARAMS_lsu_return       := NUM_SUBCORES 1
+UNIT_TOP_lsu_return_ctrl     := oc_lsu_return_ctrl
+UNIT_PARAMS_lsu_return_ctrl  := NUM_SUBCORES 1
+UNIT_TOP_lsu_return_slice    := oc_lsu_return_slice
+UNIT_PARAMS_lsu_return_slice := NUM_SUBCORES 1
 UNIT_TOP_lsu_wrtrack         := oc_lsu_wrtrack
 UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
 UNIT_TOP_lsu_event           := oc_lsu_event

@@ -342,4 +342,70 @@ package oc_lsu_pkg;
     return vec & ~(above >> 1);
   endfunction
 
+  // ==========================================================================
+  // Global atomic sequencer slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_ATOM_QUEUE = 2;  // global atomics waiting for the sequencer
+  localparam int unsigned LSU_ATOM_SLICES = 8;
+  // Lanes of a slice, and line words: a line has as many words as a warp has lanes.
+  localparam int unsigned LSU_ATOM_SLICE_LANES = OC_LANES / LSU_ATOM_SLICES;
+
+  // Per-lane part of a global atomic
+  typedef struct packed {
+    logic [LSU_KEY_W-1:0]  key;
+    logic [LSU_WOFS_W-1:0] wofs;
+    logic [OC_WORD_W-1:0]  data;
+    logic [OC_WORD_W-1:0]  cmp;
+  } oc_lsu_atom_lane_t;
+
+  // Instruction part of a global atomic
+  typedef struct packed {
+    oc_lsu_id_t          id;
+    oc_atom_e            atom;
+    logic                atom_unsigned;
+    logic [OC_LDT_W-1:0] ldt_idx;
+    oc_lane_mask_t       mask;
+    oc_line_addr_t       base_line;
+  } oc_lsu_atom_head_t;
+
+  // ==========================================================================
+  // Load return slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_RET_SLICES = 4;
+  // Lanes of a slice, and words of the line register
+  localparam int unsigned LSU_RET_SLICE_LANES = OC_LANES / LSU_RET_SLICES;
+
+  // Sub-core return without its lane data
+  typedef struct packed {
+    oc_lane_mask_t mask;
+    logic          last;
+    logic          to_stack;
+    oc_wb_tag_t    tag;
+  } oc_lsu_ret_head_t;
+
+  // ==========================================================================
+  // Coalescer slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_CO_SLICES = 4;
+  // Lanes of a slice, and shared-memory banks
+  localparam int unsigned LSU_CO_SLICE_LANES = OC_LANES / LSU_CO_SLICES;
+
+  // Shared atomic pass pair
+  typedef enum logic [1:0] {
+    ATOM_READ  = 2'd0,  // next read pass, or abort when the CTA is killed
+    ATOM_WAIT  = 2'd1,  // read data on its way back
+    ATOM_WRITE = 2'd2   // write pass with the new words
+  } oc_lsu_atom_pass_e;
+
+  // ==========================================================================
+  // Load-table slices
+  // ==========================================================================
+
+  localparam int unsigned LSU_LDT_SLICES = 4;
+  localparam int unsigned LSU_LDT_SLICE_ENTRIES = OC_LDT_ENTRIES / LSU_LDT_SLICES;
+  localparam int unsigned LSU_LDT_SLICE_W = $clog2(LSU_LDT_SLICE_ENTRIES);
+
 endpackage
