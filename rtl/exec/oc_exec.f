@@ -7,6 +7,7 @@ oc_alu.sv
 oc_dp4a_lane.sv
 oc_sfu_table.sv
 oc_sfu_lane.sv
+oc_sfu_ctrl.sv
 oc_sfu.sv
 oc_variant_fp64_ctrl.sv
 oc_variant_dp4a_ctrl.sv
