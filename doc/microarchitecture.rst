@@ -85,7 +85,7 @@ collect       2 or     collector unit allocation, bank arbitration, register rea
               more
 dispatch      2        lanes 0 to 15, then 16 to 31 (8 chunks of 4 for SFU and FP64)
 execute       4        FMA; the SFU and FP64 lanes take more stages
-write-back    1 to 2   masked bank write, scoreboard release
+write-back    2 to 3   bank grant, scoreboard release, write register, bank write
 ============= ======== ===============================================================
 
 3.2 Fetch
@@ -404,7 +404,7 @@ Write-back takes results from the FP32/INT32 lanes, the SFU, the variant unit,
 the load-store unit and the launch unit's zeroing. Each bank takes one write
 per cycle. The two halves of an FP32/INT32 instruction arrive in consecutive
 cycles, lanes 0 to 15 first. The first half is held for one cycle and both
-are written together in the cycle of the second half, which is also the
+take their bank together in the cycle of the second half, which is also the
 cycle in which the scoreboard entry is released. The lanes therefore take a
 bank in at most one of any two consecutive cycles, and in that cycle they
 have priority. Holding the first half was chosen over an ALU result queue
@@ -422,16 +422,25 @@ or whose epoch is stale are dropped without a write. A killed CTA's results
 that arrive before its warp slots are freed are still written, into registers
 that only that CTA reads and that admission zeroes before they are reused.
 
+Every bank write leaves write-back through a write register, so the bank
+write ports are driven from flops, and a result reaches its bank one cycle
+after it takes the bank. The scoreboard release is not delayed with it. A
+dependant cannot read the register before the write, because its operand
+read follows the release by the scoreboard update, selection, issue and bank
+arbitration. The register costs no throughput, and the latency from an issue
+to the issue of its dependant is unchanged.
+
 Every write-back source is served within the bounds in the following table.
-A wait is a cycle in which a result is presented and not taken.
+A wait is a cycle in which a result is presented and not taken. The bank
+write follows one cycle after the bank is taken.
 
 =============================== ===============================================
 Source                          Bound
 =============================== ===============================================
-FP32/INT32 lanes                written in the cycle of the second half
+FP32/INT32 lanes                bank taken in the cycle of the second half
 SFU, variant and load return    at most 8 cycles of waiting at the port, and
-                                written at most 23 cycles after the result is
-                                first presented
+                                bank taken at most 23 cycles after the result
+                                is first presented
 Register zeroing                at most 7 cycles of waiting at the port
 Head of a result queue          at most 7 cycles of waiting
 =============================== ===============================================

@@ -24,6 +24,9 @@ module oc_writeback_chk
     input logic                                                  lc_sc_rf_zero_valid_l,
     input oc_rf_zero_t                                           lc_sc_rf_zero_l,
     input logic                                                  sc_lc_rf_zero_ready_w,
+    input logic          [     OC_RF_BANKS-1:0]                  bank_wr_valid_w,
+    input logic          [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] bank_wr_row_w,
+    input oc_lane_mask_t [     OC_RF_BANKS-1:0]                  bank_wr_mask_w,
     input logic          [     OC_RF_BANKS-1:0]                  wb_rf_wr_valid_w,
     input logic          [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] wb_rf_wr_row_w,
     input oc_lane_mask_t [     OC_RF_BANKS-1:0]                  wb_rf_wr_mask_w,
@@ -57,22 +60,22 @@ module oc_writeback_chk
   a_alu_second_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       alu_second_write |->
-      wb_rf_wr_valid_w[alu_wb_rsp_e4.tag.rd_loc.bank] &&
-      (wb_rf_wr_row_w[alu_wb_rsp_e4.tag.rd_loc.bank] == alu_wb_rsp_e4.tag.rd_loc.row) &&
-      (wb_rf_wr_mask_w[alu_wb_rsp_e4.tag.rd_loc.bank] ==
+      bank_wr_valid_w[alu_wb_rsp_e4.tag.rd_loc.bank] &&
+      (bank_wr_row_w[alu_wb_rsp_e4.tag.rd_loc.bank] == alu_wb_rsp_e4.tag.rd_loc.row) &&
+      (bank_wr_mask_w[alu_wb_rsp_e4.tag.rd_loc.bank] ==
        {alu_wb_rsp_e4.mask, $past(
       alu_first_write
   ) ? $past(
       alu_wb_rsp_e4.mask
   ) : 16'h0}));
   a_alu_first_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) alu_first_write |=> wb_rf_wr_valid_w[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) alu_first_write |=> bank_wr_valid_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
-  )] && (wb_rf_wr_row_w[$past(
+  )] && (bank_wr_row_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
   )] == $past(
       alu_wb_rsp_e4.tag.rd_loc.row
-  )) && (wb_rf_wr_mask_w[$past(
+  )) && (bank_wr_mask_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
   )][15:0] == $past(
       alu_wb_rsp_e4.mask
@@ -122,6 +125,22 @@ module oc_writeback_chk
     a_port_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[port] && !port_ready[port] |-> port_wait_q[port] < WAIT_W'(PORT_WAIT_MAX));
+  end
+
+  // ---- write register ----
+  for (genvar bank = 0; bank < OC_RF_BANKS; bank++) begin : g_write
+    a_write_register :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_rf_wr_valid_w[bank] == $past(
+        bank_wr_valid_w[bank]
+    ));
+    a_write_payload :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wr_valid_w[bank] |=>
+        (wb_rf_wr_row_w[bank] == $past(
+        bank_wr_row_w[bank]
+    )) && (wb_rf_wr_mask_w[bank] == $past(
+        bank_wr_mask_w[bank]
+    )));
   end
 
   // ---- queued sources hold until accepted ----

@@ -158,8 +158,8 @@ module oc_writeback
       .count    ()
   );
 
-  // A zero row is taken only in the cycle it is written, so launch can start
-  // the warp as soon as its last row is accepted.
+  // A zero row is taken only in the cycle its write is granted, so launch can
+  // start the warp as soon as its last row is accepted.
   assign head_valid_w[SRC_ZERO] = lc_sc_rf_zero_valid_l && run_q;
   assign zero_head_w            = lc_sc_rf_zero_l;
 
@@ -331,45 +331,72 @@ module oc_writeback
     end
   end
 
+  logic          [OC_RF_BANKS-1:0]                  bank_wr_valid_w;
+  logic          [OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] bank_wr_row_w;
+  oc_lane_mask_t [OC_RF_BANKS-1:0]                  bank_wr_mask_w;
+  oc_warp_data_t [OC_RF_BANKS-1:0]                  bank_wr_data_w;
+
   always_comb begin
     for (int bank = 0; bank < OC_RF_BANKS; bank++) begin
-      wb_rf_wr_valid_w[bank] = 1'b0;
-      wb_rf_wr_row_w[bank]   = '0;
-      wb_rf_wr_mask_w[bank]  = '0;
-      wb_rf_wr_data_w[bank]  = '0;
+      bank_wr_valid_w[bank] = 1'b0;
+      bank_wr_row_w[bank]   = '0;
+      bank_wr_mask_w[bank]  = '0;
+      bank_wr_data_w[bank]  = '0;
       if (alu_banks_w[bank]) begin
-        wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_row_w[bank] = alu_second_banks_w[bank] ? alu_wb_rsp_e4.tag.rd_loc.row
+        bank_wr_valid_w[bank] = 1'b1;
+        bank_wr_row_w[bank] = alu_second_banks_w[bank] ? alu_wb_rsp_e4.tag.rd_loc.row
                                                          : alu_hold_loc_q.row;
-        wb_rf_wr_mask_w[bank] = {
+        bank_wr_mask_w[bank] = {
           alu_second_banks_w[bank] ? alu_wb_rsp_e4.mask : OC_HALF_LANES'(0),
           alu_first_banks_w[bank] ? alu_hold_mask_q : OC_HALF_LANES'(0)
         };
-        wb_rf_wr_data_w[bank] = alu_data_w;
+        bank_wr_data_w[bank] = alu_data_w;
       end else if (head_go_w[SRC_SFU] && head_banks_w[SRC_SFU][bank]) begin
-        wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_row_w[bank]   = sfu_head_w.tag.rd_loc.row;
-        wb_rf_wr_mask_w[bank]  = sfu_mask_w;
-        wb_rf_wr_data_w[bank]  = sfu_data_w;
+        bank_wr_valid_w[bank] = 1'b1;
+        bank_wr_row_w[bank]   = sfu_head_w.tag.rd_loc.row;
+        bank_wr_mask_w[bank]  = sfu_mask_w;
+        bank_wr_data_w[bank]  = sfu_data_w;
       end else if (head_go_w[SRC_VAR] && head_banks_w[SRC_VAR][bank]) begin
-        wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_mask_w[bank]  = var_mask_w;
+        bank_wr_valid_w[bank] = 1'b1;
+        bank_wr_mask_w[bank]  = var_mask_w;
         if (var_pair_w && (var_head_w.tag.rd_hi_loc.bank == OC_RF_BANK_W'(bank))) begin
-          wb_rf_wr_row_w[bank]  = var_head_w.tag.rd_hi_loc.row;
-          wb_rf_wr_data_w[bank] = var_hi_data_w;
+          bank_wr_row_w[bank]  = var_head_w.tag.rd_hi_loc.row;
+          bank_wr_data_w[bank] = var_hi_data_w;
         end else begin
-          wb_rf_wr_row_w[bank]  = var_head_w.tag.rd_loc.row;
-          wb_rf_wr_data_w[bank] = var_lo_data_w;
+          bank_wr_row_w[bank]  = var_head_w.tag.rd_loc.row;
+          bank_wr_data_w[bank] = var_lo_data_w;
         end
       end else if (head_go_w[SRC_LD] && head_banks_w[SRC_LD][bank]) begin
-        wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_row_w[bank]   = ld_head_w.tag.rd_loc.row;
-        wb_rf_wr_mask_w[bank]  = ld_head_w.mask;
-        wb_rf_wr_data_w[bank]  = ld_head_w.data;
+        bank_wr_valid_w[bank] = 1'b1;
+        bank_wr_row_w[bank]   = ld_head_w.tag.rd_loc.row;
+        bank_wr_mask_w[bank]  = ld_head_w.mask;
+        bank_wr_data_w[bank]  = ld_head_w.data;
       end else if (head_go_w[SRC_ZERO] && head_banks_w[SRC_ZERO][bank]) begin
-        wb_rf_wr_valid_w[bank] = 1'b1;
-        wb_rf_wr_row_w[bank]   = zero_head_w.loc.row;
-        wb_rf_wr_mask_w[bank]  = '1;
+        bank_wr_valid_w[bank] = 1'b1;
+        bank_wr_row_w[bank]   = zero_head_w.loc.row;
+        bank_wr_mask_w[bank]  = '1;
+      end
+    end
+  end
+
+  // ---- write register ----
+  // The bank writes leave from flops, because the grant chain above and the
+  // macros' write pins do not fit one cycle together. A write lands one cycle
+  // after its scoreboard release, which is safe: a dependant's operand read
+  // follows the release by the scoreboard, selection, issue and bank
+  // arbitration stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_rf_wr_valid_w <= '0;
+    else wb_rf_wr_valid_w <= bank_wr_valid_w;
+  end
+
+  // Payload registers need no reset: the banks read them only under the valid.
+  for (genvar bank = 0; bank < OC_RF_BANKS; bank++) begin : g_write
+    always_ff @(posedge clk) begin
+      if (bank_wr_valid_w[bank]) begin
+        wb_rf_wr_row_w[bank]  <= bank_wr_row_w[bank];
+        wb_rf_wr_mask_w[bank] <= bank_wr_mask_w[bank];
+        wb_rf_wr_data_w[bank] <= bank_wr_data_w[bank];
       end
     end
   end

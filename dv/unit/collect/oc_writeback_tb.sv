@@ -20,6 +20,8 @@ module oc_writeback_tb;
   localparam int unsigned PORT_WAIT_MAX = 8;
   localparam int unsigned ZERO_WAIT_MAX = 7;
   localparam int unsigned WRITE_MAX = 23;
+  // A taken result reaches the bank ports through the write register
+  localparam int unsigned WRITE_DELAY = 1;
 
   localparam bit INT8 = (OC_BUILD_VARIANT == OC_VARIANT_INFERENCE);
 
@@ -392,8 +394,9 @@ module oc_writeback_tb;
                want.data[bank][lane]
                ));
       end
-      if (src == SRC_ALU && late != 0) fail($sformatf("ALU write %0d cycles late", late));
-      if (src != SRC_ALU && late > int'(WRITE_MAX))
+      if (src == SRC_ALU && late != int'(WRITE_DELAY))
+        fail($sformatf("ALU write %0d cycles after the second half", late));
+      if (src != SRC_ALU && late > int'(WRITE_MAX + WRITE_DELAY))
         fail($sformatf("%s write %0d cycles after it was presented", SRC_NAME[src], late));
       if (late > longest_write[src]) longest_write[src] = late;
       written[src]++;
