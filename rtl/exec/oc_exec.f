@@ -5,6 +5,7 @@ oc_alu_lane.sv
 oc_alu_ctrl.sv
 oc_alu.sv
 oc_dp4a_lane.sv
+oc_result_queue.sv
 oc_sfu_table.sv
 oc_sfu_lane.sv
 oc_sfu_ctrl.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_sfu_ctrl.sv : SFU request register, credits and result queue
+// oc_sfu_ctrl.sv : SFU request register and lane inputs
 // ============================================================================
 
 module oc_sfu_ctrl
@@ -34,7 +34,6 @@ module oc_sfu_ctrl
   localparam int unsigned LATENCY = LANE_LATENCY + 1;
   // Credits cover the pipeline plus one cycle of queue turnaround
   localparam int unsigned DEPTH = LATENCY + 2;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // Response fields that ride beside the lanes
   typedef struct packed {
@@ -85,66 +84,41 @@ module oc_sfu_ctrl
   assign ctrl_lane_fn_e0 = req_e0.fn;
 
   // --------------------------------------------------------------------------
-  // Control pipeline
+  // Control pipeline and result queue
   // --------------------------------------------------------------------------
 
-  logic  [LANE_LATENCY-1:0] valid_q;
-  ctrl_t                    ctrl_q  [LANE_LATENCY];
+  ctrl_t                            head_ctrl;
+  logic  [LANES-1:0][OC_WORD_W-1:0] head_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LANE_LATENCY-2:0], req_valid_e0};
-    end
-  end
-
-  // Payload registers need no reset: each is enabled only by its own valid.
-  always_ff @(posedge clk) begin
-    if (req_valid_e0) ctrl_q[0] <= ctrl_e0;
-    for (int s = 1; s < LANE_LATENCY; s++) begin
-      if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Result queue
-  // --------------------------------------------------------------------------
-
-  oc_sfu_rsp_t               push_rsp;
-  logic                      queue_in_ready;
-  logic        [COUNT_W-1:0] queue_count;
-  logic        [COUNT_W-1:0] inflight;
-
-  always_comb begin
-    push_rsp.chunk = ctrl_q[LANE_LATENCY-1].chunk;
-    push_rsp.last  = ctrl_q[LANE_LATENCY-1].last;
-    push_rsp.mask  = ctrl_q[LANE_LATENCY-1].mask;
-    push_rsp.tag   = ctrl_q[LANE_LATENCY-1].tag;
-    push_rsp.data  = lane_ctrl_result_e8;
-  end
-
-  oc_fifo #(
-      .T    (oc_sfu_rsp_t),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid_q[LANE_LATENCY-1]),
-      .in_ready (queue_in_ready),
-      .in_data  (push_rsp),
-      .out_valid(sfu_wb_rsp_valid_e8),
-      .out_ready(wb_sfu_rsp_ready_w),
-      .out_data (sfu_wb_rsp_e8),
-      .count    (queue_count)
+  oc_result_queue #(
+      .CTRL_T  (ctrl_t),
+      .DATA_T  (logic [LANES-1:0][OC_WORD_W-1:0]),
+      .LATENCY (LANE_LATENCY),
+      .DEPTH   (DEPTH),
+      .COUNT_IN(1'b1)
+  ) u_result (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (req_valid_e0),
+      .in_ctrl     (ctrl_e0),
+      .lane_data   (lane_ctrl_result_e8),
+      .out_valid   (sfu_wb_rsp_valid_e8),
+      .out_ctrl    (head_ctrl),
+      .out_data    (head_data),
+      .out_ready   (wb_sfu_rsp_ready_w),
+      .credit_ready(sfu_co_req_ready_c)
   );
 
-  assign inflight           = COUNT_W'($countones({valid_q, req_valid_e0}));
-  assign sfu_co_req_ready_c = (queue_count + inflight) < COUNT_W'(DEPTH);
+  always_comb begin
+    sfu_wb_rsp_e8.chunk = head_ctrl.chunk;
+    sfu_wb_rsp_e8.last  = head_ctrl.last;
+    sfu_wb_rsp_e8.mask  = head_ctrl.mask;
+    sfu_wb_rsp_e8.tag   = head_ctrl.tag;
+    sfu_wb_rsp_e8.data  = head_data;
+  end
 
-  // The lane valids repeat the control pipeline and the queue never refuses
-  // a push under the credit count.
+  // The lane valids repeat the control pipeline.
   logic unused_sfu;
-  assign unused_sfu = ^{lane_ctrl_valid_e8, queue_in_ready};
+  assign unused_sfu = ^lane_ctrl_valid_e8;
 
 endmodule

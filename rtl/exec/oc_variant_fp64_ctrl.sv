@@ -1,5 +1,5 @@
 // ============================================================================
-// oc_variant_fp64_ctrl.sv : FP64 request register, credits and result queue
+// oc_variant_fp64_ctrl.sv : FP64 operand swap, request register and lane inputs
 // ============================================================================
 
 module oc_variant_fp64_ctrl
@@ -36,7 +36,6 @@ module oc_variant_fp64_ctrl
   localparam int unsigned LATENCY = FMA_LATENCY + 1;
   // Credits cover the pipeline plus one cycle of FIFO turnaround
   localparam int unsigned DEPTH = LATENCY + 2;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [63:0] F64_ONE = 64'h3FF0_0000_0000_0000;
   localparam logic [63:0] F64_NEG_ZERO = 64'h8000_0000_0000_0000;
 
@@ -47,11 +46,6 @@ module oc_variant_fp64_ctrl
     logic [OC_VAR_SLOTS-1:0] mask;
     oc_wb_tag_t              tag;
   } ctrl_t;
-
-  typedef struct packed {
-    ctrl_t                                ctrl;
-    logic [DATA_SLOTS-1:0][OC_WORD_W-1:0] data;
-  } entry_t;
 
   ctrl_t ctrl_c;
   logic  accept_c;
@@ -111,73 +105,51 @@ module oc_variant_fp64_ctrl
     end
   end
 
-  // ---- control pipeline ----
-  logic  [FMA_LATENCY-1:0] valid_q;
-  ctrl_t                   ctrl_q  [FMA_LATENCY];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[FMA_LATENCY-2:0], req_valid_e0};
-    end
-  end
-
-  // Payload registers need no reset: each is enabled only by its own valid.
-  always_ff @(posedge clk) begin
-    if (req_valid_e0) ctrl_q[0] <= ctrl_e0;
-    for (int s = 1; s < FMA_LATENCY; s++) begin
-      if (valid_q[s-1]) ctrl_q[s] <= ctrl_q[s-1];
-    end
-  end
-
-  // ---- output queue ----
-  entry_t               push_entry;
-  entry_t               head_entry;
-  logic                 fifo_in_ready;
-  logic   [COUNT_W-1:0] fifo_count;
-  logic   [COUNT_W-1:0] inflight;
+  // ---- control pipeline and result queue ----
+  ctrl_t                                 head_ctrl;
+  logic  [DATA_SLOTS-1:0][OC_WORD_W-1:0] lane_data_e6;
+  logic  [DATA_SLOTS-1:0][OC_WORD_W-1:0] head_data;
 
   always_comb begin
-    push_entry.ctrl = ctrl_q[FMA_LATENCY-1];
     for (int i = 0; i < LANES; i++) begin
-      push_entry.data[2*i]   = lane_ctrl_result_e6[i][31:0];
-      push_entry.data[2*i+1] = lane_ctrl_result_e6[i][63:32];
+      lane_data_e6[2*i]   = lane_ctrl_result_e6[i][31:0];
+      lane_data_e6[2*i+1] = lane_ctrl_result_e6[i][63:32];
     end
   end
 
-  oc_fifo #(
-      .T    (entry_t),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid_q[FMA_LATENCY-1]),
-      .in_ready (fifo_in_ready),
-      .in_data  (push_entry),
-      .out_valid(var_wb_rsp_valid_e8),
-      .out_ready(wb_var_rsp_ready_w),
-      .out_data (head_entry),
-      .count    (fifo_count)
+  oc_result_queue #(
+      .CTRL_T  (ctrl_t),
+      .DATA_T  (logic [DATA_SLOTS-1:0][OC_WORD_W-1:0]),
+      .LATENCY (FMA_LATENCY),
+      .DEPTH   (DEPTH),
+      .COUNT_IN(1'b1)
+  ) u_result (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (req_valid_e0),
+      .in_ctrl     (ctrl_e0),
+      .lane_data   (lane_data_e6),
+      .out_valid   (var_wb_rsp_valid_e8),
+      .out_ctrl    (head_ctrl),
+      .out_data    (head_data),
+      .out_ready   (wb_var_rsp_ready_w),
+      .credit_ready(var_co_req_ready_c)
   );
-
-  assign inflight = COUNT_W'($countones({valid_q, req_valid_e0}));
-  assign var_co_req_ready_c = (fifo_count + inflight) < COUNT_W'(DEPTH);
 
   always_comb begin
     var_wb_rsp_e8       = '0;
-    var_wb_rsp_e8.chunk = head_entry.ctrl.chunk;
-    var_wb_rsp_e8.last  = head_entry.ctrl.last;
-    var_wb_rsp_e8.mask  = head_entry.ctrl.mask;
-    var_wb_rsp_e8.tag   = head_entry.ctrl.tag;
+    var_wb_rsp_e8.chunk = head_ctrl.chunk;
+    var_wb_rsp_e8.last  = head_ctrl.last;
+    var_wb_rsp_e8.mask  = head_ctrl.mask;
+    var_wb_rsp_e8.tag   = head_ctrl.tag;
     for (int i = 0; i < DATA_SLOTS; i++) begin
-      var_wb_rsp_e8.data[i] = head_entry.data[i];
+      var_wb_rsp_e8.data[i] = head_data[i];
     end
   end
 
-  // The lane valids repeat the control pipeline, the queue never refuses a
-  // push under the credit count, and no FP64 opcode has a modifier.
+  // The lane valids repeat the control pipeline, and no FP64 opcode has a
+  // modifier.
   logic unused_fp64;
-  assign unused_fp64 = ^{lane_ctrl_valid_e6, fifo_in_ready, co_var_req_c.modifier};
+  assign unused_fp64 = ^{lane_ctrl_valid_e6, co_var_req_c.modifier};
 
 endmodule
