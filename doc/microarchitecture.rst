@@ -379,9 +379,9 @@ variant unit has four FP64 FMA lanes (eight cycles per warp instruction) in
 the compute build, or sixteen INT8 dot-product lanes (two cycles) in the
 inference build.
 
-The FP32/INT32 unit and the variant unit hold only their lanes and one control
-module each, so every piece of their logic sits in a module that is
-synthesized and laid out alone. The control modules are listed in the
+The FP32/INT32 unit, the SFU and the variant unit hold only their lanes and
+one control module each, so every piece of their logic sits in a module that
+is synthesized and laid out alone. The control modules are listed in the
 following table.
 
 ====================== ================ =========================================
@@ -389,6 +389,9 @@ Control module         Parent           Contents
 ====================== ================ =========================================
 oc_alu_ctrl            oc_alu           lane valids per function, lane index,
                                         four-stage control pipeline, response
+oc_sfu_ctrl            oc_sfu           request register, lane inputs,
+                                        eight-stage control pipeline,
+                                        eleven-entry result queue and its credits
 oc_variant_fp64_ctrl   oc_variant       DADD and DMUL operand swap, request
                        (compute build)  register, six-stage control pipeline,
                                         nine-entry result queue and its credits
@@ -397,8 +400,15 @@ oc_variant_dp4a_ctrl   oc_variant       lane valids, two-stage control pipeline,
                        build)
 ====================== ================ =========================================
 
-The SFU (oc_sfu) still holds its request register, control pipeline and
-result queue beside its four lanes.
+The control pipeline, result queue and credits of the last three are one
+parameterized module, oc_result_queue. Its control pipeline carries the
+response fields beside the lanes, and its queue takes the lanes' results
+with them. A request is accepted only while the queue has room for every
+result in flight, so the queue never refuses a result and the lanes never
+stall. The SFU and FP64 units register the request before their lanes and
+count that register as in flight. The dot-product unit starts its pipeline
+at the accepted request, which the count cannot include without a loop
+through the request ready.
 
 Write-back takes results from the FP32/INT32 lanes, the SFU, the variant unit,
 the load-store unit and the launch unit's zeroing. Each bank takes one write
