@@ -311,3 +311,11 @@ The split of the operand collector moved the line of M15 unchanged from
 ``rtl/collect/oc_opcoll.sv`` into ``rtl/collect/oc_collect_release.sv``
 (line 91 at revision be0b12a), so the row follows it there through a
 ``# moved:`` comment and stays in the table.
+
+The split of the SFU moved the line of M21 unchanged from
+``rtl/exec/oc_sfu.sv`` into ``rtl/exec/oc_sfu_ctrl.sv`` (line 106 at
+revision 36c7489), and the shared result queue of the SFU and variant units
+then moved it into ``rtl/exec/oc_result_queue.sv`` (line 57 at revision
+e0dff5e). The table has a ``# moved:`` comment for each step, and the later
+one is followed. Run alone at revision 10312f6 with
+``make mutants MUTANT_IDS=M21``, M21 was killed by test-sfu in 26 s.
