@@ -26,9 +26,12 @@ module oc_fma #(
   localparam int unsigned PREC_W = MAN_W + 1;
   localparam int unsigned PROD_W = 2 * PREC_W;
   localparam int unsigned SLICE_W = (PREC_W + MUL_SLICES - 1) / MUL_SLICES;
-  localparam int unsigned GUARD_W = 2;
-  // Window: addend at the top, product at [PROD_W+1:2], jam bit at 0
-  localparam int unsigned WIN_W = 3 * PREC_W + 4;
+  // Three bits below the product keep the round bit above the jam bit. With a
+  // subnormal multiplicand the product's top bit is only PREC_W - 1 bits above
+  // its LSB, and a jammed addend can cancel one bit more.
+  localparam int unsigned GUARD_W = 3;
+  // Window: addend at the top, product at [PROD_W+2:3], jam bit at 0
+  localparam int unsigned WIN_W = 3 * PREC_W + 5;
   localparam int unsigned SHIFT_W = $clog2(WIN_W + 1);
   localparam int unsigned LZC_W = $clog2(WIN_W + 1);
   localparam int unsigned XEXP_W = EXP_W + 4;
@@ -168,9 +171,9 @@ module oc_fma #(
     side_s1.sign_c = sign_c;
     side_s1.subtract = sign_p ^ sign_c;
     if (clamp_top) begin
-      side_s1.exp_base = eff_exp_c - xexp_t'(3 * MAN_W + 6);
+      side_s1.exp_base = eff_exp_c - xexp_t'(3 * MAN_W + 7);
     end else begin
-      side_s1.exp_base = eff_exp_a + eff_exp_b - xexp_t'(BIAS) - xexp_t'(2 * MAN_W + 2);
+      side_s1.exp_base = eff_exp_a + eff_exp_b - xexp_t'(BIAS) - xexp_t'(2 * MAN_W + 3);
     end
     if (shift_raw < 0 || prod_zero) begin
       shift_s1 = '0;

@@ -69,9 +69,55 @@ def operand(fmt, rng, exp_lo=None, exp_hi=None):
     return fmt.pack(sign, exp, rng.randrange(1 << fmt.man_w))
 
 
+def to_format(fmt, sign, value, scale):
+    """value * 2**scale rounded up in magnitude to fmt, or None past the range."""
+    m = fmt.man_w
+    top = value.bit_length() - 1 + scale
+    biased = max(top + fmt.bias, 1)
+    shift = (biased - fmt.bias - m) - scale
+    sig = -((-value) >> shift) if shift > 0 else value << -shift
+    if sig >> (m + 1):
+        sig >>= 1
+        biased += 1
+    if biased >= fmt.exp_max:
+        return None
+    exp = biased if sig >> m else 0
+    return fmt.pack(sign, exp, sig & ((1 << m) - 1))
+
+
+def near_power(fmt, rng):
+    """Subnormal times normal just above a power of two, less an addend that
+    leaves the sum just below it. The addend reaches below the product's LSB,
+    so its low bits are folded into the window's jam bit, and one bit cancels."""
+    m = fmt.man_w
+    sig_a = rng.randrange(1, 1 << rng.randrange(1, m - 2))
+    top = m + sig_a.bit_length()
+    sig_b = -((-(1 << top)) // sig_a) + rng.randrange(1 << rng.randrange(0, m // 2))
+    if sig_b >> m != 1:
+        sig_b = (1 << m) + rng.randrange(1 << rng.randrange(0, m // 2))
+    eb_lo = min(fmt.exp_max - 2, fmt.bias + m - sig_a.bit_length() + 1)
+    eb = rng.randrange(eb_lo, min(fmt.exp_max - 1, eb_lo + 24))
+    sign_a = rng.randrange(2)
+    sign_b = rng.randrange(2)
+    prod = sig_a * sig_b
+    scale = (1 - fmt.bias - m) + (eb - fmt.bias - m)
+    excess = prod - (1 << (prod.bit_length() - 1))
+    extra = rng.randrange(1, m + 1)
+    addend = (excess << extra) + rng.randrange(1, 1 << extra)
+    c = to_format(fmt, 1 - (sign_a ^ sign_b), addend, scale - extra)
+    if excess == 0 or c is None:
+        return None
+    return fmt.pack(sign_a, 0, sig_a), fmt.pack(sign_b, eb, sig_b & ((1 << m) - 1)), c
+
+
 def triple(fmt, rng, fused):
     """Operands a, b, c with exponents steered to the interesting regions."""
-    region = rng.randrange(8)
+    region = rng.randrange(9)
+    if region == 8 and fused:
+        found = near_power(fmt, rng)
+        if found is not None:
+            a, b, c = found
+            return (b, a, c) if rng.randrange(2) else (a, b, c)
     bias = fmt.bias
     if region == 0:
         # product near the subnormal range
