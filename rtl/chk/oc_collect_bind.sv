@@ -56,6 +56,8 @@ bind oc_writeback oc_writeback_chk u_writeback_chk (
     .alu_wb_rsp_valid_e4   (alu_wb_rsp_valid_e4),
     .alu_wb_rsp_e4         (alu_wb_rsp_e4),
     .alu_alive_w           (alu_alive_w),
+    .alu_hold_valid_q      (alu_hold_valid_q),
+    .alu_hold_loc_q        (alu_hold_loc_q),
     .sfu_wb_rsp_valid_e8   (sfu_wb_rsp_valid_e8),
     .sfu_wb_rsp_e8         (sfu_wb_rsp_e8),
     .wb_sfu_rsp_ready_w    (wb_sfu_rsp_ready_w),

@@ -12,6 +12,8 @@ module oc_writeback_chk
     input logic                                                  alu_wb_rsp_valid_e4,
     input oc_alu_rsp_t                                           alu_wb_rsp_e4,
     input logic                                                  alu_alive_w,
+    input logic                                                  alu_hold_valid_q,
+    input oc_rf_addr_t                                           alu_hold_loc_q,
     input logic                                                  sfu_wb_rsp_valid_e8,
     input oc_sfu_rsp_t                                           sfu_wb_rsp_e8,
     input logic                                                  wb_sfu_rsp_ready_w,
@@ -57,6 +59,9 @@ module oc_writeback_chk
       alu_wb_rsp_valid_e4 && alu_wb_rsp_e4.half && (alu_wb_rsp_e4.tag == $past(
       alu_wb_rsp_e4.tag
   )));
+  a_alu_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_second_write |-> alu_hold_valid_q && (alu_hold_loc_q == alu_wb_rsp_e4.tag.rd_loc));
   a_alu_second_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       alu_second_write |->

@@ -229,7 +229,10 @@ module oc_writeback
     if (alu_second_write_w) alu_second_banks_w[alu_wb_rsp_e4.tag.rd_loc.bank] = 1'b1;
   end
 
-  assign alu_banks_w = alu_first_banks_w | alu_second_banks_w;
+  // The second half writes the bank of its first half, which has been held
+  // since the cycle before. The bank claim is therefore taken from the hold
+  // register alone, and the ALU response reaches only the write payload.
+  assign alu_banks_w = alu_first_banks_w;
 
   always_comb begin
     head_alive_w[SRC_SFU] =
