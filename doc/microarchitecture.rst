@@ -374,6 +374,14 @@ multiply-add in four stages (multiplier tree, alignment and compression,
 addition and normalization, rounding), which also performs FP16x2 as two
 binary16 operations and the INT32 operations.
 
+The adder window of the FMA holds the aligned addend above the full product
+and three guard bits below it. Addend bits shifted out of the window are
+folded into the lowest guard bit (the jam bit), so the window stays exact
+except for that bit. The third guard bit is needed when a subnormal
+multiplicand leaves the product only one precision wide and the
+subtraction of a jammed addend cancels one more bit, because the round bit
+must then still sit above the jam bit. The FP64 lanes use the same module.
+
 The SFU has four lanes and takes eight cycles per warp instruction. The
 variant unit has four FP64 FMA lanes (eight cycles per warp instruction) in
 the compute build, or sixteen INT8 dot-product lanes (two cycles) in the
