@@ -91,3 +91,12 @@ bind oc_opcoll oc_opcoll_credit_chk u_opcoll_credit_chk (
     .alu_early_free_c   (u_release.alu_early_free_c),
     .cu_release_c       (u_release.cu_release_c)
 );
+
+bind oc_rf_bank oc_rf_bank_chk u_rf_bank_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .co_rf_rd_en_c (co_rf_rd_en_c),
+    .co_rf_rd_row_c(co_rf_rd_row_c),
+    .wb_rf_wr_en_w (wb_rf_wr_en_w),
+    .wb_rf_wr_row_w(wb_rf_wr_row_w)
+);
