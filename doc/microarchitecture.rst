@@ -85,7 +85,7 @@ collect       2 or     collector unit allocation, bank arbitration, register rea
               more
 dispatch      2        lanes 0 to 15, then 16 to 31 (8 chunks of 4 for SFU and FP64)
 execute       4        FMA; the SFU and FP64 lanes take more stages
-write-back    1 to 2   masked bank write, scoreboard release
+write-back    2 to 3   bank grant, scoreboard release, write register, bank write
 ============= ======== ===============================================================
 
 3.2 Fetch
@@ -374,14 +374,22 @@ multiply-add in four stages (multiplier tree, alignment and compression,
 addition and normalization, rounding), which also performs FP16x2 as two
 binary16 operations and the INT32 operations.
 
+The adder window of the FMA holds the aligned addend above the full product
+and three guard bits below it. Addend bits shifted out of the window are
+folded into the lowest guard bit (the jam bit), so the window stays exact
+except for that bit. The third guard bit is needed when a subnormal
+multiplicand leaves the product only one precision wide and the
+subtraction of a jammed addend cancels one more bit, because the round bit
+must then still sit above the jam bit. The FP64 lanes use the same module.
+
 The SFU has four lanes and takes eight cycles per warp instruction. The
 variant unit has four FP64 FMA lanes (eight cycles per warp instruction) in
 the compute build, or sixteen INT8 dot-product lanes (two cycles) in the
 inference build.
 
-The FP32/INT32 unit and the variant unit hold only their lanes and one control
-module each, so every piece of their logic sits in a module that is
-synthesized and laid out alone. The control modules are listed in the
+The FP32/INT32 unit, the SFU and the variant unit hold only their lanes and
+one control module each, so every piece of their logic sits in a module that
+is synthesized and laid out alone. The control modules are listed in the
 following table.
 
 ====================== ================ =========================================
@@ -389,6 +397,9 @@ Control module         Parent           Contents
 ====================== ================ =========================================
 oc_alu_ctrl            oc_alu           lane valids per function, lane index,
                                         four-stage control pipeline, response
+oc_sfu_ctrl            oc_sfu           request register, lane inputs,
+                                        eight-stage control pipeline,
+                                        eleven-entry result queue and its credits
 oc_variant_fp64_ctrl   oc_variant       DADD and DMUL operand swap, request
                        (compute build)  register, six-stage control pipeline,
                                         nine-entry result queue and its credits
@@ -397,14 +408,21 @@ oc_variant_dp4a_ctrl   oc_variant       lane valids, two-stage control pipeline,
                        build)
 ====================== ================ =========================================
 
-The SFU (oc_sfu) still holds its request register, control pipeline and
-result queue beside its four lanes.
+The control pipeline, result queue and credits of the last three are one
+parameterized module, oc_result_queue. Its control pipeline carries the
+response fields beside the lanes, and its queue takes the lanes' results
+with them. A request is accepted only while the queue has room for every
+result in flight, so the queue never refuses a result and the lanes never
+stall. The SFU and FP64 units register the request before their lanes and
+count that register as in flight. The dot-product unit starts its pipeline
+at the accepted request, which the count cannot include without a loop
+through the request ready.
 
 Write-back takes results from the FP32/INT32 lanes, the SFU, the variant unit,
 the load-store unit and the launch unit's zeroing. Each bank takes one write
 per cycle. The two halves of an FP32/INT32 instruction arrive in consecutive
 cycles, lanes 0 to 15 first. The first half is held for one cycle and both
-are written together in the cycle of the second half, which is also the
+take their bank together in the cycle of the second half, which is also the
 cycle in which the scoreboard entry is released. The lanes therefore take a
 bank in at most one of any two consecutive cycles, and in that cycle they
 have priority. Holding the first half was chosen over an ALU result queue
@@ -422,16 +440,25 @@ or whose epoch is stale are dropped without a write. A killed CTA's results
 that arrive before its warp slots are freed are still written, into registers
 that only that CTA reads and that admission zeroes before they are reused.
 
+Every bank write leaves write-back through a write register, so the bank
+write ports are driven from flops, and a result reaches its bank one cycle
+after it takes the bank. The scoreboard release is not delayed with it. A
+dependant cannot read the register before the write, because its operand
+read follows the release by the scoreboard update, selection, issue and bank
+arbitration. The register costs no throughput, and the latency from an issue
+to the issue of its dependant is unchanged.
+
 Every write-back source is served within the bounds in the following table.
-A wait is a cycle in which a result is presented and not taken.
+A wait is a cycle in which a result is presented and not taken. The bank
+write follows one cycle after the bank is taken.
 
 =============================== ===============================================
 Source                          Bound
 =============================== ===============================================
-FP32/INT32 lanes                written in the cycle of the second half
+FP32/INT32 lanes                bank taken in the cycle of the second half
 SFU, variant and load return    at most 8 cycles of waiting at the port, and
-                                written at most 23 cycles after the result is
-                                first presented
+                                bank taken at most 23 cycles after the result
+                                is first presented
 Register zeroing                at most 7 cycles of waiting at the port
 Head of a result queue          at most 7 cycles of waiting
 =============================== ===============================================

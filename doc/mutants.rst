@@ -321,3 +321,11 @@ follow their lines through ``# moved:`` comments and stay in the table.
 Run alone at revision 01edc80 with
 ``python3 dv/mutants/run_mutants.py --no-baseline --jobs 1 M24 M25``, both
 were killed by test-lsu at their new lines.
+
+The split of the SFU moved the line of M21 unchanged from
+``rtl/exec/oc_sfu.sv`` into ``rtl/exec/oc_sfu_ctrl.sv`` (line 106 at
+revision 36c7489), and the shared result queue of the SFU and variant units
+then moved it into ``rtl/exec/oc_result_queue.sv`` (line 57 at revision
+e0dff5e). The table has a ``# moved:`` comment for each step, and the later
+one is followed. Run alone at revision 10312f6 with
+``make mutants MUTANT_IDS=M21``, M21 was killed by test-sfu in 26 s.

@@ -56,6 +56,8 @@ bind oc_writeback oc_writeback_chk u_writeback_chk (
     .alu_wb_rsp_valid_e4   (alu_wb_rsp_valid_e4),
     .alu_wb_rsp_e4         (alu_wb_rsp_e4),
     .alu_alive_w           (alu_alive_w),
+    .alu_hold_valid_q      (alu_hold_valid_q),
+    .alu_hold_loc_q        (alu_hold_loc_q),
     .sfu_wb_rsp_valid_e8   (sfu_wb_rsp_valid_e8),
     .sfu_wb_rsp_e8         (sfu_wb_rsp_e8),
     .wb_sfu_rsp_ready_w    (wb_sfu_rsp_ready_w),
@@ -68,6 +70,9 @@ bind oc_writeback oc_writeback_chk u_writeback_chk (
     .lc_sc_rf_zero_valid_l (lc_sc_rf_zero_valid_l),
     .lc_sc_rf_zero_l       (lc_sc_rf_zero_l),
     .sc_lc_rf_zero_ready_w (sc_lc_rf_zero_ready_w),
+    .bank_wr_valid_w       (bank_wr_valid_w),
+    .bank_wr_row_w         (bank_wr_row_w),
+    .bank_wr_mask_w        (bank_wr_mask_w),
     .wb_rf_wr_valid_w      (wb_rf_wr_valid_w),
     .wb_rf_wr_row_w        (wb_rf_wr_row_w),
     .wb_rf_wr_mask_w       (wb_rf_wr_mask_w),
@@ -85,4 +90,13 @@ bind oc_opcoll oc_opcoll_credit_chk u_opcoll_credit_chk (
     .co_is_freed_c      (co_is_freed_c),
     .alu_early_free_c   (u_release.alu_early_free_c),
     .cu_release_c       (u_release.cu_release_c)
+);
+
+bind oc_rf_bank oc_rf_bank_chk u_rf_bank_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .co_rf_rd_en_c (co_rf_rd_en_c),
+    .co_rf_rd_row_c(co_rf_rd_row_c),
+    .wb_rf_wr_en_w (wb_rf_wr_en_w),
+    .wb_rf_wr_row_w(wb_rf_wr_row_w)
 );

@@ -12,6 +12,8 @@ module oc_writeback_chk
     input logic                                                  alu_wb_rsp_valid_e4,
     input oc_alu_rsp_t                                           alu_wb_rsp_e4,
     input logic                                                  alu_alive_w,
+    input logic                                                  alu_hold_valid_q,
+    input oc_rf_addr_t                                           alu_hold_loc_q,
     input logic                                                  sfu_wb_rsp_valid_e8,
     input oc_sfu_rsp_t                                           sfu_wb_rsp_e8,
     input logic                                                  wb_sfu_rsp_ready_w,
@@ -24,6 +26,9 @@ module oc_writeback_chk
     input logic                                                  lc_sc_rf_zero_valid_l,
     input oc_rf_zero_t                                           lc_sc_rf_zero_l,
     input logic                                                  sc_lc_rf_zero_ready_w,
+    input logic          [     OC_RF_BANKS-1:0]                  bank_wr_valid_w,
+    input logic          [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] bank_wr_row_w,
+    input oc_lane_mask_t [     OC_RF_BANKS-1:0]                  bank_wr_mask_w,
     input logic          [     OC_RF_BANKS-1:0]                  wb_rf_wr_valid_w,
     input logic          [     OC_RF_BANKS-1:0][OC_RF_ROW_W-1:0] wb_rf_wr_row_w,
     input oc_lane_mask_t [     OC_RF_BANKS-1:0]                  wb_rf_wr_mask_w,
@@ -54,25 +59,28 @@ module oc_writeback_chk
       alu_wb_rsp_valid_e4 && alu_wb_rsp_e4.half && (alu_wb_rsp_e4.tag == $past(
       alu_wb_rsp_e4.tag
   )));
+  a_alu_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_second_write |-> alu_hold_valid_q && (alu_hold_loc_q == alu_wb_rsp_e4.tag.rd_loc));
   a_alu_second_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       alu_second_write |->
-      wb_rf_wr_valid_w[alu_wb_rsp_e4.tag.rd_loc.bank] &&
-      (wb_rf_wr_row_w[alu_wb_rsp_e4.tag.rd_loc.bank] == alu_wb_rsp_e4.tag.rd_loc.row) &&
-      (wb_rf_wr_mask_w[alu_wb_rsp_e4.tag.rd_loc.bank] ==
+      bank_wr_valid_w[alu_wb_rsp_e4.tag.rd_loc.bank] &&
+      (bank_wr_row_w[alu_wb_rsp_e4.tag.rd_loc.bank] == alu_wb_rsp_e4.tag.rd_loc.row) &&
+      (bank_wr_mask_w[alu_wb_rsp_e4.tag.rd_loc.bank] ==
        {alu_wb_rsp_e4.mask, $past(
       alu_first_write
   ) ? $past(
       alu_wb_rsp_e4.mask
   ) : 16'h0}));
   a_alu_first_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) alu_first_write |=> wb_rf_wr_valid_w[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) alu_first_write |=> bank_wr_valid_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
-  )] && (wb_rf_wr_row_w[$past(
+  )] && (bank_wr_row_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
   )] == $past(
       alu_wb_rsp_e4.tag.rd_loc.row
-  )) && (wb_rf_wr_mask_w[$past(
+  )) && (bank_wr_mask_w[$past(
       alu_wb_rsp_e4.tag.rd_loc.bank
   )][15:0] == $past(
       alu_wb_rsp_e4.mask
@@ -122,6 +130,22 @@ module oc_writeback_chk
     a_port_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[port] && !port_ready[port] |-> port_wait_q[port] < WAIT_W'(PORT_WAIT_MAX));
+  end
+
+  // ---- write register ----
+  for (genvar bank = 0; bank < OC_RF_BANKS; bank++) begin : g_write
+    a_write_register :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_rf_wr_valid_w[bank] == $past(
+        bank_wr_valid_w[bank]
+    ));
+    a_write_payload :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wr_valid_w[bank] |=>
+        (wb_rf_wr_row_w[bank] == $past(
+        bank_wr_row_w[bank]
+    )) && (wb_rf_wr_mask_w[bank] == $past(
+        bank_wr_mask_w[bank]
+    )));
   end
 
   // ---- queued sources hold until accepted ----
