@@ -153,7 +153,8 @@ module oc_lsu_l1req_ctrl
   logic withdraw_m5;
 
   assign access_m5 = out_m5_q.path != LSU_PATH_NONE;
-  assign noacc_go_m5 = (fault_ok_m5 || (out_m5_q.cause == OC_CAUSE_NONE)) && (ret_ok_m5 || !out_m5_q.load);
+  assign noacc_go_m5 = (fault_ok_m5 || (out_m5_q.cause == OC_CAUSE_NONE)) &&
+                       (ret_ok_m5 || !out_m5_q.load);
 
   // ---- exclusive accesses and kept lines share the port ----
   // The sequencer's requests go first, kept load lines next and the stream
@@ -251,7 +252,8 @@ module oc_lsu_l1req_ctrl
 
   assign dead_m5 = valid_m5_q && dead_m5_q;
   assign withdraw_ok_m5 = dead_m5 && access_m5 && !out_m5_q.atomic && !out_m5_q.gatom &&
-                          (out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
+                          (out_m5_q.req.kind inside {OC_L1_LOAD, OC_L1_SMEM_READ,
+                                                     OC_L1_SMEM_WRITE});
   assign withdraw_m5 = withdraw_ok_m5 && (!out_m5_q.load || ret_l1q_ready_m5);
   assign l1q_ret_abort_m5 = withdraw_ok_m5 && out_m5_q.load;
   assign l1q_ret_idx_m5 = out_m5_q.req.ldt_idx;

@@ -19,7 +19,7 @@ package oc_lsu_pkg;
   localparam int unsigned LSU_RET_DEPTH = 2;  // load returns queued per sub-core
   localparam int unsigned LSU_KILL_CREDITS = 4;  // return credits above the live ones, killed only
   localparam int unsigned LSU_LIVE_CREDITS_MAX = 32;  // return credits per sub-core, live loads
-  localparam int unsigned LSU_DROP_SOURCES = 6;  // kept engine, coalescer, AGU, three arbiter registers
+  localparam int unsigned LSU_DROP_SOURCES = 6;  // sources of oc_lsu_retire
   localparam int unsigned LSU_SMEM_LIMIT_W = OC_SMEM_BYTES_W;
 
   localparam logic [LSU_WIN_W-1:0] LSU_WIN_STACK = LSU_WIN_W'(OC_NUM_GWIN);
