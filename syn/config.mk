@@ -79,3 +79,8 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
 # buffer limit after clock-tree synthesis with every endpoint already above
 # zero.
 export HOLD_SLACK_MARGIN = 15
+# Buffer limit of the hold repair as a share of the instance count, and the
+# margin of a unit without registers (repair_hold.tcl)
+export OC_HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL            = $(SYN_DIR)/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/repair_hold.tcl

@@ -1,0 +1,28 @@
+# ============================================================================
+# repair_hold.tcl : hold repair limits before CTS and global routing
+# ============================================================================
+
+# ---- buffer limit ----
+# The resizer stops the hold repair once its buffers reach a share of the
+# instance count (20% by default, at least 100). A unit that is mostly a
+# register pipeline needs two to three buffers on each direct register to
+# register path to reach the hold margin at the fast corner, so the repair of
+# oc_alu_ctrl stopped at that limit with every endpoint above zero but below
+# the margin. The limit is raised to OC_HOLD_BUFFER_PERCENT.
+if {[llength [info commands oc_flow_repair_timing_helper]] == 0} {
+  rename repair_timing_helper oc_flow_repair_timing_helper
+
+  proc repair_timing_helper {args} {
+    oc_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(OC_HOLD_BUFFER_PERCENT)
+  }
+}
+
+# ---- units without registers ----
+# The hold margin covers the slack that routing takes from a path whose
+# capture clock runs through the tree. A unit without registers has only
+# port to port paths from the ideal clock, on which routing can only add
+# delay, so it is repaired to zero slack.
+if {[llength [all_registers]] == 0} {
+  puts "No registers, hold margin 0"
+  set ::env(HOLD_SLACK_MARGIN) 0
+}
