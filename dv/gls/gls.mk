@@ -123,8 +123,9 @@ gls-reset: gls-check-netlist
 # Each layout unit with a synthesized netlist is checked alone, with a
 # testbench written from its ports. Inputs are held at zero, and an output
 # whose name holds a control word (valid, ready, grant and the like) must
-# be known in each of 64 cycles after reset. A unit without a netlist, or
-# without a control output, is listed as such and is not a pass.
+# be known in each of 64 cycles after reset. A unit whose outputs are all
+# data has the output of every flop with a reset checked instead. A unit
+# without a netlist, or without either, is listed as such and is not a pass.
 GLS_UNITS_BUILD = $(GLS_BUILD)/units
 gls_unit_netlist = $(BUILD)/syn/pnr-$(1)/results/asap7/ocotea/pnr-$(1)/1_2_yosys.v
 

@@ -33,6 +33,38 @@ def read_ports(netlist, top):
     return ports
 
 
+# ---- flops with asynchronous reset ----
+# Instances of reset flops in the top module and in every module below it,
+# as hierarchical paths to their output pin
+RESET_FLOP = re.compile(r"DFFASRHQN")
+IDENTIFIER = r"(\\\S+|[A-Za-z_][\w$]*)"
+
+
+def read_modules(text):
+    modules = {}
+    for found in re.finditer(r"^module\s+" + IDENTIFIER + r"\s*\(", text, re.M):
+        end = text.index("endmodule", found.end())
+        modules[found.group(1).lstrip("\\")] = text[found.end():end]
+    return modules
+
+
+def reset_flops(modules, top, path=()):
+    flops = []
+    for found in re.finditer(r"^\s+" + IDENTIFIER + r"\s+" + IDENTIFIER + r"\s*\(", modules[top], re.M):
+        cell, instance = found.groups()
+        if cell in ("input", "output", "wire", "assign", "reg"):
+            continue
+        if RESET_FLOP.match(cell):
+            flops.append(path + (instance,))
+        elif cell.lstrip("\\") in modules:
+            flops += reset_flops(modules, cell.lstrip("\\"), path + (instance,))
+    return flops
+
+
+def hierarchical(path):
+    return ".".join(name + " " if name.startswith("\\") else name for name in path)
+
+
 def is_control(name):
     words = name.split("_")
     if len(words) > 1 and re.fullmatch(r"[a-z]\d?", words[-1]):
@@ -50,6 +82,12 @@ def main():
     ports = read_ports(args.netlist, args.top)
     names = [name for _, name, _ in ports]
     controls = [name for direction, name, _ in ports if direction == "output" and is_control(name)]
+
+    # A unit whose outputs are all data (a lane or a RAM bank) keeps its
+    # control state inside, so every flop with a reset is checked instead.
+    flops = []
+    if not controls:
+        flops = reset_flops(read_modules(open(args.netlist).read()), args.top)
 
     # The testbench always has a clock and a reset, and a unit without those
     # ports (a combinational part) leaves them unconnected.
@@ -75,9 +113,16 @@ def main():
                   "        errors = errors + 1;",
                   f"        $display(\"cycle %0d: {name} unknown (%b)\", cycle, {name});",
                   "      end"]
+    for path in flops:
+        pin = "u_dut." + hierarchical(path) + ".QN"
+        lines += [f"      if ({pin} === 1'bx) begin",
+                  "        errors = errors + 1;",
+                  f"        $display(\"cycle %0d: reset flop {hierarchical(path).replace(chr(92), '')} unknown\", cycle);",
+                  "      end"]
     lines += ["    end",
-              f"    $display(\"control outputs checked: {len(controls)}\");"]
-    if not controls:
+              f"    $display(\"control outputs checked: {len(controls)}\");",
+              f"    $display(\"reset flops checked: {len(flops)}\");"]
+    if not controls and not flops:
         lines.append("    $display(\"NONE: no control output\");")
     else:
         lines += ["    if (errors == 0) $display(\"PASS: every control output known after reset\");",
