@@ -63,13 +63,13 @@ export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL   = $(SYN_DIR)/die_size.tcl
 
 # ---- clock tree ----
-# A leaf buffer of the tree drives at most two macros within 20 um (a size
-# of one leaves the macros out of the tree). The default groups up to four
-# macros within 84 um under one leaf buffer, and in
-# oc_l1_bank the macro clock pins then spread over 312 to 663 ps at the fast
-# corner, so that the hold repair on their write-data pins needed more
-# buffers than fit beside the macros.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 20
+# Macros are clustered in fours within 50 um under one leaf buffer. In
+# oc_l1_bank, whose 64 macros stand in columns, pairs within 20 um left the
+# macro clock pins 262 to 506 ps after the edge at the fast corner, and fours
+# within 50 um 210 to 401 ps, against about 300 ps at the register that its
+# input delays are timed from. The default (four within 84 um) had spread
+# them over 312 to 663 ps when the macros were packed without channels.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 4 -macro_clustering_max_diameter 50
 
 # ---- timing repair ----
 # Hold repair stops 15 ps above zero, because the flow does not repair after
