@@ -149,6 +149,7 @@ gls-reset-units:
 	    result=pass; elif grep -qx 'NONE: no control output' $$dir/run.log 2>/dev/null; then \
 	    result=none; else result=fail; status=1; fi; \
 	  echo "$$unit $$result $$(grep -h 'control outputs checked' $$dir/run.log 2>/dev/null | tr -dc 0-9)" \
+	    "$$(grep -h 'reset flops checked' $$dir/run.log 2>/dev/null | tr -dc 0-9)" \
 	    >> $(GLS_UNITS_BUILD)/summary.txt; \
 	done < $(GLS_UNITS_BUILD)/units.txt; \
 	column -t $(GLS_UNITS_BUILD)/summary.txt; exit $$status
