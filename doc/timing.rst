@@ -918,23 +918,24 @@ own logic rather than in its FIFOs and arbiters.
 
 The logic that oc_launch, oc_alu and oc_variant held themselves has moved
 into parts of their own, and oc_dispatch and the operand collector have
-been split into parts as well. These parts are at the end of the layout
-list without a cell count, because they were not synthesized on their own
-from this tree. They are given in the following table.
+been split into parts as well. These parts stand at the end of the layout
+list. Their cell counts are those of their layout runs on the RTL of commit
+e618446 (section 6.2), and those of dispatch_ctrl and dispatch_slice are
+from ``make -C syn pnr-synth``. They are given in the following table.
 
 ================ ==================== ================================ =======
 Unit             Top module           Parameters                       Cells
 ================ ==================== ================================ =======
-launch_member    oc_launch_member     NUM_WARPS=8, combinational       n/r
-launch_sources   oc_launch_sources    NUM_SUBCORES=1, combinational    n/r
-alu_ctrl         oc_alu_ctrl          none                             n/r
-fp64_ctrl        oc_variant_fp64_ctrl none (compute build)             n/r
-dp4a_ctrl        oc_variant_dp4a_ctrl none (inference build)           n/r
-dispatch_ctrl    oc_dispatch_ctrl     none                             n/r
-dispatch_slice   oc_dispatch_slice    none                             n/r
-collect_alloc    oc_collect_alloc     none                             n/r
-collect_release  oc_collect_release   none                             n/r
-subcore_port     oc_subcore_port      none                             n/r
+launch_member    oc_launch_member     NUM_WARPS=8, combinational       200
+launch_sources   oc_launch_sources    NUM_SUBCORES=1, combinational    297
+alu_ctrl         oc_alu_ctrl          none                             1,343
+fp64_ctrl        oc_variant_fp64_ctrl none (compute build)             15,105
+dp4a_ctrl        oc_variant_dp4a_ctrl none (inference build)           11,737
+dispatch_ctrl    oc_dispatch_ctrl     none                             10,074
+dispatch_slice   oc_dispatch_slice    none                             15,719
+collect_alloc    oc_collect_alloc     none                             113
+collect_release  oc_collect_release   none                             338
+subcore_port     oc_subcore_port      none, combinational              7,549
 ================ ==================== ================================ =======
 
 oc_dispatch, one of the six units past 40,000 cells above, is laid out as
@@ -944,16 +945,21 @@ The logic of the other parent modules themselves (oc_sm, oc_subcore,
 oc_lsu, oc_l1, oc_l1_fill, oc_opcoll and oc_sfu) is not in any unit.
 
 Every unit starts from a core utilization of 40% and a square core.
-Before the floorplan, ``syn/die_size.tcl`` (``PRE_FLOORPLAN_TCL``) enlarges
-the core of two kinds of unit. The rules are given in the following table.
+Before the floorplan, ``syn/die_size.tcl`` (``PRE_FLOORPLAN_TCL``) changes
+the core of the units that need more edge or macro room. The rules are given
+in the following table.
 
 =========================== ===================================================
 Unit                        Core
 =========================== ===================================================
-More ports than the edge    Square, with one pin place for every port at two
-holds                       tracks on M4 and M6 (left and right) and M5 and M7
-                            (top and bottom), and a quarter of the places
-                            to spare
+More ports than the edge    One pin place for every port at two tracks on M4
+holds, no macros            and M6 (left and right) and M5 and M7 (top and
+                            bottom), with a quarter of the places to spare.
+                            The core keeps the area of 40% utilization and is
+                            made taller, up to eight times its width
+                            (``OC_PORT_ASPECT``), and only past that larger
+More ports than the edge    Square, with the pin places above
+holds, with macros
 Macros and no standard      Two macro columns back to back, with a channel of
 cell (oc_rf_bank)           ``OC_MACRO_CHANNEL`` (5 um) and the halo between
                             each pin edge and the side of the core
@@ -996,6 +1002,15 @@ oc_lsu_return have changed. Commit 6ab903b has the flow configuration of
 edfd29e. From commit 7fa1134 on, the pins keep two tracks apart and a core
 is sized for its ports and macros (sections 6.1 and 6.3), and the hold
 margin is 10 ps from commit 935f87b and 15 ps from commit 0f33d64.
+The rows from commit e618446 on were run up to three at a time, each with
+two threads, and a unit was started only while the machine's free memory
+held its expected peak and 4 GB more. Commit e618446 has the flow
+configuration of commit 4552287 (macro columns and clock leaves of at most
+two macros, section 6.3). Commit 2cbfae0 adds the hold repair limits
+of ``syn/repair_hold.tcl``, commit 349a211 the macro clustering of the
+clock tree and commit abbda83 the taller core of a unit bound by its ports
+(sections 6.1 and 6.3). The RTL of every unit in these rows is that of
+commit e618446.
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1003,28 +1018,33 @@ elapsed times of the flow steps, and Peak GB is the largest resident memory
 of a step. The bank_arb row keeps the figures that were recorded for its
 run, and n/r marks those that were not.
 
-============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-Unit           Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
-============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-lsu_event      pnr-unit NUM_SUBCORES=1                                            76     10       +1179.5  +20.0   +1320.4  +6.2    0   0        19      0.9     pass   93dc6bb
-l1_lookup      pnr-unit TAG_W=36                                                  244    34       +985.3   +84.1   +1233.4  +38.5   0   0        3       1.1     pass   459591b
-launch_smem    pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
-lsu_drop       pnr-unit SOURCES=5                                                 1,295  104      +858.9   +87.7   +1177.6  +42.5   0   0        6       1.1     pass   459591b
-dp4a_lane      pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
-launch_apb     pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,143  433      +643.1   +14.2   +1058.7  +1.6    0   0        24      3.0     pass   edfd29e
-l1_excl        pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
-launch_intake  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
-launch_warps   pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass   edfd29e
-launch_alloc   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
-bank_arb       pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass   edfd29e
-launch_done    pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
-fetch          pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
-icache         pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
-launch_contain pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass   df2d818
-alu_lane       pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass   6ab903b
-fp64_lane      pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass   0f33d64
-rf_bank        pnr-unit one of the 4 register-file banks                          16     4,403    +1364.3  +19.5   +1468.3  -6.1    0   0        14      3.2     fail   5ad06d5
-============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1468.1  +5.4    0   0        19      3.2     pass   2cbfae0
+lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1179.5  +20.0   +1320.4  +6.2    0   0        19      0.9     pass   93dc6bb
+collect_alloc   pnr-unit none                                                      113    10       +1164.5  +39.1   +1317.8  +18.4   0   0        1       1.0     pass   e618446
+launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass   e618446
+launch_sources  pnr-unit NUM_SUBCORES=1                                            297    22       +1436.5  +6.6    +1443.9  +3.1    0   0        2       1.0     pass   2cbfae0
+l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass   2cbfae0
+collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass   e618446
+launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
+lsu_drop        pnr-unit SOURCES=5                                                 1,295  104      +858.9   +87.7   +1177.6  +42.5   0   0        6       1.1     pass   459591b
+alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass   2cbfae0
+launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass   e618446
+dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
+l1_excl         pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
+launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
+launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass   edfd29e
+launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
+bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass   edfd29e
+launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
+fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
+icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
+launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass   df2d818
+alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass   6ab903b
+fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass   0f33d64
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
 
 rf_bank routes without a router violation but fails hold at the fast
 corner (section 6.3). The other units of section 6.1 have no routed figure
@@ -1092,8 +1112,11 @@ the fast corner spread over 149 to 245 ps. The fourth attempt (commit
 89ea51e), with that margin and the macro clock leaves of section 6.3 below,
 stopped in clock-tree synthesis at the resizer's buffer limit after 1,388
 hold buffers, at -13.6 ps against the 15 ps margin (750 endpoints, -37.0 ps
-at first). The third attempt is the best result of oc_rf_bank (section
-6.2).
+at first). The fifth attempt (commit 2cbfae0) had the raised buffer limit
+of ``syn/repair_hold.tcl`` (below). The hold repair after clock-tree
+synthesis found the same 750 endpoints, inserted 1,856 buffers and ended at
++15.6 ps. After routing the unit passed with +5.4 ps of hold slack at the
+fast corner and +33.0 ps at the slow corner (section 6.2).
 
 oc_l1_bank (commit 0f33d64 and later, RTL of commit 1d3999b) was laid out
 to clock-tree synthesis to trace its hold failure. Its 64
@@ -1118,9 +1141,45 @@ resizer's buffer limit at -186.6 ps. With the macros in columns with a
 every hold buffer was placed, and the repair ended at -119.4 ps (1,810
 endpoints at first, 1,427 buffers), with the macro clock at 254 to 523 ps.
 The last branch of the macro subtree runs up to 133 um without a buffer to
-its leaf, and a buffer distance of 40 um did not change it. oc_l1_bank
-therefore does not pass yet, and its layout from the merged tree keeps
-these settings.
+its leaf, and a buffer distance of 40 um did not change it.
+
+The clock tree of oc_l1_bank was then built again from the placement of
+that last attempt, with clock-tree synthesis alone and without repair, for
+several settings of ``clock_tree_synthesis``. The latest macro clock pin
+sets the worst hold slack, because the register that the input delays are
+timed from (``bank_mshr_r_hold_a``) arrives at about 300 ps at the fast
+corner in every setting. The results are given in the following table
+(fast corner, placement parasitics, hold before repair).
+
+========================================== ============= ========= ==========
+Setting                                    Macro clock   Worst     Failing
+                                           (ps)          hold (ps) endpoints
+========================================== ============= ========= ==========
+Macros in pairs within 20 um, buffers      262 to 506    -186.5    1,703
+every 40 um (last attempt)
+Pairs within 20 um, buffers every 20 um    273 to 460    -113.1    1,311
+Pairs within 20 um, buffers every 40 um,   254 to 491    -147.7    1,664
+tree not routed around the macros
+Pairs within 20 um, two clustering levels  259 to 518    -185.4    1,605
+or balanced levels
+Pairs within 20 um, one static layer       215 to 547    -215.4    1,559
+Default clustering                         222 to 398    -116.3    1,631
+Fours within 35 um                         198 to 467    -147.9    1,563
+Fours within 50 um                         210 to 401    -94.9     1,455
+Fours within 50 um, buffers every 20 um    243 to 406    -95.7     1,328
+Eights within 100 um                       214 to 425    -103.5    1,469
+========================================== ============= ========= ==========
+
+In the last attempt the latest macro clock pin was reached through a leaf
+buffer whose input came over a long unbuffered branch from its parent,
+which drove ten leaf buffers across about 130 um. No setting brought the
+macro clock within 100 ps of the reference register. Fours within 50 um
+(``CTS_ARGS``, commit 349a211) halved the worst slack, and the same
+placement had run out of the resizer's buffer limit at 7,858 buffers with
+its total negative hold slack falling steadily (from -119,434 ps to
+-30,884 ps), so the raised limit of ``syn/repair_hold.tcl`` lets the repair
+go on. The settings do not change oc_rf_bank, whose sixteen macros kept
+256 to 362 ps and -36.2 ps in each of them.
 
 The first attempt of oc_collector_unit (commit 6ab903b) stopped in the pin
 placement, because its 7,638 ports exceed the 7,536 places that its die
@@ -1145,8 +1204,23 @@ synthesis 4,258 endpoints failed setup at the slow corner, by up to
 393.6 ps, all of them output ports of the register-file write
 (``wb_rf_wr_row_w``, ``wb_rf_wr_data_w``). The setup repair had brought
 the worst to -91.3 ps after 2,190 iterations when the run was stopped, at
-23:32, because its routing could not have ended within the session. Whether
-the failing paths start at flops or at input ports was not reported.
+23:32, because its routing could not have ended within the session.
+The worst path of that placement (placement parasitics, slow corner, ideal
+clock) runs from input port to output port. It starts at a tag bit of the
+ALU response (``alu_wb_rsp_e4``, 500 ps of input delay), passes the
+liveness check of the tag, the ALU's bank choice and the rotating
+arbitration over the five sources, and then the bank select, which is
+buffered to about 1,000 multiplexer loads (280 ps), into
+``wb_rf_wr_row_w`` (500 ps of output delay). Its 1,516 ps of logic exceed
+the 1,450 ps that the two budgets and the uncertainty leave (-66.3 ps).
+After clock-tree synthesis the input delay moves by the insertion delay of
+the reference register, about 200 to 300 ps, which gave the -393.6 ps
+before repair. The paths from the unit's own registers to the same outputs
+have +35.7 ps with the ideal clock. The path is combinational from the
+ALU's response register to the register-file write, so it is cut in the
+RTL and not in the flow. It is the same multiplexer select that the
+bottom-up timing of section 4.6 reports at -993.7 ps
+(``wb_rf_wr_mask_w``). oc_writeback was not laid out again.
 
 The first attempt of fp64_lane (commit 6ab903b) was stopped by the
 machine's out-of-memory handler in detailed routing at 6.8 GB, while
@@ -1169,6 +1243,66 @@ register, had every hold endpoint above zero (+4.2 ps) but stopped at the
 resizer's buffer limit after 3,014 buffers, because the hold repair aimed
 at 20 ps. The hold margin was then set to 5 ps (``HOLD_SLACK_MARGIN``,
 now 15 ps), and both runs went on from their placement at commit 7faa66b.
+
+The first attempts of alu_ctrl, launch_sources and fp64_ctrl (commit
+e618446) stopped in clock-tree synthesis with the resizer's error that its
+buffer count was reached (RSZ-0060). The hold repair stops once it has
+inserted as many buffers as a fifth of the instance count, and at least
+100. Every endpoint of the three units was already above zero but below the
+hold margin of 15 ps, as given in the following table.
+
+=============== ======= =============== ============= ===================
+Unit            Cells   Hold endpoints  Hold buffers  Worst hold at stop
+=============== ======= =============== ============= ===================
+alu_ctrl        1,343   210             297           +2.4 ps
+launch_sources  297     292             101           +3.1 ps
+fp64_ctrl       n/r     3,613           4,599         +2.8 ps
+=============== ======= =============== ============= ===================
+
+The clock uncertainty of 50 ps applies to hold as well, so a direct path
+from one register to the next (the control pipeline of oc_alu_ctrl, the
+result queue of oc_variant_fp64_ctrl) needs two to three buffers at the
+fast corner to reach the margin. A unit that consists mostly of such
+registers reaches the limit first. launch_sources has no register at all,
+and its paths run from input ports (50 ps after the ideal edge) to output
+ports (0 ps), so each needs 15 ps of its own delay for the margin.
+
+``syn/repair_hold.tcl`` is sourced before clock-tree synthesis and before
+global routing (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It lets the
+repair insert as many buffers as the unit has instances
+(``OC_HOLD_BUFFER_PERCENT``, 100), and it repairs a unit without registers
+to zero hold slack instead of the margin. The margin covers the slack that
+routing takes from a path whose capture clock runs through the tree, and a
+path between ports of the ideal clock can only gain delay in routing. The
+sign-off check is unchanged (no negative slack after routing at WC and
+BC). A unit that never reached the limit is repaired exactly as before. At
+commit 2cbfae0 alu_ctrl passed with 333 hold buffers and launch_sources
+with none (section 6.2).
+
+The memory of the detailed router rises through the first quarter or so of
+its first iteration and then stays, and the first iteration holds the peak
+of the whole step. The figures of the step logs of the earlier runs are
+given in the following table (first iteration, two threads).
+
+=============== ======= ============== ==============================
+Unit            Cells   Die (um)       Peak of the first iteration
+=============== ======= ============== ==============================
+launch_contain  13,786  71 x 71        5.3 GB
+alu_lane        20,879  83 x 83        5.8 GB
+fp64_lane       29,937  100 x 100      8.1 GB
+issue           29,814  110 x 110      9.6 GB
+sfu_lane        37,387  106 x 106      11.3 GB
+collector_unit  21,810  131 x 131      more than 9.9 GB (stopped)
+subcore_port    7,549   167 x 167      more than 5.5 GB (stopped at 20%)
+=============== ======= ============== ==============================
+
+Where the die follows the cell count at 40% utilization, the peak is about
+0.3 GB for every 1,000 cells. The two units whose die was sized for their
+ports (collector_unit, subcore_port) need far more than their cell count
+suggests, so the peak follows the die area there. The thread count is not
+the cause. The first iteration of launch_apb (commit e618446, started from
+its global route) took 1.37 GB with one thread and 1.64 GB with two, and
+took longer with two (709 s against 563 s) on the loaded machine.
 
 6.4 Port budgets and insertion delay
 ------------------------------------
@@ -1427,11 +1561,19 @@ netlist, the PDK's cell models and the project's macro models in Icarus,
 and runs it. Every input is held at zero, reset is held for 16 cycles, and
 every output whose name holds a control word (valid, ready, grant, busy,
 kill, pop, push, hold, free, found, settled, done, ok and the like) must be
-known in each of the 64 cycles after it. A unit without a netlist is listed
-as ``no-netlist`` and a unit without such an output as ``none``, and
-neither counts as a pass. The target fails when a checked unit fails. With
-reset held high from the start, the launch_smem netlist failed the check in
-every cycle, so the testbench detects an unreset control output.
+known in each of the 64 cycles after it. A unit whose outputs are all data
+(a lane, the register-file bank, the collector unit with its instruction
+and operand registers) keeps its control state inside. For such a unit the
+output pin of every flop with an asynchronous reset, in the top module and
+in every module below it, must be known instead. A unit without a netlist
+is listed as ``no-netlist`` and a unit with neither a control output nor a
+reset flop as ``none``, and neither counts as a pass. The target fails when
+a checked unit fails. With reset held high from the start, the launch_smem
+netlist failed the check in every cycle, so the testbench detects an
+unreset control output. In the same way the collector_unit netlist failed
+on its reset flops (15,040 unknown values in 64 cycles), while the lanes
+passed, because their valid flops load the zero inputs on the first clock
+edge.
 
 The result of the run is given in the following table. Each netlist is
 that of the unit's layout run in section 6.2 or 6.3, or of ``make -C syn
