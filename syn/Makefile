@@ -24,14 +24,17 @@ PARAMS    ?=
 # past 40,000 cells that have neither a size parameter nor parts keep their
 # definitions below for pnr-synth but are not in the list: oc_dispatch,
 # oc_lsu_ldtable, oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and
-# oc_lsu_atom.
+# oc_lsu_atom. oc_lsu_l1req holds only its control part and four word
+# slices, which are laid out instead.
 PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
   launch_done l1_bank fetch l1_serve launch_contain icache l1_rsp l1_wr \
   alu_lane collector_unit l1_mshr lsu_wrtrack launch_barrier lsu_agu issue \
   fp64_lane lsu_arb writeback lsu_cfg sfu_lane launch_member launch_sources \
   alu_ctrl fp64_ctrl dp4a_ctrl dispatch_ctrl dispatch_slice collect_alloc \
-  collect_release subcore_port
+  collect_release subcore_port sfu_ctrl lsu_kill lsu_gate lsu_retire \
+  lsu_ldtport lsu_fault lsu_l1req_ctrl lsu_l1req_slice l1_port l1_ctl l1_ar \
+  l1_access
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -79,6 +82,7 @@ UNIT_TOP_alu_ctrl            := oc_alu_ctrl
 UNIT_TOP_fp64_ctrl           := oc_variant_fp64_ctrl
 UNIT_TOP_dp4a_ctrl           := oc_variant_dp4a_ctrl
 UNIT_VARIANT_dp4a_ctrl       := inference
+UNIT_TOP_sfu_ctrl            := oc_sfu_ctrl
 
 # issue, operand collector and write-back
 # oc_issue passes 40,000 cells with 4 warp slots or more, so it is laid out
@@ -107,7 +111,7 @@ UNIT_TOP_lsu_cfg             := oc_lsu_cfg
 UNIT_TOP_lsu_agu             := oc_lsu_agu
 UNIT_PARAMS_lsu_agu          := ARRAY_KB 64
 UNIT_TOP_lsu_drop            := oc_lsu_drop
-UNIT_PARAMS_lsu_drop         := SOURCES 5
+UNIT_PARAMS_lsu_drop         := SOURCES 6
 UNIT_TOP_lsu_coalesce        := oc_lsu_coalesce
 UNIT_TOP_lsu_ldtable         := oc_lsu_ldtable
 UNIT_PARAMS_lsu_ldtable      := NUM_SUBCORES 1
@@ -119,6 +123,16 @@ UNIT_TOP_lsu_wrtrack         := oc_lsu_wrtrack
 UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
 UNIT_TOP_lsu_event           := oc_lsu_event
 UNIT_PARAMS_lsu_event        := NUM_SUBCORES 1
+UNIT_TOP_lsu_kill            := oc_lsu_kill
+UNIT_TOP_lsu_gate            := oc_lsu_gate
+UNIT_PARAMS_lsu_gate         := NUM_SUBCORES 1
+UNIT_TOP_lsu_retire          := oc_lsu_retire
+UNIT_TOP_lsu_ldtport         := oc_lsu_ldtport
+UNIT_TOP_lsu_fault           := oc_lsu_fault
+UNIT_TOP_lsu_l1req_ctrl      := oc_lsu_l1req_ctrl
+# One of the four word slices of the request port
+UNIT_TOP_lsu_l1req_slice     := oc_lsu_l1req_slice
+UNIT_PARAMS_lsu_l1req_slice  := FIRST_WORD 0 WORDS 8
 
 # L1 parts, with the shared array inside the bank unit
 UNIT_TOP_l1_tags             := oc_l1_tags
@@ -137,6 +151,13 @@ UNIT_PARAMS_l1_lookup        := TAG_W 36
 UNIT_TOP_l1_rsp              := oc_l1_rsp
 UNIT_TOP_l1_bank             := oc_l1_bank
 UNIT_PARAMS_l1_bank          := ROWS 512
+UNIT_TOP_l1_port             := oc_l1_port
+UNIT_PARAMS_l1_port          := SET_W 7 PARK_ENTRIES 8
+UNIT_TOP_l1_ctl              := oc_l1_ctl
+UNIT_PARAMS_l1_ctl           := SET_W 7
+UNIT_TOP_l1_ar               := oc_l1_ar
+UNIT_TOP_l1_access           := oc_l1_access
+UNIT_PARAMS_l1_access        := SET_W 7
 
 UNIT     ?= fetch
 UNIT_RUN  = pnr-$(UNIT)
