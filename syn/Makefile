@@ -21,11 +21,11 @@ PARAMS    ?=
 # that configuration. A unit past about 40,000 cells is laid out as one of
 # its lanes, as its parts or with fewer slots or entries, and the list runs
 # from the smallest cell count after synthesis to the largest. The units
-# past 40,000 cells that have neither a size parameter nor parts keep their
-# definitions below for pnr-synth but are not in the list: oc_dispatch,
-# oc_lsu_ldtable, oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and
-# oc_lsu_atom. oc_lsu_l1req holds only its control part and four word
-# slices, which are laid out instead.
+# past 40,000 cells that have no size parameter are split into a control
+# part and slices, which are laid out instead, and keep their own
+# definitions below for pnr-synth: oc_dispatch, oc_lsu_ldtable,
+# oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and oc_lsu_atom. Slice 0
+# stands for the others.
 PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
   launch_done l1_bank fetch l1_serve launch_contain icache l1_rsp l1_wr \
@@ -34,7 +34,8 @@ PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   alu_ctrl fp64_ctrl dp4a_ctrl dispatch_ctrl dispatch_slice collect_alloc \
   collect_release subcore_port sfu_ctrl lsu_kill lsu_gate lsu_retire \
   lsu_ldtport lsu_fault lsu_l1req_ctrl lsu_l1req_slice l1_port l1_ctl l1_ar \
-  l1_access
+  l1_access lsu_atom_ctrl lsu_atom_slice lsu_return_ctrl lsu_return_slice \
+  lsu_coalesce_ctrl lsu_coalesce_slice lsu_ldtable_ctrl lsu_ldtable_slice
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -133,6 +134,17 @@ UNIT_TOP_lsu_l1req_ctrl      := oc_lsu_l1req_ctrl
 # One of the four word slices of the request port
 UNIT_TOP_lsu_l1req_slice     := oc_lsu_l1req_slice
 UNIT_PARAMS_lsu_l1req_slice  := FIRST_WORD 0 WORDS 8
+UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl
+UNIT_TOP_lsu_atom_slice      := oc_lsu_atom_slice
+UNIT_TOP_lsu_return_ctrl     := oc_lsu_return_ctrl
+UNIT_PARAMS_lsu_return_ctrl  := NUM_SUBCORES 1
+UNIT_TOP_lsu_return_slice    := oc_lsu_return_slice
+UNIT_PARAMS_lsu_return_slice := NUM_SUBCORES 1
+UNIT_TOP_lsu_coalesce_ctrl   := oc_lsu_coalesce_ctrl
+UNIT_TOP_lsu_coalesce_slice  := oc_lsu_coalesce_slice
+UNIT_TOP_lsu_ldtable_ctrl    := oc_lsu_ldtable_ctrl
+UNIT_PARAMS_lsu_ldtable_ctrl := NUM_SUBCORES 1
+UNIT_TOP_lsu_ldtable_slice   := oc_lsu_ldtable_slice
 
 # L1 parts, with the shared array inside the bank unit
 UNIT_TOP_l1_tags             := oc_l1_tags
