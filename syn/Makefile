@@ -134,17 +134,6 @@ UNIT_TOP_lsu_l1req_ctrl      := oc_lsu_l1req_ctrl
 # One of the four word slices of the request port
 UNIT_TOP_lsu_l1req_slice     := oc_lsu_l1req_slice
 UNIT_PARAMS_lsu_l1req_slice  := FIRST_WORD 0 WORDS 8
-UNIT_TOP_lsu_atom_ctrl       := oc_lsu_atom_ctrl
-UNIT_TOP_lsu_atom_slice      := oc_lsu_atom_slice
-UNIT_TOP_lsu_return_ctrl     := oc_lsu_return_ctrl
-UNIT_PARAMS_lsu_return_ctrl  := NUM_SUBCORES 1
-UNIT_TOP_lsu_return_slice    := oc_lsu_return_slice
-UNIT_PARAMS_lsu_return_slice := NUM_SUBCORES 1
-UNIT_TOP_lsu_coalesce_ctrl   := oc_lsu_coalesce_ctrl
-UNIT_TOP_lsu_coalesce_slice  := oc_lsu_coalesce_slice
-UNIT_TOP_lsu_ldtable_ctrl    := oc_lsu_ldtable_ctrl
-UNIT_PARAMS_lsu_ldtable_ctrl := NUM_SUBCORES 1
-UNIT_TOP_lsu_ldtable_slice   := oc_lsu_ldtable_slice
 
 # L1 parts, with the shared array inside the bank unit
 UNIT_TOP_l1_tags             := oc_l1_tags
