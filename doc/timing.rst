@@ -941,8 +941,32 @@ subcore_port     oc_subcore_port      none, combinational              7,549
 oc_dispatch, one of the six units past 40,000 cells above, is laid out as
 its two parts dispatch_ctrl and dispatch_slice.
 
-The logic of the other parent modules themselves (oc_sm, oc_subcore,
-oc_lsu, oc_l1, oc_l1_fill, oc_opcoll and oc_sfu) is not in any unit.
+oc_sfu, oc_lsu, oc_lsu_l1req and oc_l1 now hold only instances, and the
+logic they held is in the parts of the following table. oc_lsu_l1req,
+another of the six units past 40,000 cells, is laid out as its control part
+and one of its four word slices. The cell counts are those of the parts'
+layout runs (section 6.2), and n/r marks a part that was not synthesized
+alone.
+
+================ ==================== ================================ =======
+Unit             Top module           Parameters                       Cells
+================ ==================== ================================ =======
+sfu_ctrl         oc_sfu_ctrl          none                             n/r
+lsu_kill         oc_lsu_kill          none                             n/r
+lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   n/r
+lsu_retire       oc_lsu_retire        none, with oc_lsu_drop inside    n/r
+lsu_ldtport      oc_lsu_ldtport       none                             n/r
+lsu_fault        oc_lsu_fault         none                             n/r
+lsu_l1req_ctrl   oc_lsu_l1req_ctrl    none                             n/r
+lsu_l1req_slice  oc_lsu_l1req_slice   FIRST_WORD=0, WORDS=8            n/r
+l1_port          oc_l1_port           SET_W=7, PARK_ENTRIES=8          n/r
+l1_ctl           oc_l1_ctl            SET_W=7                          n/r
+l1_ar            oc_l1_ar             none                             n/r
+l1_access        oc_l1_access         SET_W=7                          n/r
+================ ==================== ================================ =======
+
+The logic of the other parent modules themselves (oc_sm, oc_subcore and
+oc_opcoll) is not in any unit.
 
 Every unit starts from a core utilization of 40% and a square core.
 Before the floorplan, ``syn/die_size.tcl`` (``PRE_FLOORPLAN_TCL``) changes
@@ -1009,8 +1033,13 @@ configuration of commit 4552287 (macro columns and clock leaves of at most
 two macros, section 6.3). Commit 2cbfae0 adds the hold repair limits
 of ``syn/repair_hold.tcl``, commit 349a211 the macro clustering of the
 clock tree and commit abbda83 the taller core of a unit bound by its ports
-(sections 6.1 and 6.3). The RTL of every unit in these rows is that of
-commit e618446.
+(sections 6.1 and 6.3). The RTL of the units in the rows of these four
+commits is that of commit e618446. A unit whose RTL changed on another
+branch in this release was laid out from a merge of that branch with the
+flow, and the row gives the merge. Commit 23dc827 merges the load-store
+unit at commit 92e35b5 with the flow at commit 609f261. The merges are not
+part of either branch, and the flow configuration of each is that of
+commit abbda83.
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1022,15 +1051,16 @@ run, and n/r marks those that were not.
 Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
 rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1468.1  +5.4    0   0        19      3.2     pass   2cbfae0
-lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1179.5  +20.0   +1320.4  +6.2    0   0        19      0.9     pass   93dc6bb
+lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1179.2  +42.8   +1320.3  +12.2   0   0        2       1.0     pass   23dc827
 collect_alloc   pnr-unit none                                                      113    10       +1164.5  +39.1   +1317.8  +18.4   0   0        1       1.0     pass   e618446
 launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass   e618446
 launch_sources  pnr-unit NUM_SUBCORES=1                                            297    22       +1436.5  +6.6    +1443.9  +3.1    0   0        2       1.0     pass   2cbfae0
 l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass   2cbfae0
 collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass   e618446
+lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass   23dc827
 launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
-lsu_drop        pnr-unit SOURCES=5                                                 1,295  104      +858.9   +87.7   +1177.6  +42.5   0   0        6       1.1     pass   459591b
 alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass   2cbfae0
+lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass   23dc827
 launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass   e618446
 dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
 l1_excl         pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
