@@ -61,8 +61,6 @@ export IO_PLACER_H         = $(OC_PIN_LAYERS_H)
 export IO_PLACER_V         = $(OC_PIN_LAYERS_V)
 export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL   = $(SYN_DIR)/die_size.tcl
-# Largest height to width ratio of a core stretched for its ports
-export OC_PORT_ASPECT      = 8
 
 # ---- clock tree ----
 # Macros are clustered in fours within 50 um under one leaf buffer. In

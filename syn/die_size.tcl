@@ -91,52 +91,17 @@ if {!$macro_only && [llength $macros] > 0} {
 # tracks, with a quarter of the places to spare. Pins on adjacent tracks
 # break the metal spacing rule of ASAP7 for pins of their length, and the
 # router then repeats its stubborn iterations to the limit without clearing
-# them. The left and right edges take the horizontal pin layers, the top and
-# bottom edges the vertical ones. The macro columns above leave more edge
-# than their ports need.
-set spare      1.25
-set tracks     2
-set ports      [llength [$block getBTerms]]
-set needed     [expr {$ports * $spare}]
-set per_um_h   0.0
-set per_um_v   0.0
-foreach name $::env(OC_PIN_LAYERS_H) {
-  set pitch    [expr {[[$tech findLayer $name] getPitch] / $dbu}]
-  set per_um_h [expr {$per_um_h + 2.0 / ($tracks * $pitch)}]
+# them. Each side takes the pin layers of its direction. The macro columns
+# above leave more edge than their ports need.
+set spare  1.25
+set tracks 2
+set ports  [llength [$block getBTerms]]
+set places_per_um 0.0
+foreach name [concat $::env(OC_PIN_LAYERS_H) $::env(OC_PIN_LAYERS_V)] {
+  set pitch [expr {[[$tech findLayer $name] getPitch] / $dbu}]
+  set places_per_um [expr {$places_per_um + 2.0 / ($tracks * $pitch)}]
 }
-foreach name $::env(OC_PIN_LAYERS_V) {
-  set pitch    [expr {[[$tech findLayer $name] getPitch] / $dbu}]
-  set per_um_v [expr {$per_um_v + 2.0 / ($tracks * $pitch)}]
-}
-
-proc places {width height margin per_um_h per_um_v} {
-  return [expr {($height + 2 * $margin) * $per_um_h + ($width + 2 * $margin) * $per_um_v}]
-}
-
-# A unit with more ports than a square core at the target utilization can
-# hold gets a taller core of the same area, up to OC_PORT_ASPECT, and only
-# past that a larger one, because the memory of the detailed router grows
-# with the core area and not only with the cell count.
-set core_area [expr {$area / ($::env(CORE_UTILIZATION) / 100.0)}]
-set side      [expr {sqrt($core_area)}]
-if {[llength $macros] == 0 && [places $side $side $margin $per_um_h $per_um_v] < $needed} {
-  set aspect_limit $::env(OC_PORT_ASPECT)
-  set aspect 1.0
-  while {$aspect < $aspect_limit} {
-    set aspect [expr {min($aspect + 0.25, $aspect_limit)}]
-    set width  [expr {sqrt($core_area / $aspect)}]
-    if {[places $width [expr {$aspect * $width}] $margin $per_um_h $per_um_v] >= $needed} {
-      break
-    }
-  }
-  set width [expr {sqrt($core_area / $aspect)}]
-  if {[places $width [expr {$aspect * $width}] $margin $per_um_h $per_um_v] < $needed} {
-    set width [expr {($needed - 2 * $margin * ($per_um_h + $per_um_v)) / ($aspect * $per_um_h + $per_um_v)}]
-  }
-  set_core $width [expr {$aspect * $width}] "$ports ports"
-} elseif {[llength $macros] > 0 && !$macro_only} {
-  set side [expr {$needed / ($per_um_h + $per_um_v) - 2 * $margin}]
-  if {$area / ($side * $side) < $::env(CORE_UTILIZATION) / 100.0} {
-    set_core $side $side "$ports ports"
-  }
+set side [expr {$ports * $spare / $places_per_um - 2 * $margin}]
+if {!$macro_only && $side > 0 && $area / ($side * $side) < $::env(CORE_UTILIZATION) / 100.0} {
+  set_core $side $side "$ports ports"
 }
