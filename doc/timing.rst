@@ -976,14 +976,10 @@ in the following table.
 =========================== ===================================================
 Unit                        Core
 =========================== ===================================================
-More ports than the edge    One pin place for every port at two tracks on M4
-holds, no macros            and M6 (left and right) and M5 and M7 (top and
-                            bottom), with a quarter of the places to spare.
-                            The core keeps the area of 40% utilization and is
-                            made taller, up to eight times its width
-                            (``OC_PORT_ASPECT``), and only past that larger
-More ports than the edge    Square, with the pin places above
-holds, with macros
+More ports than the edge    Square, with one pin place for every port at two
+holds                       tracks on M4 and M6 (left and right) and M5 and M7
+                            (top and bottom), and a quarter of the places
+                            to spare
 Macros and no standard      Two macro columns back to back, with a channel of
 cell (oc_rf_bank)           ``OC_MACRO_CHANNEL`` (5 um) and the halo between
                             each pin edge and the side of the core
@@ -1031,15 +1027,16 @@ two threads, and a unit was started only while the machine's free memory
 held its expected peak and 4 GB more. Commit e618446 has the flow
 configuration of commit 4552287 (macro columns and clock leaves of at most
 two macros, section 6.3). Commit 2cbfae0 adds the hold repair limits
-of ``syn/repair_hold.tcl``, commit 349a211 the macro clustering of the
-clock tree and commit abbda83 the taller core of a unit bound by its ports
-(sections 6.1 and 6.3). The RTL of the units in the rows of these four
+of ``syn/repair_hold.tcl`` and commit 349a211 the macro clustering of the
+clock tree (section 6.3). The RTL of the units in the rows of these three
 commits is that of commit e618446. A unit whose RTL changed on another
 branch in this release was laid out from a merge of that branch with the
 flow, and the row gives the merge. Commit 23dc827 merges the load-store
-unit at commit 92e35b5 with the flow at commit 609f261. The merges are not
-part of either branch, and the flow configuration of each is that of
-commit abbda83.
+unit at commit 92e35b5 with the flow at commit 609f261, whose
+configuration is that of commit 349a211 with the taller core of section
+6.3. Of its rows only lsu_drop had more ports than a square core holds,
+and its core was 3.5 times as tall as wide (12.9 by 35.2 um). The merges
+are not part of either branch.
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1333,6 +1330,23 @@ suggests, so the peak follows the die area there. The thread count is not
 the cause. The first iteration of launch_apb (commit e618446, started from
 its global route) took 1.37 GB with one thread and 1.64 GB with two, and
 took longer with two (709 s against 563 s) on the loaded machine.
+
+The core shape was tried next on the units sized for their ports. Commit
+abbda83 kept such a core at the area of 40% utilization and made it taller,
+up to eight times its width, so that its edge still held a place for every
+port. The first attempt of subcore_port (9,668 ports, commit e618446) had a
+square core of 162 um and had routed globally without overflow (18.6% of
+the routing resources used), and its detailed router was stopped by the
+machine's out-of-memory handler at 5.5 GB, 20% into its first iteration.
+With the taller core (40 by 293 um, commit abbda83) its global routing
+left 10,396 overflows on the vertical layers M3, M5 and M7 after the 30
+extra iterations (56.7% used), and the flow stopped there. The nets of the
+unit run from the pins on the long edges to the multiplexers and back, so
+a narrow core crowds them on the vertical layers. lsu_drop (1,389 ports)
+passed with a core 3.5 times as tall as wide. The taller core was taken
+back (commit f1c5c6c), so the router's memory for collector_unit,
+sfu_lane, issue and subcore_port was not brought down in this release, and
+these units were not routed.
 
 6.4 Port budgets and insertion delay
 ------------------------------------
