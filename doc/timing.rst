@@ -1621,37 +1621,55 @@ edge.
 
 The result of the run is given in the following table. Each netlist is
 that of the unit's layout run in section 6.2 or 6.3, or of ``make -C syn
-pnr-synth UNIT=<unit>`` where the unit had no layout run in this tree. All
-were synthesized from the RTL of commit 1d3999b, except alu_lane (commit
-6ab903b). Checked is the number of control outputs.
+pnr-synth UNIT=<unit>`` where the unit had no layout run. Netlist gives the
+commit of its run, and the units without a commit in their run folder were
+synthesized from the RTL of commit 1d3999b. Outputs is the number of
+control outputs checked, and Flops the number of reset flops checked in a
+unit without a control output. The run was made with ``BUILD`` naming a
+folder that links each unit's latest run.
 
-=============== ======= =======================================================
-Unit            Checked Result
-=============== ======= =======================================================
-launch_smem     4       pass
-launch_apb      5       pass
-launch_intake   3       pass
-launch_warps    6       pass
-launch_alloc    3       pass
-bank_arb        2       pass
-launch_done     6       pass
-l1_bank         4       pass
-fetch           2       pass
-launch_contain  2       pass
-icache          5       pass
-issue           9       pass
-fp64_lane       1       pass
-writeback       8       pass
-sfu_lane        1       pass
-rf_bank         0       none, its only output is the read data
-dp4a_lane       0       none, its only output is the result
-alu_lane        0       none, its outputs are the result and the predicate
-collector_unit  0       none, its outputs are packed records
-=============== ======= =======================================================
+=============== ======= ===== ======= ================================================
+Unit            Outputs Flops Netlist Result
+=============== ======= ===== ======= ================================================
+rf_bank         0       0     2cbfae0 none, macros and port multiplexers only, no flop
+lsu_event       3       0     23dc827 pass
+l1_lookup       1       0     2cbfae0 pass
+launch_smem     4       0     7fa1134 pass
+lsu_drop        1       0     23dc827 pass
+dp4a_lane       0       1     1d3999b pass
+launch_apb      5       0     e618446 pass
+launch_intake   3       0     1d3999b pass
+launch_warps    6       0     1d3999b pass
+launch_alloc    3       0     1d3999b pass
+bank_arb        2       0     1d3999b pass
+launch_done     6       0     1d3999b pass
+l1_bank         4       0     349a211 pass
+fetch           2       0     1d3999b pass
+launch_contain  2       0     df2d818 pass
+icache          5       0     1d3999b pass
+alu_lane        0       15    6ab903b pass
+collector_unit  0       235   9e205d1 pass
+issue           9       0     9e205d1 pass
+fp64_lane       1       0     0f33d64 pass
+writeback       8       0     6389842 pass
+sfu_lane        1       0     935f87b pass
+launch_member   0       0     e618446 none, combinational, outputs are warp masks
+launch_sources  1       0     2cbfae0 pass
+alu_ctrl        6       0     2cbfae0 pass
+fp64_ctrl       3       0     2cbfae0 pass
+dp4a_ctrl       3       0     2cbfae0 pass
+collect_alloc   1       0     e618446 pass
+collect_release 4       0     e618446 pass
+subcore_port    3       0     e618446 pass
+lsu_kill        1       0     23dc827 pass
+lsu_gate        1       0     23dc827 pass
+lsu_fault       4       0     23dc827 pass
+=============== ======= ===== ======= ================================================
 
-The other units of the layout list had no netlist when the target was run
-(the l1_* and lsu_* units other than l1_bank, launch_barrier and the parts
-at the end of the list). In the first run the check took
+The other 30 units of the layout list had no netlist when the target was
+run (the L1 and load-store parts not yet laid out, launch_barrier,
+dispatch_ctrl, dispatch_slice, sfu_ctrl and the parts of the load-store
+slices), so they were listed as ``no-netlist``. In the first run the check took
 ``m_axis_done_tdata`` of oc_launch_done for a control output, because the
 name holds the word done, and its payload bits were unknown after reset as
 the design allows. The control word is now taken from the last word of the
