@@ -952,11 +952,11 @@ alone.
 Unit             Top module           Parameters                       Cells
 ================ ==================== ================================ =======
 sfu_ctrl         oc_sfu_ctrl          none                             n/r
-lsu_kill         oc_lsu_kill          none                             n/r
-lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   n/r
+lsu_kill         oc_lsu_kill          none                             545
+lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   621
 lsu_retire       oc_lsu_retire        none, with oc_lsu_drop inside    n/r
 lsu_ldtport      oc_lsu_ldtport       none                             n/r
-lsu_fault        oc_lsu_fault         none                             n/r
+lsu_fault        oc_lsu_fault         none                             889
 lsu_l1req_ctrl   oc_lsu_l1req_ctrl    none                             n/r
 lsu_l1req_slice  oc_lsu_l1req_slice   FIRST_WORD=0, WORDS=8            n/r
 l1_port          oc_l1_port           SET_W=7, PARK_ENTRIES=8          n/r
@@ -1034,9 +1034,9 @@ branch in this release was laid out from a merge of that branch with the
 flow, and the row gives the merge. Commit 23dc827 merges the load-store
 unit at commit 92e35b5 with the flow at commit 609f261, whose
 configuration is that of commit 349a211 with the taller core of section
-6.3. Of its rows only lsu_drop had more ports than a square core holds,
-and its core was 3.5 times as tall as wide (12.9 by 35.2 um). The merges
-are not part of either branch.
+6.3. Of its rows lsu_drop and lsu_gate had more ports than a square core
+holds, and their cores were 3.5 and 8 times as tall as wide (12.9 by 35.2
+um and 16.4 by 103.6 um). The merges are not part of either branch.
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1055,6 +1055,8 @@ launch_sources  pnr-unit NUM_SUBCORES=1                                         
 l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass   2cbfae0
 collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass   e618446
 lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass   23dc827
+lsu_gate        pnr-unit NUM_SUBCORES=1                                            621    56       +566.0   +97.6   +1063.3  +47.1   0   0        3       1.1     pass   23dc827
+lsu_fault       pnr-unit none                                                      889    104      +1131.8  +49.1   +1297.1  +13.3   0   0        5       1.3     pass   23dc827
 launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
 alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass   2cbfae0
 lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass   23dc827
@@ -1343,7 +1345,8 @@ left 10,396 overflows on the vertical layers M3, M5 and M7 after the 30
 extra iterations (56.7% used), and the flow stopped there. The nets of the
 unit run from the pins on the long edges to the multiplexers and back, so
 a narrow core crowds them on the vertical layers. lsu_drop (1,389 ports)
-passed with a core 3.5 times as tall as wide. The taller core was taken
+and lsu_gate (3,494 ports, 621 cells) passed with cores 3.5 and 8 times as
+tall as wide. The taller core was taken
 back (commit f1c5c6c), so the router's memory for collector_unit,
 sfu_lane, issue and subcore_port was not brought down in this release, and
 these units were not routed.
