@@ -1075,20 +1075,23 @@ alu_lane        pnr-unit one of the 16 lanes of oc_alu                          
 fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass   0f33d64
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
 
-rf_bank routes without a router violation but fails hold at the fast
-corner (section 6.3). The other units of section 6.1 have no routed figure
-from a configuration of this table. sfu_lane and writeback were stopped
-before routing ended (section 6.3). The l1_* and lsu_* units wait for the
-merged tree of the load-store and L1 changes, and l1_tags, whose last
-layout ended at -0.3 ps of hold at the fast corner, is to be laid out again
-from it with the hold margin of 15 ps. The second attempt of
-collector_unit stopped in detailed routing for lack of memory (section
-6.3), and issue (commit 9e205d1) was in the first iteration of detailed
-routing when this table was last written. The other units of the list had
-not been started: launch_barrier, l1_tags, l1_serve, l1_rsp, l1_wr,
-l1_mshr, lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg and the parts at the end
-of the list. The six units of section 6.1 that exceed
-40,000 cells have no layout run.
+The units of the layout list without a row did not finish a layout run
+from the current configuration. fp64_ctrl (commit 2cbfae0) passed
+clock-tree synthesis with 6,176 hold buffers and global routing, and its
+detailed router was stopped at 4.0 GB when the machine had less than 3 GB
+left. Its RTL and that of dp4a_ctrl have since changed on the execution
+branch (the shared result queue). subcore_port failed twice (section
+6.3). l1_bank passed clock-tree synthesis at commit 349a211 (section 6.3)
+and was not routed. writeback, sfu_ctrl, collector_unit, issue,
+sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
+l1_tags, l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and
+the load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg,
+lsu_l1req_ctrl, lsu_l1req_slice and the control parts and slices of the
+atomic sequencer, return unit, coalescer and load table were waiting in
+the queue for memory or for their branch when the queue was stopped. The
+rows of launch_smem, launch_intake, launch_warps, launch_alloc, bank_arb,
+launch_done, fetch, icache, launch_contain, alu_lane, fp64_lane and
+dp4a_lane are from earlier commits and were not repeated.
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1688,17 +1691,17 @@ The following were not run.
   4.6 synthesized 42 of the 63 blocks of the compute build and timed 22 of
   them before it was stopped, so no timing report of oc_sm exists, and
   the inference build was not run.
-- ``make pnr`` to the end of the flow for the units of section 6.1 that
-  have no row in section 6.2, for the six units past 40,000 cells that have
-  no layout run, and for the parts at the end of the layout list (section
-  6.1). Their routed timing, router violations and unrouted nets do not
-  exist. oc_rf_bank routes but fails hold, and oc_l1_bank still fails hold
-  after clock-tree synthesis (section 6.3).
+- ``make pnr`` to the end of the flow for the units of the layout list
+  that have no row in section 6.2 (listed below its table). Their routed
+  timing, router violations and unrouted nets do not exist. oc_l1_bank
+  passes clock-tree synthesis but was not routed (section 6.3).
 - ``make gls-reset-units`` on the units without a netlist (section 7.6).
 - ``make -C syn synth TOP=oc_lsu`` on the final load-store unit. Its
   last run is of commit 7ecbbc8, before the request-offer change.
 - The reduced configuration after the L1 change of section 5. Section 4.5
   gives the two units that the path crossed, synthesized together.
 - ``gls-reset`` on the netlist of the reduced configuration. Icarus needs
-  about 18.5 GB to compile it (section 7.3). An earlier attempt was stopped
-  after 5.5 minutes at 13.2 GB.
+  about 18.5 GB to compile it (section 7.3), so it must run alone on the
+  machine, and it was not run in this release. An earlier attempt was
+  stopped after 5.5 minutes at 13.2 GB.
+- ``gls-top`` in this release. Its last runs are those of section 7.5.
