@@ -1213,6 +1213,13 @@ its total negative hold slack falling steadily (from -119,434 ps to
 go on. The settings do not change oc_rf_bank, whose sixteen macros kept
 256 to 362 ps and -36.2 ps in each of them.
 
+The layout of oc_l1_bank at commit 349a211, with both changes, passed
+clock-tree synthesis. Its hold repair found 2,011 endpoints, inserted 4,058
+buffers (2.7% more area) and ended at +15.0 ps, and the detailed placement
+found a site for every buffer. It was not routed in this release. Its die
+of 249 um on a side is the largest of the list, and it was left at the end
+of the queue behind the units that fit the machine's free memory.
+
 The first attempt of oc_collector_unit (commit 6ab903b) stopped in the pin
 placement, because its 7,638 ports exceed the 7,536 places that its die
 offers even with a pin on every track. The second attempt (commit
