@@ -929,8 +929,8 @@ Unit             Top module           Parameters                       Cells
 launch_member    oc_launch_member     NUM_WARPS=8, combinational       200
 launch_sources   oc_launch_sources    NUM_SUBCORES=1, combinational    297
 alu_ctrl         oc_alu_ctrl          none                             1,343
-fp64_ctrl        oc_variant_fp64_ctrl none (compute build)             15,105
-dp4a_ctrl        oc_variant_dp4a_ctrl none (inference build)           11,737
+fp64_ctrl        oc_variant_fp64_ctrl none (compute build)             21,381
+dp4a_ctrl        oc_variant_dp4a_ctrl none (inference build)           12,177
 dispatch_ctrl    oc_dispatch_ctrl     none                             10,074
 dispatch_slice   oc_dispatch_slice    none                             15,719
 collect_alloc    oc_collect_alloc     none                             113
@@ -954,8 +954,8 @@ Unit             Top module           Parameters                       Cells
 sfu_ctrl         oc_sfu_ctrl          none                             n/r
 lsu_kill         oc_lsu_kill          none                             545
 lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   621
-lsu_retire       oc_lsu_retire        none, with oc_lsu_drop inside    n/r
-lsu_ldtport      oc_lsu_ldtport       none                             n/r
+lsu_retire       oc_lsu_retire        none, with oc_lsu_drop inside    1,695
+lsu_ldtport      oc_lsu_ldtport       none                             668
 lsu_fault        oc_lsu_fault         none                             889
 lsu_l1req_ctrl   oc_lsu_l1req_ctrl    none                             n/r
 lsu_l1req_slice  oc_lsu_l1req_slice   FIRST_WORD=0, WORDS=8            n/r
@@ -1056,10 +1056,12 @@ l1_lookup       pnr-unit TAG_W=36                                               
 collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass   e618446
 lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass   23dc827
 lsu_gate        pnr-unit NUM_SUBCORES=1                                            621    56       +566.0   +97.6   +1063.3  +47.1   0   0        3       1.1     pass   23dc827
+lsu_ldtport     pnr-unit none                                                      668    66       +942.8   +78.5   +1188.8  +38.2   0   0        5       1.4     pass   40534f0
 lsu_fault       pnr-unit none                                                      889    104      +1131.8  +49.1   +1297.1  +13.3   0   0        5       1.3     pass   23dc827
 launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
 alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass   2cbfae0
 lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass   23dc827
+lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        6       1.5     pass   40534f0
 launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass   e618446
 dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
 l1_excl         pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
@@ -1068,6 +1070,7 @@ launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                  
 launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
 bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass   edfd29e
 launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
+dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass   2cbfae0
 fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
 launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass   df2d818
@@ -1295,7 +1298,7 @@ Unit            Cells   Hold endpoints  Hold buffers  Worst hold at stop
 =============== ======= =============== ============= ===================
 alu_ctrl        1,343   210             297           +2.4 ps
 launch_sources  297     292             101           +3.1 ps
-fp64_ctrl       n/r     3,613           4,599         +2.8 ps
+fp64_ctrl       21,381  3,613           4,599         +2.8 ps
 =============== ======= =============== ============= ===================
 
 The clock uncertainty of 50 ps applies to hold as well, so a direct path
