@@ -1036,7 +1036,9 @@ unit at commit 92e35b5 with the flow at commit 609f261, whose
 configuration is that of commit 349a211 with the taller core of section
 6.3. Of its rows lsu_drop and lsu_gate had more ports than a square core
 holds, and their cores were 3.5 and 8 times as tall as wide (12.9 by 35.2
-um and 16.4 by 103.6 um). The merges are not part of either branch.
+um and 16.4 by 103.6 um). Commit 40534f0 merges the same load-store
+commit with the flow at commit f1c5c6c, whose configuration is that of
+commit 349a211. The merges are not part of either branch.
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1082,8 +1084,8 @@ The units of the layout list without a row did not finish a layout run
 from the current configuration. fp64_ctrl (commit 2cbfae0) passed
 clock-tree synthesis with 6,176 hold buffers and global routing, and its
 detailed router was stopped at 4.0 GB when the machine had less than 3 GB
-left. Its RTL and that of dp4a_ctrl have since changed on the execution
-branch (the shared result queue). subcore_port failed twice (section
+left. Its RTL and that of dp4a_ctrl, whose row is of commit 2cbfae0, have
+since changed on the execution branch (the shared result queue). subcore_port failed twice (section
 6.3). l1_bank passed clock-tree synthesis at commit 349a211 (section 6.3)
 and was not routed. writeback, sfu_ctrl, collector_unit, issue,
 sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
