@@ -1066,7 +1066,7 @@ lsu_drop        pnr-unit SOURCES=6                                              
 lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        6       1.5     pass   40534f0
 launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass   e618446
 dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
-l1_excl         pnr-unit none                                                      3,845  664      +1193.9  +32.6   +1580.8  +4.0    0   0        156     2.5     pass   93dc6bb
+l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass   2cbfae0
 launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
 launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass   edfd29e
 launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
