@@ -257,6 +257,10 @@ BLOCKS := fetch decode ibuffer scoreboard pred_file simt_stack warp_sched \
   lsu_wrtrack lsu_event lsu l1_tags l1_lookup l1_fill l1_wr l1_excl l1_bank \
   l1_rsp l1 sm
 
+# Each block reports this many endpoints, so that twenty distinct paths
+# remain once the bits of one bus are merged.
+ENDPOINTS   ?= 1000
+
 BLOCK_BUILD  = $(SYN_BUILD)/blocks
 BUILD_DIR    = $(BLOCK_BUILD)/$(VARIANT)
 BLOCK_RESULT = results/asap7/ocotea/$(1)
@@ -292,14 +296,17 @@ synth-build:
 
 # ---- elaboration and cut ----
 # One elaboration of oc_sm writes a checkpoint per block. A block whose
-# checkpoint, flow settings and constraints hash as before keeps its netlist
-# (the stamp in its run folder). The blocks are independent once cut, so
+# checkpoint, synthesis settings and constraints hash as before keeps its
+# netlist (the stamp in its run folder). The synthesis settings are the
+# part of config.mk ahead of its floorplan section, so a layout setting
+# does not start every block again. The blocks are independent once cut, so
 # SYNTH_ORDER may run them in any order. A failed block leaves the others
 # running and fails the target at the end.
 SYNTH_ORDER ?= $(BLOCKS)
+SYNTH_SETTINGS = cat - config.mk | sed '/^\# ---- floorplan/,$$d'
 
-# A block without a netlist is a black box in the timing of its parent when
-# ALLOW_MISSING is set, so paths through it are not timed.
+# A block without a netlist or timing is a black box in the timing of its
+# parent when ALLOW_MISSING is set, so paths through it are not timed.
 ALLOW_MISSING ?=
 
 synth-cut:
@@ -311,7 +318,7 @@ synth-cut:
 
 synth-blocks:
 	@for b in $(BLOCKS); do \
-	  hash=$$(cat $(BUILD_DIR)/cut/$$b.rtlil config.mk constraint.sdc | md5sum | cut -c1-12); \
+	  hash=$$(cat $(BUILD_DIR)/cut/$$b.rtlil constraint.sdc | $(SYNTH_SETTINGS) | md5sum | cut -c1-12); \
 	  echo "$$b $$(cat $(BUILD_DIR)/cut/$$b.top) $(BLOCK_BUILD)/$$b-$$hash"; \
 	done > $(BUILD_DIR)/blocks.txt
 	@failed=; for b in $(SYNTH_ORDER); do \
@@ -332,22 +339,51 @@ synth-blocks:
 # ---- linked timing ----
 # A flat link of the whole block needs about 3.5 KB per cell in OpenSTA,
 # about 17 GB at full size, so each block is timed over the timing models
-# of its children and writes its own model for its parent.
+# of its children and writes its own model for its parent. OpenROAD times
+# the blocks, because it buffers each netlist before the model is written.
+# A block whose netlist, child models and scripts hash as before keeps its
+# timing.
 synth-timing:
 	$(call BLOCK_FLOW,elaborate-$(VARIANT),oc_sm) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' \
 	  > $(BUILD_DIR)/libs.txt
-	@rm -rf $(BUILD_DIR)/timing; mkdir -p $(BUILD_DIR)/timing; touch $(BUILD_DIR)/timing/timed.txt
-	@set -e; cd $(BUILD_DIR)/timing; models=; \
+	$(call BLOCK_FLOW,elaborate-$(VARIANT),oc_sm) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+	  | sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ' > $(BUILD_DIR)/lefs.txt
+	@mkdir -p $(BUILD_DIR)/timing; rm -f $(BUILD_DIR)/timing/timed.txt $(BUILD_DIR)/timing/models.txt
+	@set -e; cd $(BUILD_DIR)/timing; touch timed.txt models.txt; \
+	parents=$$(while read b top run; do \
+	  [ -f $$run/stamp ] && grep -o 'oc_[A-Za-z0-9_]*__[A-Za-z0-9_]*' \
+	    $$run/results/asap7/ocotea/$$(basename $$run)/1_2_yosys.v | sort -u | grep -vx $$top || true; \
+	  done < ../blocks.txt | sort -u); \
 	while read b top run; do \
+	  netlist=$$run/results/asap7/ocotea/$$(basename $$run)/1_2_yosys.v; \
 	  if [ ! -f $$run/stamp ]; then \
 	    echo "block $$b has no netlist"; [ -n "$(ALLOW_MISSING)" ] || exit 1; continue; \
 	  fi; \
-	  DESIGN_NAME=$$top SDC_FILE=$(CURDIR)/constraint.sdc STA_BLOCK=$$b STA_PATHS=$(PATHS) \
-	    STA_LIBS="$$(cat ../libs.txt)" STA_MODELS="$$models" \
-	    STA_NETLIST=$$run/results/asap7/ocotea/$$(basename $$run)/1_2_yosys.v \
-	    /usr/bin/time -v sta -no_splash -exit $(CURDIR)/block_timing.tcl > $$b.log 2> $$b.time \
-	    || { tail -20 $$b.log $$b.time; exit 1; }; \
-	  models="$$models $$PWD/$$b.lib"; \
+	  children=$$(grep -o 'oc_[A-Za-z0-9_]*__[A-Za-z0-9_]*' $$netlist | sort -u | grep -vx $$top || true); \
+	  use=; lost=; \
+	  for c in $$children; do \
+	    lib=$$(sed -n "s/^$$c //p" models.txt); \
+	    if [ -n "$$lib" ]; then use="$$use $$lib"; else lost="$$lost $$c"; fi; \
+	  done; \
+	  if [ -n "$$lost" ]; then \
+	    echo "block $$b has no model of$$lost"; [ -n "$(ALLOW_MISSING)" ] || exit 1; \
+	  fi; \
+	  model=$$(echo "$$parents" | grep -qx $$top && echo 1 || echo 0); \
+	  key=$$( (cat $$netlist $$use $(CURDIR)/constraint.sdc $(CURDIR)/block_timing.tcl; \
+	    echo $(ENDPOINTS) $$lost $$model) | md5sum); \
+	  if [ "$$key" = "$$(cat $$b.key 2>/dev/null)" ]; then \
+	    echo "block $$b timing unchanged"; \
+	  else \
+	    rm -f $$b.key; echo "block $$b timing $$(date +%H:%M:%S)"; \
+	    DESIGN_NAME=$$top SDC_FILE=$(CURDIR)/constraint.sdc STA_BLOCK=$$b STA_PATHS=$(ENDPOINTS) \
+	      STA_LIBS="$$(cat ../libs.txt)" STA_LEFS="$$(cat ../lefs.txt)" STA_MODELS="$$use" \
+	      STA_BOXES="$$lost" STA_CHECKPOINT=../cut/$$b.rtlil STA_NETLIST=$$netlist STA_MODEL=$$model \
+	      /usr/bin/time -v openroad -no_splash -threads 1 -exit $(CURDIR)/block_timing.tcl \
+	      > $$b.log 2> $$b.time \
+	      || { tail -n 20 $$b.log $$b.time; exit 1; }; \
+	    echo "$$key" > $$b.key; \
+	  fi; \
+	  [ $$model = 0 ] || echo "$$top $$PWD/$$b.lib" >> models.txt; \
 	  echo "$$b $$top $$run" >> timed.txt; \
 	done < ../blocks.txt
 	python3 $(CURDIR)/report_blocks.py $(BUILD_DIR) $(if $(ALLOW_MISSING),--allow-missing) \
