@@ -516,72 +516,193 @@ Sub-core            fetch, issue0 to issue3, opcoll, alu, sfu, variant,
                     writeback
 Below a unit        decode, ibuffer, scoreboard, pred_file, simt_stack,
                     warp_sched, bank_arb, rf_bank, unit_wide, unit_narrow,
-                    dispatch, alu_lane, sfu_lane, variant_lane, the eight
+                    dispatch, alu_lane, sfu_lane, variant_lane, the seven
                     launch parts with launch_warps0 to launch_warps3, the
                     twelve load-store parts and the seven L1 parts
 =================== ===========================================================
 
 The checkpoint of a block holds its elaborated logic without source line
 numbers and the port lists of its child blocks. The hash of the checkpoint,
-``syn/config.mk`` and ``syn/constraint.sdc`` names the block's run folder
-(``build/syn/blocks/<block>-<hash>``) and a stamp in that folder marks a
+``syn/constraint.sdc`` and the part of ``syn/config.mk`` ahead of its
+floorplan section names the block's run folder
+(``build/syn/blocks/<block>-<hash>``), and a stamp in that folder marks a
 finished netlist. A later run therefore synthesizes only the blocks whose
-logic or child ports changed, and the two builds share every block that
-does not depend on the variant. Every Yosys run can be taken through a
-lock file (``SYNTH_LOCK``), one block at a time, so the flow can share a
-machine with other synthesis runs.
+logic or child ports changed, and a change of a layout setting keeps every
+netlist. Every Yosys run can be taken through a lock file
+(``SYNTH_LOCK``), one block at a time, so the flow can share a machine with
+other synthesis runs.
 
-A flat link of the netlists in OpenSTA was not attempted. OpenSTA needed
-0.19 GB for the 20,879 cells of oc_alu_lane and 0.45 GB for the 95,300
-cells of oc_launch_barrier, about 3.5 KB per cell, which gives about 17 GB
-for the 4.9 million cells of section 4.3. Each block is therefore timed
-over the timing models of its children (``write_timing_model``, read as a
-Liberty cell by the parent) at WC with the constraints of section 2. Below
-oc_sm the port budgets stand in for the neighbours only while the block's
-model is written. They are then removed, and the block reports the paths
-that start and end inside it. A path that crosses a unit boundary is timed
-in the first parent that holds both ends, through the models of the blocks
-it crosses, and oc_sm times the paths between the units.
-``syn/report_blocks.py`` merges the reports and prints the twenty worst
-paths with the blocks each crosses.
+4.6.1 Timing over child models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The run of ``make -C syn synth-cut`` and ``synth-blocks`` (compute build)
-was made on the merged tree of the session's final L1 and load-store unit,
-on a machine shared with other synthesis runs through the lock. The
-elaboration and cut of the 63 blocks took 8 min 44 s at 1.05 GB peak. Of
-the 63 blocks, 42 were synthesized before the run was stopped for this
-page, most in under a minute each. The L1 parts except l1_fill, the
-load-store parent and its small parts, every sub-core block except
-dispatch and sfu_lane, and the launch parent were among them. launch_barrier, lsu_atom, lsu_return,
-lsu_coalesce, lsu_l1req, lsu_ldtable, lsu_agu, l1_fill, icache and the
-launch parts had no netlist, and the inference build was not run. The
-reuse of a stamped block was not shown on the final tree, because the
-shared package changed under every block.
+A flat link of the netlists was not attempted. OpenSTA needed about 3.5 KB
+per cell, which gives about 17 GB for the 4.9 million cells of section 4.3.
+Each block is therefore timed in OpenROAD at WC with the constraints of
+section 2, over the timing models of its children (``write_timing_model``,
+read as a Liberty cell, with an empty master of the same pins). The block's
+ports are buffered (``buffer_ports``) and its nets repaired
+(``repair_design -pre_placement``) before it is timed, as in the buffered
+figures of sections 4.1 and 4.2, because synthesis leaves the nets between
+kept modules and child blocks unbuffered. The model is written from the
+buffered netlist. Below oc_sm the port budgets stand in for the neighbours
+only while the model is written. They are then removed, and the block
+reports the paths that start and end inside it. A path that crosses a block
+boundary is timed in the first parent that holds both ends, through the
+models of the blocks it crosses, and oc_sm times the paths between the
+units.
 
-``make -C syn synth-timing ALLOW_MISSING=1`` timed 22 blocks, from the
-leaves up to subcore1, before it was stopped at its time limit of 400 s.
-The missing blocks are black boxes there, so no path through them was
-timed, and oc_sm was not timed. The worst slack of the timed blocks is
-given in the following table.
+The model takes one timing update per input bit. With ``lsu_arb`` (13,143
+input bits, 56,631 cells) the model had not been written after 13 minutes,
+so a block's model is written only when its parent has a netlist. With
+``ALLOW_MISSING=1`` a child without a netlist or model is a black box that
+has the ports of its checkpoint and no timing arcs, so no path through it
+is timed. ``syn/report_blocks.py`` merges the reports, lists each black
+box and prints the twenty worst distinct paths with the blocks each
+crosses. The bits of one bus and the four sub-core copies of one path are
+listed once.
 
-=================== ============ ==================================================
-Block               WNS (ps)     Worst path
-=================== ============ ==================================================
-subcore0, subcore1  -993.7       writeback model, clock to
-                                 ``wb_rf_wr_mask_w`` (2,365 ps), into the setup
-                                 of the operand collector model
-issue0 to issue3    +304.1       inside the issue unit
-variant             +551.4       inside the variant unit
-variant_lane        +670.7       inside the FP64 lane
-fetch               +722.7       inside the fetch unit
-=================== ============ ==================================================
+4.6.2 Run of the compute build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The twenty worst paths of the run are all the first row's path, on
-twenty bits of ``wb_rf_wr_mask_w`` in subcore0 and subcore1. It is a
-path between two units of the sub-core and needs the full models of the
-operand collector's children to be confirmed. The load-store unit to L1
-round trip of section 4.4 is timed in oc_sm only, which this run did not
-reach, so it does not appear here.
+The compute build was run on commit a20418a on a machine shared with up to
+eight other synthesis runs waiting on the same lock, the layout runs and
+the test builds. The time and memory of each step are given in the
+following table.
+
+=================== ================ ========= ========= =======================
+Step                Target           Wall time Peak      Result
+                                               memory
+=================== ================ ========= ========= =======================
+Elaboration and cut ``synth-cut``    644 s     1.05 GB   63 checkpoints
+Block synthesis     ``synth-blocks`` 65 s      0.18 GB   fetch synthesized, 34
+                                                         netlists kept
+Timing              ``synth-timing`` 872 s     0.61 GB   35 blocks timed
+                                     (sum of
+                                     blocks)
+=================== ================ ========= ========= =======================
+
+The timing step ran with ``ALLOW_MISSING=1``. Thirty-four blocks had the
+same checkpoint as a netlist of the previous run. That run hashed the whole
+of ``syn/config.mk``, whose layout settings have changed since, so those
+netlists were moved to the run folders of the new hash instead of being
+synthesized again. After fetch, ibuffer waited for the lock for the rest of
+the run and was not synthesized, and the 27 blocks after it were not
+reached. Without a netlist remain ibuffer, dispatch, sfu_lane, writeback,
+icache, the eleven launch parts, lsu_agu, lsu_coalesce, lsu_l1req, lsu_atom,
+lsu_ldtable, lsu_return, lsu_wrtrack, l1_tags, l1_fill and the parents lsu,
+l1 and sm. The timing of the 35 blocks that have a netlist is given in the
+following table. The time and memory are those of the OpenROAD run of each
+block.
+
+=================== ========= ========== ========== ========= ==================
+Block               Cells     WNS (ps)   Time (s)   Peak (GB) Black boxes
+=================== ========= ========== ========== ========= ==================
+fetch               16,241    +544.3     68         0.29
+decode              359       no path    2          0.20
+scoreboard          22,750    +1719.7    31         0.34
+pred_file           13,309    +1816.4    12         0.28
+simt_stack          31,349    +1043.7    69         0.38
+warp_sched          4,135     +1246.2    8          0.22
+issue0 to issue3    37,552    +142.5     34 to 40   0.48      ibuffer
+bank_arb            8,562     +1547.2    8          0.24
+rf_bank             16        no path    3          0.22
+unit_wide           42,653    +2028.8    58         0.50
+unit_narrow         21,810    +2028.8    37         0.37
+opcoll              407       +1374.8    38         0.53      dispatch
+alu_lane            20,834    +940.5     24         0.28
+alu                 751       +2182.7    4          0.22
+sfu                 11,906    +1716.3    6          0.25      sfu_lane
+variant_lane        29,937    +618.6     32         0.32
+variant             21,386    +394.7     13         0.30
+subcore0 to         7,556     +659.0     9 to 14    0.36      writeback
+subcore3
+launch              1,612     no path    3          0.24      all eleven parts
+lsu_arb             56,631    +1270.5    194        0.61
+lsu_cfg             34,725    +2243.1    12         0.34
+lsu_kept            25,387    +934.7     13         0.33
+lsu_drop            1,396     no path    2          0.20
+lsu_event           281       +2250.4    2          0.20
+l1_lookup           330       no path    3          0.20
+l1_wr               17,283    +1963.6    9          0.28
+l1_excl             3,856     +1978.5    3          0.22
+l1_bank             29,875    +2035.0    12         0.37
+l1_rsp              10,889    +1408.0    9          0.27
+=================== ========= ========== ========== ========= ==================
+
+The cells are those of the netlist before buffering. "No path" marks a
+block without a path that starts and ends inside it. The worst slack of the
+timed blocks is +142.5 ps, and no path is negative, so no path was sent
+for a fix. The twenty worst distinct paths (``make -C syn synth-timing
+ALLOW_MISSING=1``) are given in the following table.
+
+==== ======== ============== ============================== ===================
+No.  Slack    Block          Start and end                  Blocks crossed
+     (ps)
+==== ======== ============== ============================== ===================
+1    +142.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``issue_class_q``              issue
+2    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``issue_held_q``               issue
+3    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``issue_slot``                 issue
+4    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
+                                                            issue
+5    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``ss_wslot_q``                 issue
+6    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``issue_slot``                 issue
+7    +394.7   variant        FP64 lane 1 to the result      variant_lane,
+                             queue ``entry_q``              variant control
+8    +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_exec``                  issue
+9    +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_ovf_q``                 issue
+10   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_fault_q``               issue
+11   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_instr``                 issue
+12   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
+                                                            issue
+13   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_exec``                  issue
+14   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``pick_coll_q``                issue
+15   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
+16   +556.4   fetch          ``warp_cta_q`` to              fetch
+                             ``fe_ic_req_f0``
+17   +618.6   variant_lane   ``norm_q`` to ``lzc_q``        variant_lane
+18   +622.3   issue0 to 3    ``issue_slot`` to the warp     issue, warp_sched
+                             scheduler
+19   +640.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+                             ``issue_valid_q``              issue
+20   +659.0   subcore0 to 3  collector ``co_is_freed_c``    opcoll, issue
+                             into the issue unit
+==== ======== ============== ============================== ===================
+
+Paths 1 to 14 and 19 leave the picked slot register of the issue unit
+through a buffer tree (635 ps), pass the warp scheduler's grant (912 ps
+through its model) and end in the issue registers. Path 18 ends at the
+warp scheduler's input. Path 20 is the only path between two units in the
+table. It leaves the collector's release output 118 ps after the clock,
+and the issue unit's model gives that input 1,673 ps of setup. The issue
+model was written with ibuffer as a black box, so paths through the
+I-buffer are missing from it.
+
+4.6.3 Not run
+~~~~~~~~~~~~~
+
+The blocks without a netlist are black boxes in the run above, so no path
+through them was timed. oc_sm, the load-store unit and the L1 have no
+netlist, so no path between the units of oc_sm was timed, and the
+load-store unit and L1 round trip of section 4.4 does not appear. Inside a
+sub-core the paths between units were timed, except those of the writeback
+unit. The paths of the
+writeback unit, among them the -993.7 ps path from ``wb_rf_wr_mask_w`` into
+the operand collector that the previous run reported over unbuffered ports,
+were therefore not timed again. The inference build was not run. The peak memory of every
+step stayed below 1.1 GB, far below the 20 GB limit of a whole-block run,
+but the largest blocks (lsu_atom, launch_barrier, lsu_coalesce) and oc_sm
+were not reached.
 
 5 Changes made for timing
 =========================
@@ -1478,9 +1599,9 @@ The following were not run.
 
 - ``make synth`` on the whole block to completion. The flat runs were
   stopped before ABC mapping (section 4.3). The bottom-up run of section
-  4.6 synthesized 42 of the 63 blocks of the compute build and timed 22 of
-  them before it was stopped, so no timing report of oc_sm exists, and
-  the inference build was not run.
+  4.6 has netlists of 35 of the 63 blocks of the compute build and timed
+  them with the others as black boxes, so no timing report of oc_sm
+  exists, and the inference build was not run.
 - ``make pnr`` to the end of the flow for the units of section 6.1 that
   have no row in section 6.2, for the six units past 40,000 cells that have
   no layout run, and for the parts at the end of the layout list (section
