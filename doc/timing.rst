@@ -551,9 +551,10 @@ boundary is timed in the first parent that holds both ends, through the
 models of the blocks it crosses, and oc_sm times the paths between the
 units.
 
-The model takes one timing update per input bit. With ``lsu_arb`` (13,143
-input bits, 56,631 cells) the model had not been written after 13 minutes,
-so a block's model is written only when its parent has a netlist. With
+The time to write a model grows with the block's input bits. With
+``lsu_arb`` (13,143 input bits, 56,631 cells) the model had not been
+written after 12 minutes, so a block's model is written only when its
+parent has a netlist. With
 ``ALLOW_MISSING=1`` a child without a netlist or model is a black box that
 has the ports of its checkpoint and no timing arcs, so no path through it
 is timed. ``syn/report_blocks.py`` merges the reports, lists each black

@@ -98,8 +98,8 @@ puts "buffered cells [sta::network_leaf_instance_count]"
 # The port budgets stand in for the neighbours only until the parent is
 # timed, so below the top they are dropped once the model is written and
 # only paths that start and end inside the block are reported. The model
-# takes one timing update per input bit, so it is written only when the
-# parent has a netlist.
+# takes longer the more input bits the block has, so it is written only
+# when the parent has a netlist.
 if {$top ne "oc_sm"} {
   if {$::env(STA_MODEL)} {
     write_timing_model -library_name $block -cell_name $top $block.lib
