@@ -575,59 +575,65 @@ Step                Target           Wall time Peak      Result
                                                memory
 =================== ================ ========= ========= =======================
 Elaboration and cut ``synth-cut``    644 s     1.05 GB   63 checkpoints
-Block synthesis     ``synth-blocks`` 65 s      0.18 GB   fetch synthesized, 34
-                                                         netlists kept
-Timing              ``synth-timing`` 872 s     0.61 GB   35 blocks timed
+Block synthesis     ``synth-blocks`` 3 to      0.40 GB   9 blocks synthesized,
+                                     138 s               34 netlists kept
+                                     per block
+Timing              ``synth-timing`` 984 s     0.92 GB   37 blocks timed
                                      (sum of
                                      blocks)
 =================== ================ ========= ========= =======================
 
-The timing step ran with ``ALLOW_MISSING=1``. Thirty-four blocks had the
-same checkpoint as a netlist of the previous run. That run hashed the whole
-of ``syn/config.mk``, whose layout settings have changed since, so those
-netlists were moved to the run folders of the new hash instead of being
-synthesized again. After fetch, ibuffer waited for the lock for the rest of
-the run and was not synthesized, and the 27 blocks after it were not
-reached. Without a netlist remain ibuffer, dispatch, sfu_lane, writeback,
-icache, the eleven launch parts, lsu_agu, lsu_coalesce, lsu_l1req, lsu_atom,
-lsu_ldtable, lsu_return, lsu_wrtrack, l1_tags, l1_fill and the parents lsu,
-l1 and sm. The timing of the 35 blocks that have a netlist is given in the
-following table. The time and memory are those of the OpenROAD run of each
-block.
+Thirty-four blocks had the same checkpoint as a netlist of the previous
+run. That run hashed the whole of ``syn/config.mk``, whose layout settings
+have changed since, so those netlists were moved to the run folders of the
+new hash instead of being synthesized again. The nine blocks synthesized
+were fetch, ibuffer, writeback, dispatch, sfu_lane, sm, lsu, l1 and
+lsu_wrtrack, one at a time through the lock. ibuffer waited 83 minutes for
+it. The run was stopped with 43 of the 63 blocks synthesized. The eleven
+launch parts, icache, lsu_agu, lsu_coalesce, lsu_l1req, lsu_atom,
+lsu_ldtable, lsu_return, l1_tags and l1_fill have no netlist.
+
+The timing step ran with ``ALLOW_MISSING=1`` when 37 blocks had a netlist,
+before dispatch, sfu_lane, lsu_wrtrack and the parents lsu, l1 and sm were
+synthesized. A second timing step was stopped while it wrote the model of
+dispatch. The timing of the 37 blocks is given in the following table. The
+time and memory are those of the OpenROAD run of each block.
 
 =================== ========= ========== ========== ========= ==================
 Block               Cells     WNS (ps)   Time (s)   Peak (GB) Black boxes
 =================== ========= ========== ========== ========= ==================
-fetch               16,241    +544.3     68         0.29
+fetch               16,241    +544.3     39         0.29
 decode              359       no path    2          0.20
-scoreboard          22,750    +1719.7    31         0.34
-pred_file           13,309    +1816.4    12         0.28
-simt_stack          31,349    +1043.7    69         0.38
-warp_sched          4,135     +1246.2    8          0.22
-issue0 to issue3    37,552    +142.5     34 to 40   0.48      ibuffer
-bank_arb            8,562     +1547.2    8          0.24
-rf_bank             16        no path    3          0.22
-unit_wide           42,653    +2028.8    58         0.50
-unit_narrow         21,810    +2028.8    37         0.37
-opcoll              407       +1374.8    38         0.53      dispatch
-alu_lane            20,834    +940.5     24         0.28
+ibuffer             19,722    +1873.6    19         0.41
+scoreboard          22,750    +1719.7    27         0.34
+pred_file           13,309    +1816.4    13         0.28
+simt_stack          31,349    +1043.7    61         0.38
+warp_sched          4,135     +1246.2    7          0.22
+issue0 to issue3    37,552    +142.5     58 to 62   0.59
+bank_arb            8,562     +1547.2    6          0.24
+rf_bank             16        no path    5          0.22
+unit_wide           42,653    +2028.8    54         0.50
+unit_narrow         21,810    +2028.8    31         0.37
+opcoll              407       +1374.8    26         0.53      dispatch
+alu_lane            20,834    +940.5     21         0.28
 alu                 751       +2182.7    4          0.22
-sfu                 11,906    +1716.3    6          0.25      sfu_lane
-variant_lane        29,937    +618.6     32         0.32
-variant             21,386    +394.7     13         0.30
-subcore0 to         7,556     +659.0     9 to 14    0.36      writeback
+sfu                 11,906    +1716.3    5          0.25      sfu_lane
+variant_lane        29,937    +618.6     24         0.32
+variant             21,386    +394.7     10         0.30
+writeback           31,126    +893.6     38         0.57
+subcore0 to         7,556     +312.0     18 to 22   0.92
 subcore3
 launch              1,612     no path    3          0.24      all eleven parts
-lsu_arb             56,631    +1270.5    194        0.61
-lsu_cfg             34,725    +2243.1    12         0.34
-lsu_kept            25,387    +934.7     13         0.33
+lsu_arb             56,631    +1270.5    196        0.61
+lsu_cfg             34,725    +2243.1    13         0.34
+lsu_kept            25,387    +934.7     16         0.33
 lsu_drop            1,396     no path    2          0.20
 lsu_event           281       +2250.4    2          0.20
-l1_lookup           330       no path    3          0.20
-l1_wr               17,283    +1963.6    9          0.28
-l1_excl             3,856     +1978.5    3          0.22
-l1_bank             29,875    +2035.0    12         0.37
-l1_rsp              10,889    +1408.0    9          0.27
+l1_lookup           330       no path    2          0.20
+l1_wr               17,283    +1963.6    7          0.28
+l1_excl             3,856     +1978.5    5          0.22
+l1_bank             29,875    +2035.0    15         0.37
+l1_rsp              10,889    +1408.0    10         0.27
 =================== ========= ========== ========== ========= ==================
 
 The cells are those of the netlist before buffering. "No path" marks a
@@ -644,66 +650,62 @@ No.  Slack    Block          Start and end                  Blocks crossed
                              ``issue_class_q``              issue
 2    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_held_q``               issue
-3    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+3    +312.0   subcore0 to 3  ``de_fe_ibuf_free_d`` of the   issue, fetch
+                             issue unit into fetch
+4    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-4    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
+5    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
                                                             issue
-5    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+6    +350.7   subcore0 to 3  ``wb_is_release_valid_w`` of   writeback, issue
+                             writeback into the issue unit
+7    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``ss_wslot_q``                 issue
-6    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+8    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-7    +394.7   variant        FP64 lane 1 to the result      variant_lane,
+9    +394.7   variant        FP64 lane 1 to the result      variant_lane,
                              queue ``entry_q``              variant control
-8    +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+10   +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-9    +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+11   +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_ovf_q``                 issue
-10   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+12   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_fault_q``               issue
-11   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+13   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_instr``                 issue
-12   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
+14   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
                                                             issue
-13   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+15   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-14   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+16   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_coll_q``                issue
-15   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
-16   +556.4   fetch          ``warp_cta_q`` to              fetch
+17   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
+18   +556.4   fetch          ``warp_cta_q`` to              fetch
                              ``fe_ic_req_f0``
-17   +618.6   variant_lane   ``norm_q`` to ``lzc_q``        variant_lane
-18   +622.3   issue0 to 3    ``issue_slot`` to the warp     issue, warp_sched
+19   +618.6   variant_lane   ``norm_q`` to ``lzc_q``        variant_lane
+20   +622.3   issue0 to 3    ``issue_slot`` to the warp     issue, warp_sched
                              scheduler
-19   +640.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
-                             ``issue_valid_q``              issue
-20   +659.0   subcore0 to 3  collector ``co_is_freed_c``    opcoll, issue
-                             into the issue unit
 ==== ======== ============== ============================== ===================
 
-Paths 1 to 14 and 19 leave the picked slot register of the issue unit
-through a buffer tree (635 ps), pass the warp scheduler's grant (912 ps
-through its model) and end in the issue registers. Path 18 ends at the
-warp scheduler's input. Path 20 is the only path between two units in the
-table. It leaves the collector's release output 118 ps after the clock,
-and the issue unit's model gives that input 1,673 ps of setup. The issue
-model was written with ibuffer as a black box, so paths through the
-I-buffer are missing from it.
+The issue paths leave the picked slot register of the issue unit through a
+buffer tree (635 ps), pass the warp scheduler's grant (912 ps through its
+model) and end in the issue registers, except path 20, which ends at the
+warp scheduler's input. Paths 3 and 6 run between two units of a sub-core.
+The I-buffer release leaves the issue model 473 ps after the clock, and
+the fetch model gives it 1,665 ps of setup. The writeback path leaves its
+model after 1,488 ps. The writeback path into the operand collector
+(``wb_rf_wr_mask_w``), which the previous run reported at -993.7 ps over
+unbuffered ports, has +669.6 ps.
 
 4.6.3 Not run
 ~~~~~~~~~~~~~
 
-The blocks without a netlist are black boxes in the run above, so no path
-through them was timed. oc_sm, the load-store unit and the L1 have no
-netlist, so no path between the units of oc_sm was timed, and the
-load-store unit and L1 round trip of section 4.4 does not appear. Inside a
-sub-core the paths between units were timed, except those of the writeback
-unit. The paths of the
-writeback unit, among them the -993.7 ps path from ``wb_rf_wr_mask_w`` into
-the operand collector that the previous run reported over unbuffered ports,
-were therefore not timed again. The inference build was not run. The peak memory of every
-step stayed below 1.1 GB, far below the 20 GB limit of a whole-block run,
-but the largest blocks (lsu_atom, launch_barrier, lsu_coalesce) and oc_sm
-were not reached.
+The blocks without a netlist or timing are black boxes in the run above,
+so no path through them was timed. oc_sm was not timed, so no path between
+the units of oc_sm was timed, and the load-store unit and L1 round trip of
+section 4.4 does not appear. The inference build was not run. The peak
+memory of every step stayed below 1.1 GB, far below the 20 GB limit of a
+whole-block run, but the largest blocks (lsu_atom, launch_barrier,
+lsu_coalesce) were not reached.
 
 5 Changes made for timing
 =========================
@@ -1600,8 +1602,8 @@ The following were not run.
 
 - ``make synth`` on the whole block to completion. The flat runs were
   stopped before ABC mapping (section 4.3). The bottom-up run of section
-  4.6 has netlists of 35 of the 63 blocks of the compute build and timed
-  them with the others as black boxes, so no timing report of oc_sm
+  4.6 has netlists of 43 of the 63 blocks of the compute build and timed
+  37 of them with the others as black boxes, so no timing report of oc_sm
   exists, and the inference build was not run.
 - ``make pnr`` to the end of the flow for the units of section 6.1 that
   have no row in section 6.2, for the six units past 40,000 cells that have
