@@ -1085,18 +1085,22 @@ from the current configuration. fp64_ctrl (commit 2cbfae0) passed
 clock-tree synthesis with 6,176 hold buffers and global routing, and its
 detailed router was stopped at 4.0 GB when the machine had less than 3 GB
 left. Its RTL and that of dp4a_ctrl, whose row is of commit 2cbfae0, have
-since changed on the execution branch (the shared result queue). subcore_port failed twice (section
-6.3). l1_bank passed clock-tree synthesis at commit 349a211 (section 6.3)
-and was not routed. writeback, sfu_ctrl, collector_unit, issue,
+since changed on the execution branch (the shared result queue).
+subcore_port failed twice (section 6.3). l1_bank passed clock-tree
+synthesis at commit 349a211 (section 6.3) and was not routed. l1_tags
+(commit 2cbfae0), sfu_ctrl (commit 74b10f3, the execution branch at commit
+adc23dd merged with the flow at commit f1c5c6c) and lsu_l1req_slice
+(commit 40534f0) were in detailed routing when the queue stopped starting
+runs. writeback (from the same merge as sfu_ctrl), collector_unit, issue,
 sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
-l1_tags, l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and
-the load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg,
-lsu_l1req_ctrl, lsu_l1req_slice and the control parts and slices of the
-atomic sequencer, return unit, coalescer and load table were waiting in
-the queue for memory or for their branch when the queue was stopped. The
-rows of launch_smem, launch_intake, launch_warps, launch_alloc, bank_arb,
-launch_done, fetch, icache, launch_contain, alu_lane, fp64_lane and
-dp4a_lane are from earlier commits and were not repeated.
+l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and the
+load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg, lsu_l1req_ctrl
+and the control parts and slices of the atomic sequencer, return unit,
+coalescer and load table were still waiting for memory or for their
+branch. The rows of launch_smem, launch_intake, launch_warps,
+launch_alloc, bank_arb, launch_done, fetch, icache, launch_contain,
+alu_lane, fp64_lane and dp4a_lane are from earlier commits and were not
+repeated.
 
 6.3 Failed attempts and run time
 --------------------------------
