@@ -1268,7 +1268,10 @@ have +35.7 ps with the ideal clock. The path is combinational from the
 ALU's response register to the register-file write, so it is cut in the
 RTL and not in the flow. It is the same multiplexer select that the
 bottom-up timing of section 4.6 reports at -993.7 ps
-(``wb_rf_wr_mask_w``). oc_writeback was not laid out again.
+(``wb_rf_wr_mask_w``). The execution branch now registers the four bank
+write ports (commit c0f4cd1) and takes the ALU's bank claim from the held
+first half alone (commit 0305432), which removes this path. The layout of
+oc_writeback from that branch was queued but not started (section 6.2).
 
 The first attempt of fp64_lane (commit 6ab903b) was stopped by the
 machine's out-of-memory handler in detailed routing at 6.8 GB, while
