@@ -1022,7 +1022,7 @@ oc_lsu_return have changed. Commit 6ab903b has the flow configuration of
 edfd29e. From commit 7fa1134 on, the pins keep two tracks apart and a core
 is sized for its ports and macros (sections 6.1 and 6.3), and the hold
 margin is 10 ps from commit 935f87b and 15 ps from commit 0f33d64.
-The rows from commit e618446 on were run up to three at a time, each with
+The rows from commit e618446 on were run up to four at a time, each with
 two threads, and a unit was started only while the machine's free memory
 held its expected peak and 4 GB more. Commit e618446 has the flow
 configuration of commit 4552287 (macro columns and clock leaves of at most
