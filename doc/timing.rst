@@ -1146,7 +1146,7 @@ oc_lsu_return have changed. Commit 6ab903b has the flow configuration of
 edfd29e. From commit 7fa1134 on, the pins keep two tracks apart and a core
 is sized for its ports and macros (sections 6.1 and 6.3), and the hold
 margin is 10 ps from commit 935f87b and 15 ps from commit 0f33d64.
-The rows from commit e618446 on were run up to three at a time, each with
+The rows from commit e618446 on were run up to four at a time, each with
 two threads, and a unit was started only while the machine's free memory
 held its expected peak and 4 GB more. Commit e618446 has the flow
 configuration of commit 4552287 (macro columns and clock leaves of at most
@@ -1209,18 +1209,22 @@ from the current configuration. fp64_ctrl (commit 2cbfae0) passed
 clock-tree synthesis with 6,176 hold buffers and global routing, and its
 detailed router was stopped at 4.0 GB when the machine had less than 3 GB
 left. Its RTL and that of dp4a_ctrl, whose row is of commit 2cbfae0, have
-since changed on the execution branch (the shared result queue). subcore_port failed twice (section
-6.3). l1_bank passed clock-tree synthesis at commit 349a211 (section 6.3)
-and was not routed. writeback, sfu_ctrl, collector_unit, issue,
+since changed on the execution branch (the shared result queue).
+subcore_port failed twice (section 6.3). l1_bank passed clock-tree
+synthesis at commit 349a211 (section 6.3) and was not routed. l1_tags
+(commit 2cbfae0), sfu_ctrl (commit 74b10f3, the execution branch at commit
+adc23dd merged with the flow at commit f1c5c6c) and lsu_l1req_slice
+(commit 40534f0) were in detailed routing when the queue stopped starting
+runs. writeback (from the same merge as sfu_ctrl), collector_unit, issue,
 sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
-l1_tags, l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and
-the load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg,
-lsu_l1req_ctrl, lsu_l1req_slice and the control parts and slices of the
-atomic sequencer, return unit, coalescer and load table were waiting in
-the queue for memory or for their branch when the queue was stopped. The
-rows of launch_smem, launch_intake, launch_warps, launch_alloc, bank_arb,
-launch_done, fetch, icache, launch_contain, alu_lane, fp64_lane and
-dp4a_lane are from earlier commits and were not repeated.
+l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and the
+load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg, lsu_l1req_ctrl
+and the control parts and slices of the atomic sequencer, return unit,
+coalescer and load table were still waiting for memory or for their
+branch. The rows of launch_smem, launch_intake, launch_warps,
+launch_alloc, bank_arb, launch_done, fetch, icache, launch_contain,
+alu_lane, fp64_lane and dp4a_lane are from earlier commits and were not
+repeated.
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1388,7 +1392,10 @@ have +35.7 ps with the ideal clock. The path is combinational from the
 ALU's response register to the register-file write, so it is cut in the
 RTL and not in the flow. It is the same multiplexer select that the
 bottom-up timing of section 4.6 reports at -993.7 ps
-(``wb_rf_wr_mask_w``). oc_writeback was not laid out again.
+(``wb_rf_wr_mask_w``). The execution branch now registers the four bank
+write ports (commit c0f4cd1) and takes the ALU's bank claim from the held
+first half alone (commit 0305432), which removes this path. The layout of
+oc_writeback from that branch was queued but not started (section 6.2).
 
 The first attempt of fp64_lane (commit 6ab903b) was stopped by the
 machine's out-of-memory handler in detailed routing at 6.8 GB, while
