@@ -14,99 +14,88 @@ they do not fail CI. Numbers of issues that were closed are not reused.
 No.   Issue                                    Reason
 ===== ======================================== ======================================================================
 K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corner, before placement and after
-      have no figure since their last change,  pre-placement buffering (make -C syn synth TOP=unit). oc_lsu at full
-      and the whole block is not timed.        size (commit 7ecbbc8, 729,794 cells) has -831 ps before and -1,038 ps
-                                               after buffering. Its worst path runs from the global-atomic
-                                               sequencer's line hazard through the port ready chain, the arbiter and
-                                               the drop unit into the return FIFOs. The earlier worst path, from the
-                                               recorded-sequence input through the coalescer's dead check into the
-                                               return queue (-617 ps before buffering with oc_l1 and oc_lsu
-                                               together), is cut, because the unit now registers the kill and record
-                                               inputs. That was the first attempt at the unit's timing after the kill
-                                               drop, and the new path was not cut. oc_l1 and oc_lsu were not
-                                               synthesized together after the change. oc_launch_barrier has +366 ps
-                                               buffered at commit 7c9c444 (two attempts, +136 ps after the first),
-                                               above the 300 ps margin. oc_issue has +423 ps (commit 2e6afac),
-                                               oc_variant (compute) +338 ps and oc_alu +421 ps from their last runs,
-                                               before their own logic moved into child modules. The bottom-up make
-                                               synth of section 4.6 of Ocotea-SM Synthesis and Timing synthesized 42
-                                               of the 63 blocks of the compute build on the merged tree and timed 22
-                                               of them over their children's timing models before it was stopped. The
-                                               worst slack it reached is -993.7 ps in the sub-core blocks, from the
-                                               write-back block's register-file write mask into the operand
-                                               collector, which is not confirmed, because the collector's model was
-                                               built before its dispatch block had a netlist. oc_sm, the inference
-                                               build and the paths between the load-store unit and the L1 were not
-                                               timed. The netlist of the reduced configuration (make -C syn synth
-                                               TOP=oc_sm RUN=pnr, commit 0985092) had -1,480 ps after pre-placement
-                                               buffering, on a round trip through the load-store unit's and the L1's
-                                               handshakes that has since been cut in the L1, and was not synthesized
-                                               again.
-K4    make pnr has finished for 17 of its 43   The layout configuration synthesizes to 1,799,342 cells, 45 times the
-      units, four of them on RTL that has      size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      changed since, make synth has not        Synthesis and Timing, section 6). make -C syn pnr-unit passes for
-      completed bottom-up, and gls-reset has   lsu_event, l1_lookup, launch_smem, lsu_drop, dp4a_lane, launch_apb,
-      not run on the netlist of the reduced    l1_excl, launch_intake, launch_warps, launch_alloc, bank_arb,
-      configuration.                           launch_done, fetch, icache, launch_contain, alu_lane and fp64_lane:
-                                               routed, no router violation, no negative setup or hold slack at WC and
-                                               BC (bank_arb's WC figures were not recorded). The RTL of l1_lookup,
-                                               lsu_drop, launch_apb and l1_excl changed after their runs. rf_bank
-                                               routes without a router violation in its fourth attempt but fails hold
-                                               at BC by -6.1 ps, and its fifth reached the resizer's buffer limit at
-                                               -13.6 ps. l1_bank fails hold after clock-tree synthesis at -119 ps,
-                                               because the macros' clock pins arrive up to 340 ps after the register
-                                               that its input delays are timed from. collector_unit was stopped by
-                                               the memory limit in routing at 9.9 GB, writeback failed setup by -91
-                                               ps on its register-file write outputs after clock-tree synthesis and
-                                               was stopped, sfu_lane was stopped in routing (11.3 GB), issue was
-                                               still routing at the landing, and the L1 and load-store units and the
-                                               new child modules were not started on the current RTL. oc_dispatch is
-                                               now a control part (10,074 cells) and three slices (15,719 cells each,
-                                               make -C syn pnr-synth UNIT=dispatch_ctrl and UNIT=dispatch_slice),
-                                               which are in the list. Five units still exceed 40,000 cells and have
-                                               neither a size parameter nor parts, so they have no layout run:
-                                               oc_lsu_ldtable (41,306 cells), oc_lsu_l1req (63,272), oc_lsu_coalesce
-                                               (77,368), oc_lsu_return (109,835) and oc_lsu_atom (188,935), counted
-                                               before this release's changes. The logic of oc_sfu, oc_lsu, oc_l1 and
-                                               oc_l1_fill is in no unit (K38). The input delays start at the clock
+      have no figure since their last change,  pre-placement buffering (make -C syn synth-unit TOP=unit). oc_lsu at
+      and the whole block is not timed.        full size (742,719 cells, load-store branch commit b69017a, the last
+                                               of its RTL changes before the merge that were timed) has -616 ps
+                                               before and -859 ps after buffering, against -1,038 ps at commit
+                                               7ecbbc8. The atomic line hazard is now registered a cycle ahead, and
+                                               the worst path runs from the kept engine's window check through the
+                                               drop unit, the return unit and the m5 retirement into the choice of
+                                               the line that the atomic sequencer compares. A second attempt, which
+                                               chose that line from flops only, failed make test-lsu (a line passed a
+                                               global atomic) and was not kept. The return order FIFOs follow at -591
+                                               ps. oc_lsu_return_ctrl, the return path's control part, has -45 ps
+                                               after buffering at the layout configuration's parameters
+                                               (NUM_SUBCORES=1, make -C syn pnr-synth), on the return buffer address
+                                               that now leaves it for the slices' macros, and +247 ps at full size.
+                                               oc_writeback has +443.3 ps after buffering at full size (commit
+                                               0305432) and oc_opcoll +661.6 ps (commit c0f4cd1), because the
+                                               register-file write ports of write-back now start at flops.
+                                               oc_launch_barrier has +366 ps buffered at commit 7c9c444 (two
+                                               attempts), above the 300 ps margin. oc_issue has +423 ps (commit
+                                               2e6afac), oc_variant (compute) +338 ps and oc_alu +421 ps from their
+                                               last runs, before their own logic moved into child modules. The
+                                               bottom-up make synth of section 4.6 of Ocotea-SM Synthesis and Timing
+                                               (compute build, commit a20418a) has netlists of 43 of the 63 blocks,
+                                               and timed 37 of them with ports and nets buffered and the others as
+                                               black boxes. Its worst slack is +142.5 ps, from the issue slot through
+                                               the warp scheduler's grant, with no negative path. The -993.7 ps
+                                               write-back to collector figure of the earlier run came from unbuffered
+                                               ports and is now +669.6 ps. oc_sm as a whole, the inference build and
+                                               the paths between the load-store unit and the L1 were not timed,
+                                               because 20 blocks, among them every load-store block past 40,000
+                                               cells, l1_tags and l1_fill, have no netlist. The netlist of the
+                                               reduced configuration (make -C syn synth TOP=oc_sm RUN=pnr, commit
+                                               0985092) had -1,480 ps after pre-placement buffering, on a round trip
+                                               through the load-store unit's and the L1's handshakes that has since
+                                               been cut in the L1, and was not synthesized again.
+K4    make pnr has finished for 29 of the 63   The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      units of its list, three of them on RTL  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      that has changed since, make synth has   Synthesis and Timing, section 6). make -C syn pnr-unit passes for 29
+      not completed bottom-up, and gls-reset   units, listed with their commits in section 6.2: routed, no router
+      has not run on the netlist of the        violation, no negative setup or hold slack at WC and BC (bank_arb's WC
+      reduced configuration.                   figures were not recorded). The rows of alu_lane and fp64_lane are of
+                                               the FMA before its third guard bit (K42), and that of dp4a_ctrl is of
+                                               its RTL before the shared result queue. rf_bank now passes, because
+                                               hold repair may insert buffers up to the unit's instance count and a
+                                               unit without registers is repaired to zero hold slack
+                                               (syn/repair_hold.tcl). l1_bank passes clock-tree synthesis at +15.0 ps
+                                               hold, with its macros clustered in fours under one clock leaf buffer,
+                                               but was not routed, because its router did not fit in the machine's
+                                               free memory. Routing takes about 0.3 GB per 1,000 cells, and more
+                                               where the core is sized for its ports. fp64_ctrl was stopped in
+                                               routing at 4.0 GB when less than 3 GB of the machine stayed free, and
+                                               subcore_port failed twice (stopped at 5.5 GB by the machine's
+                                               out-of-memory handler, then 10,396 global routing overflows in a core
+                                               eight times as tall as wide). l1_tags, sfu_ctrl and lsu_l1req_slice
+                                               were still routing when the runs were stopped for the landing.
+                                               collector_unit, dispatch_ctrl, dispatch_slice, issue, l1_access,
+                                               l1_ar, l1_ctl, l1_mshr, l1_port, l1_rsp, l1_serve, l1_wr,
+                                               launch_barrier, lsu_agu, lsu_arb, lsu_cfg, lsu_wrtrack, sfu_lane,
+                                               writeback and the control parts and slices of the load-store unit's
+                                               request port, atomic sequencer, return path, coalescer and load table
+                                               were not started. Every unit of the list synthesizes to fewer than
+                                               40,000 cells (the largest new part, lsu_return_ctrl, 29,929), and
+                                               every parent holds only instances (K38), so no cell of the reduced
+                                               configuration is outside the list. The input delays start at the clock
                                                pin of a register of the unit, and the skew between that register and
                                                the others is not modelled. The minimum output delay of 0 ps from the
                                                ideal edge does not check the 50 ps after the clock that the receiving
                                                unit's minimum input delay assumes. A flat make synth of oc_sm
                                                (compute) does not finish on the project's machine (stopped before ABC
-                                               mapping after 2 h 3 min at 10.12 GB). make synth now cuts oc_sm into
-                                               63 blocks, synthesizes each with its children as black boxes and times
-                                               each over its children's timing models (Ocotea-SM Synthesis and
-                                               Timing, section 4.6). On the merged tree the cut took 8 min 44 s at
-                                               1.05 GB, 42 blocks were synthesized and 22 timed before the run was
-                                               stopped (K3). A flat OpenSTA link of the whole block was estimated at
-                                               about 17 GB and not attempted. The reduced configuration synthesizes
-                                               in 2 h 58 min (3.78 GB peak, 2 h 20 min of it in ABC) to 1,799,342
-                                               cells and 282,805 um2. Its slow-corner timing report had not finished.
-                                               make gls-top passes on the reduced configuration's netlist (rand_pnr_1
-                                               matches the model). Yosys and Verilator need 12 to 18 KB per cell, so
-                                               it splits the netlist into 63 pieces of at most 200,000 cells, and
-                                               each is flattened and verilated alone into a library under a 6 GB cap
-                                               (Ocotea-SM Synthesis and Timing, section 7.2). Its first attempt, with
-                                               pieces of up to 400,000 cells, stopped when Yosys passed 6 GB on the
-                                               oc_alu piece. The second passed with 4.99 GB in its largest process.
-                                               make gls-reset-units passes on the synthesized netlists of 15 layout
-                                               units and finds 4 without a control output. gls-reset was not run on
-                                               the reduced configuration's netlist, because Icarus needs about 10 KB
-                                               per cell to compile (about 18.5 GB), and its compile cannot be split.
-                                               An earlier attempt was stopped in its compile after 5.5 min at 13.2
-                                               GB.
-K5    The L1 accepts 97.7% of R beats on the   test-l1-rate (64 lines, four targets each, latency 256) gives 97.7% on
-      64 KB array in one split.                the 64 KB array in split 3 with seed 2 and 98.0% to 100.0% in every
-                                               other run of the make test run of the merged tree with the park queue,
-                                               against the architecture's figure of about 98%. With more line misses
-                                               than MSHRs (96 lines of four targets), the read channel is busy in
-                                               96.7% of the cycles from the first to the last beat and every beat is
-                                               accepted (make test-l1, PR6 case). The misses are the cycles in which
-                                               rready is held low so that a serve read refused by fills can proceed.
-                                               The 64 KB array has two quarters per macro, so more serve reads are
-                                               refused. Hits beside the fill stream cost up to 0.8 points more (known
-                                               issue K14).
+                                               mapping after 2 h 3 min at 10.12 GB), so make synth cuts oc_sm into 63
+                                               blocks and synthesizes and times them bottom-up (K3, Ocotea-SM
+                                               Synthesis and Timing, section 4.6). The reduced configuration
+                                               synthesizes in 2 h 58 min (3.78 GB peak) to 1,799,342 cells and
+                                               282,805 um2, and its slow-corner timing report had not finished. make
+                                               gls-top passes on the reduced configuration's netlist (rand_pnr_1
+                                               matches the model), split into 63 pieces that are verilated one at a
+                                               time (section 7.2). make gls-reset-units passes on the linked netlists
+                                               of 33 layout units, finds 2 with no control output and no register
+                                               with a reset (rf_bank, launch_member), and has no netlist for 30.
+                                               gls-reset was not run on the reduced configuration's netlist, because
+                                               Icarus needs about 18.5 GB to compile it and its compile cannot be
+                                               split. gls-top was not run again on the current RTL.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.
@@ -150,20 +139,20 @@ K17   Some killed memory instructions still    A killed CTA's instruction that h
       wait behind other work.                  collector and the load-store unit without waiting for live work, and a
                                                load line or shared pass of it at the L1 port is withdrawn (make
                                                test-collect, kill run; make test-lsu, the "held" and "at the port"
-                                               cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). Three cases
-                                               keep their place and can still wait, which is known by reasoning and
-                                               not by a test. An instruction of the recorded warp that is older than
-                                               the recorded fault is treated in K30. A load line or shared pass in
-                                               the stage before the L1 port waits while the L1 takes no request,
-                                               which happens while the park queue, the hold register and the pass
-                                               register hold live requests that wait (interface specification,
-                                               section 5.2.1). A shared atomic that has sent its read pass waits for
-                                               its data and sends its write pass. A killed global store sends its
-                                               lines, each with its write response, which the bound allows.
-                                               top-kill_m2_fifth and top-kill_coalesce_hold now drain in 8 and 10
-                                               cycles (212 and 214 before), and top-kill_lsu_held and
-                                               top-kill_store_coalesce pass. K30 lists random kernels that still
-                                               drain past the bound.
+                                               cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). A killed
+                                               CTA's request that the load-store unit offers goes on the L1's kept
+                                               ready, which the L1's one-entry kept register sets whenever it is
+                                               empty, so it no longer waits while the park queue and the hold and
+                                               pass registers hold live requests (interface specification, section
+                                               5.2). Three cases keep their place and can still wait, which is known
+                                               by reasoning and not by a test. A killed CTA's request other than a
+                                               kept load line waits behind a live request held in the load-store
+                                               unit's last port stage, and a killed CTA's store line waits for
+                                               another CTA's global atomic of its line. A shared atomic that has sent
+                                               its read pass waits for its data and sends its write pass. A killed
+                                               global store sends its lines, each with its write response, which the
+                                               bound allows. top-kill_m2_fifth and top-kill_coalesce_hold drain in 8
+                                               and 10 cycles, and top-kill_lsu_held and top-kill_store_coalesce pass.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of every warp behind it until the sequencer takes one. A
@@ -213,67 +202,44 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                with other timing, so the original failure was not seen again and the
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
-K30   A kill can still drain in more than 64   The L1 now parks a request that it cannot complete in an eight-entry
-      cycles where a killed CTA's instruction  park queue instead of holding m2. A killed CTA's loads and stores
-      waits on live work.                      never park, a kept load that misses sends a probe read on ID 65, and a
-                                               killed CTA's store is written at once and marks a pending fill of its
+K30   A kept load in the full configuration    The L1 parks a request that it cannot complete in an eight-entry park
+      can wait for a live return credit past   queue, a kept load that misses sends a probe read on ID 65, and a
+      the 64-cycle bound.                      killed CTA's store is written at once and marks a pending fill of its
                                                line not to install (microarchitecture specification, section 6.2,
-                                               interface specification, sections 5.2 and 8). In the load-store unit a
-                                               kept instruction that faults in the coalescer retires through the drop
-                                               unit, every L1 request is offered only when the L1 takes it, and a
-                                               kept global load or fill takes a credit kept for killed work in the
-                                               pnr configuration (section 6.1). The places where a killed CTA's
-                                               instruction can still wait on live work are listed with their worst
-                                               cases in section 5.2.1 of the interface specification: the return
-                                               credit of a kept global load or fill in the full configuration, the
-                                               store credit of a kept store or spill, the L1 request port while the
-                                               park queue and the hold and pass registers hold live requests, a store
-                                               behind an older live store that waits in the park queue (stores reach
-                                               AXI in port order), and a kept global atomic behind other exclusive
-                                               sequences. In the make test run of the merged tree,
-                                               top-fault_drain_scratch_load (15 cycles, its testbench kill now due),
-                                               kept_line_fill (4), kept_older_load (37), kill_two_close (10),
-                                               kill_park_full (10), atom_st_ld (4) and hits_under_misses (16) pass
-                                               under the 64-cycle assertion. Four cases fail on it.
-                                               fault_drain_mshr_full is released 113 cycles after the kill, because
-                                               its kept load hit waits at its sub-core port for a live return credit
-                                               in the full configuration. rand_long_inference_4016 is released 79
-                                               cycles after the kill, its kept load reaching the L1 65 cycles after
-                                               the kill, and rand_long_inference_1020, drawn by make long on the
-                                               merged tree, 76 cycles after the kill, its kept load reaching the L1
-                                               62 cycles after it. Neither was traced, and both fail on the tree
-                                               before the park queue as well. fault_drain_store_wait, which passed
-                                               with 30 cycles before the park queue, is released 517 cycles after the
-                                               kill. Its live stores, whose write responses take 600 cycles, fill the
-                                               write tracker, the park queue and the hold and pass registers, so the
-                                               L1 takes no request and the killed CTA's load hit waits in the
-                                               load-store unit behind them. Two fixes were considered and not built:
-                                               a second pass slot, or a pass register that takes only requests that
-                                               never park. This case is a test that passed before and now fails.
-K38   oc_sfu's own control logic is in no      oc_alu, oc_variant, oc_launch, oc_opcoll and oc_subcore now hold only
-      layout unit.                             instances, their own logic moved into child modules that are in the
-                                               layout list. oc_sfu was not split, because its control pipeline holds
-                                               the line of mutant M21, and moving it would take the row out of the
-                                               mutant table. The parents oc_lsu, oc_l1 and oc_l1_fill still hold
-                                               logic of their own.
-K39   A killed CTA's results are written to    Write-back of a killed CTA's instructions that finish after the kill
-      its own registers until its warp slots   is not suppressed at the register file, and the results land in the
-      are freed.                               CTA's own register granules, which no other CTA can read before they
-                                               are zeroed at the next admission. Found by reading the design.
-K40   An unsent stack fill of a warp whose     The kept rule would keep it, because a barrier record lets any fault
-      record is a barrier fault is dropped at  of the recorded warp replace it. The fill's own bus error is then not
-      the kill.                                reported. Found by reading the design and not tested.
+                                               interface specification, sections 5.2 and 8). The L1 now has a second
+                                               ready for a killed CTA's request and a one-entry kept register behind
+                                               it, so the load-store unit offers such a request while live requests
+                                               fill the park queue and the hold and pass registers. A kept load line
+                                               waiting in m4 passes a live request held in m5. The L1 response queue
+                                               holds three entries, so hits are answered one per cycle. The places
+                                               where a killed CTA's instruction can still wait on live work are
+                                               listed in section 5.2.1 of the interface specification. In the make
+                                               test run of the merged tree, fault_drain_store_wait drains in 18
+                                               cycles (517 before), kept_port_closed and kept_port_closed_pnr in 18
+                                               (229 and 288 before), rand_long_inference_4016 in 58 (79) and
+                                               rand_long_inference_1020 in 34 (76), and no passing case drains in
+                                               more than 58 cycles. fault_drain_mshr_full still fails. Its kept load
+                                               hit waits at its sub-core port for a live return credit, and is
+                                               released 113 cycles after the kill. The pnr configuration keeps a
+                                               return credit for killed work, but the full configuration does not.
+                                               Reserving a load-table entry in each slice would cap live loads at 60
+                                               where 64 reads must be in flight, and a separate kept entry needs a
+                                               seventh load-table index bit in the L1 request, every MSHR target and
+                                               the L1 response, which is an interface change. Further waits on live
+                                               work remain, known by reasoning: a kept store or exclusive access in
+                                               the L1's kept register waits until the hold and pass registers are
+                                               empty, and later kept requests wait behind it on the live ready. No
+                                               directed case waits at the L1's hold register.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
-      reduced size.                            queue entries and one probe entry, and leaves out shared passes, kept
-                                               atomics, the hold and pass registers and record replacement (L1
-                                               protocol models). It does not measure bounds in cycles.
-K42   One output word of a clean CTA differed  rand_long_compute_1033 (seed 1033 of make long, full compute) ends
-      from the model in a random kernel.       with one word of a CTA that raised no fault different from the model
-                                               (0x3EB38902 where the model has 0x3EB37E00) at address 0x1011A64, with
-                                               no assertion. The CTA spills its SIMT stack. It fails in the same way
-                                               on the tree before the park queue. It was not traced, so it is not
-                                               known whether the design or the model is wrong. Until it is traced
-                                               this is a possible data corruption, and a release has none.
+      reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
+                                               in 136 s), and leaves out shared passes, kept atomics, the hold and
+                                               pass registers and record replacement (L1 protocol models). It does
+                                               not measure bounds in cycles.
+K43   The model and the design pop a warp's    The reference model pops the SIMT stack entry of a BAR when the warp
+      stack at different points around a       arrives, and the design pops it at the barrier's release. The two
+      barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
+                                               barrier that then times out, and no test has that case. Found by
+                                               reading the design and the model.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -410,4 +376,39 @@ K37   The unit tests do not catch mutant M34.  A directed test-launch case sweep
                                                closed by an arrival in the expiry cycle was recorded as a barrier
                                                timeout. The closing arrival now wins (interface specification,
                                                section 8.2).
+K5    The L1 accepts 97.7% of R beats on the   The L1 response queue now holds three entries instead of two, so m3 no
+      64 KB array in one split.                longer stops every third cycle for a response credit. test-l1-rate
+                                               gives 98.4% to 99.6% on both arrays in every split of the make test
+                                               run of the merged tree, against the architecture's figure of about
+                                               98%.
+K38   oc_sfu's own control logic is in no      Every parent module now holds only instances and connections. oc_sfu's
+      layout unit.                             own logic moved into oc_sfu_ctrl, whose control delay line, result
+                                               queue and credits are one module, oc_result_queue, shared with
+                                               oc_variant_fp64_ctrl and oc_variant_dp4a_ctrl. oc_lsu's logic moved
+                                               into oc_lsu_kill, oc_lsu_gate, oc_lsu_retire, oc_lsu_ldtport and
+                                               oc_lsu_fault, and oc_l1's into oc_l1_port, oc_l1_ctl, oc_l1_ar and
+                                               oc_l1_access. oc_l1_fill held only its two instances already. The
+                                               lines of mutants M21 and M28 moved unchanged and are followed in the
+                                               mutant table (Ocotea-SM Mutant Testing). The new children are in the
+                                               layout list, and which of them have a layout is given in K4.
+K39   A killed CTA's results are written to    Not a fault. Instructions issued before the kill run to completion, as
+      its own registers until its warp slots   the interface specification states, and their results land only in the
+      are freed.                               killed CTA's own register granules. Write-back drops a result whose
+                                               warp slot was freed or set up again, so no other CTA can read it.
+K40   An unsent stack fill of a warp whose     The case cannot occur. A warp issues nothing while its stack has a
+      record is a barrier fault is dropped at  pop, fill or spill pending, it arrives at a barrier only with an idle
+      the kill.                                stack, and the pop after its BAR waits for the release, which a
+                                               barrier fault prevents. The SIMT stack checker now asserts that a warp
+                                               waiting at a barrier has no pop, fill or spill pending
+                                               (a_bar_wait_stack_idle), and make test passes with it.
+K42   One output word of a clean CTA differed  rand_long_compute_1033 was traced to the FMA. With a subnormal
+      from the model in a random kernel.       multiplicand and an addend that cancels one bit, so that the result
+                                               falls just below a power of two, the adder's lowest window bit held
+                                               the jam bit of the shifted-out addend as the round bit, and the result
+                                               was rounded up (0x04800000 where IEEE 754 gives 0x047FFFFF). The later
+                                               HFMA2 carried it into the output word. The model was right. oc_fma now
+                                               keeps three guard bits below the product in its FP32, FP16x2 and FP64
+                                               instances. fma_denorm_round shows the fault alone (86 of 128 words
+                                               wrong before the fix), test-alu and test-variant have vectors of that
+                                               kind, and both cases pass.
 ===== ======================================== ======================================================================

@@ -484,8 +484,18 @@ cut. oc_lsu alone at full size (``make -C syn synth TOP=oc_lsu``, commit
 7ecbbc8) then has 729,794 cells, -831 ps as synthesized and -1,038 ps after
 pre-placement buffering at WC. Its worst path starts at the line hazard of
 the global-atomic sequencer (oc_lsu_atom) and runs through the port ready
-chain, the arbiter and the drop unit into the return FIFOs. That path was
-not cut, and the two units were not synthesized together after the change.
+chain, the arbiter and the drop unit into the return FIFOs.
+
+The port register now takes that hazard from a flop, loaded a cycle ahead
+from a test of the line that enters the register next. oc_lsu at full size
+(``make -C syn synth-unit TOP=oc_lsu``, commit b69017a) then has 742,719
+cells, -616 ps as synthesized and -859 ps after pre-placement buffering at
+WC. Its worst path runs from the kept engine's window check through the drop
+unit, the return unit and the port register's retirement into the choice of
+the line that the sequencer compares, and the return order FIFOs follow at
+-591 ps. A second attempt, which chose that line from flops only, let a line
+pass a global atomic in make test-lsu and was not kept. oc_l1 and oc_lsu
+were not synthesized together after these changes.
 
 4.6 Whole block, bottom-up
 --------------------------
@@ -1839,8 +1849,9 @@ The following were not run.
   timing, router violations and unrouted nets do not exist. oc_l1_bank
   passes clock-tree synthesis but was not routed (section 6.3).
 - ``make gls-reset-units`` on the units without a netlist (section 7.6).
-- ``make -C syn synth TOP=oc_lsu`` on the final load-store unit. Its
-  last run is of commit 7ecbbc8, before the request-offer change.
+- ``make -C syn synth-unit TOP=oc_lsu`` on the final load-store unit. Its
+  last run is of commit b69017a, before the request port's split and the
+  slices of the atomic sequencer, return path, coalescer and load table.
 - The reduced configuration after the L1 change of section 5. Section 4.5
   gives the two units that the path crossed, synthesized together.
 - ``gls-reset`` on the netlist of the reduced configuration. Icarus needs

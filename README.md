@@ -63,10 +63,11 @@ finish.
   watchdog, kill and drain, and a 16-entry error-record queue read through
   APB4. An older instruction of the faulting warp still runs, because its
   fault can replace the record. A killed CTA's requests never wait in the
-  park queue, and a kept load that misses sends a probe read instead of
-  taking an MSHR. Some kills still drain in more than the 64 cycles that the
-  specification allows, where a killed CTA's instruction waits on live work
-  (known issue K30).
+  park queue, the L1 takes them on a ready of their own while live requests
+  fill it, and a kept load that misses sends a probe read instead of taking
+  an MSHR. In the full configuration a kept load can still wait for a live
+  return credit past the 64 cycles that the specification allows (known
+  issue K30).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
   containment (known issue K30) and sign-off (known issues K3 and K4) are not
   complete.
@@ -118,8 +119,8 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 143 of 149 unit and top-level tests; the other 6 (test-l1-rate, four cases that drain past the bound and one random kernel with a wrong output word) fail and are listed as known failures (known issues K5, K30 and K42) | `make test` |
-| Random kernels on many seeds | 210 seeds (1001 to 1070 in each configuration) on the merged tree with the park queue: 208 passed, 2 failed (kept as cases, known issues K30 and K42), largest drain 37 cycles. Earlier trees: 204 seeds before the kill rule and the return buffer, 189 passed; 60 seeds, 56 passed; 45 seeds (2001 to 2015), 43 passed; 288 seeds (4001 to 4096) on commit 543594f, 285 passed; every failing seed kept as a case | `make long`; earlier `make long LONG_SEEDS=20`, `make long LONG_FIRST=2001 LONG_SEEDS=15`, `make long LONG_FIRST=4001 LONG_SEEDS=6` in 16 batches |
+| Tests that pass | 161 of 162 unit and top-level tests; fault_drain_mshr_full drains past the bound and is listed as a known failure (known issue K30) | `make test` |
+| Random kernels on many seeds | 420 seeds (1071 to 1210 in each configuration, commit a20418a): all passed, largest drain 47 cycles. Earlier: 210 seeds (1001 to 1070), 208 passed, and the two failures are kept as cases and now pass (known issues K30 and K42) | `make long` |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass on the merged tree with the park queue | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (proved equivalent) | `make mutants` |
@@ -128,10 +129,10 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
-| L1 R acceptance, 64 misses of four targets, latency 256 | 98.0% to 99.6% (128 KB array), 97.7% to 100.0% (64 KB array), target 98% (known issue K5); 100.0% with 96 lines of four targets, more than the MSHRs | `make test-l1-rate`, `make test-l1` |
+| L1 R acceptance, 64 misses of four targets, latency 256 | 98.4% to 99.6% on both arrays in every split (target 98%); 100.0% with 96 lines of four targets, more than the MSHRs | `make test-l1-rate`, `make test-l1` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, every passing top-level case of make test | at most 37 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); three cases drain in 79, 113 and 517 cycles (known issue K30) | `make test` |
+| Drain after kill, every passing top-level case of make test | at most 58 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); fault_drain_mshr_full drains in 113 cycles (known issue K30) | `make test` |
 | Hits of a live CTA beside another CTA's misses that hold every MSHR at 600 cycles, with a fifth target waiting | answered in 4.0 cycles on average and 4 at most; a chain of 100 dependent hits takes 115.4 cycles per hit, against 63.0 alone | `make test-l1`, `make top-hits_under_misses` |
 | Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 to 19,999 returns over seeds 1 to 3 | `make test-lsu` |
 | Clean CTAs' load rate beside a register-bank flood on sub-core 0 | 6.97 bytes per cycle, against 7.11 without the flood | `make top-ret_flood` |
@@ -139,9 +140,10 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
-| L1 protocol models | message model 1,950,161 states, pipeline model with the park queue and kept requests 1,699,592 states, no error (reduced sizes, known issue K41) | `make model` |
-| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -1,038 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth TOP=...` |
-| Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the synthesized netlists of the layout units that have one: 15 leave reset with every control output known, 4 have no control output, none fails; not run on the whole reduced configuration (known issue K4) | `make gls-top GLS_NETLIST=<reduced configuration>`, `make gls-reset-units` |
+| L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,179 states in 136 s, no error (reduced sizes, known issue K41) | `make model` |
+| Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
+| Whole block, bottom-up, compute build | 43 of 63 blocks synthesized, 37 timed with the others as black boxes: worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed (known issue K3) | `make synth` |
+| Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
 WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
@@ -149,48 +151,58 @@ unit, because it is far beyond the 40,000 cells that the flow routes on one
 machine. Every unit uses `syn/config.mk` and `syn/constraint.sdc` with the
 parameters it has in that configuration, and a unit past about 40,000 cells
 is laid out as one of its lanes, as its parts or with fewer slots or
-entries. `syn/Makefile` holds the list of 43 units: fetch, icache,
+entries. `syn/Makefile` holds the list of 63 units: fetch, icache,
 writeback, one ALU, SFU, FP64 and dot-product lane, the launch parts,
 issue (with 2 warp slots, because it passes 40,000 cells with 4), one
-collector unit, the dispatch control part and one dispatch slice, a
-register-file bank, the bank arbiter, six LSU parts, eight L1 parts (the
-MSHR file with 32 of its 64 entries) and the child modules that now hold
-the logic of the parents oc_alu, oc_variant, oc_launch, oc_opcoll and
-oc_subcore. Five LSU units past 40,000 cells have neither a size parameter
-nor parts and are not laid out (the load table, L1 request port, coalescer,
-return path and global atomic sequencer), and oc_sfu, oc_lsu, oc_l1 and
-oc_l1_fill still hold logic of their own (known issues K4 and K38).
+collector unit, the control parts and slices of the dispatch stage and of
+the load-store unit's request port, atomic sequencer, return path, coalescer
+and load table, a register-file bank, the bank arbiter, the other LSU and L1
+parts (the MSHR file with 32 of its 64 entries) and the child modules that
+hold the logic of the parent modules, which hold only instances. Every unit
+synthesizes to fewer than 40,000 cells.
 `make -C syn pnr-unit UNIT=<name>` runs one unit, and `syn/report_pnr.py`
 prints the table. Section 6 of the synthesis and timing document gives each
-unit with its parameters and cell count. The results so far are given in the
-following table (slacks in picoseconds, runtime as the sum of the flow
-steps). The rows of l1_lookup, lsu_drop, launch_apb and l1_excl were laid
-out before their RTL changed in later commits, so they no longer stand for
-the current design. The other 25 units of the list have no routed result,
-because their runs were stopped, failed or were not started (known issue K4).
+unit with its parameters and cell count. The 29 units that pass are given in
+the following table (slacks in picoseconds, runtime as the sum of the flow
+steps). The rows of alu_lane, fp64_lane and dp4a_ctrl were laid out before
+their RTL changed in later commits, so they no longer stand for the current
+design. The rows marked (a) and (b) were laid out from the load-store RTL of
+commit 92e35b5 with the flow settings of this release (section 6.2 of the
+synthesis and timing document). The other 34 units of the list have no
+routed result, because their runs were stopped, failed or were not started
+(known issue K4).
 
-| Unit | Target | Parameters | Cells | Area um2 | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Minutes | Peak GB | Result | Commit |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| lsu_event | `make -C syn pnr-unit UNIT=lsu_event` | NUM_SUBCORES=1 | 76 | 10 | +1179.5 | +20.0 | +1320.4 | +6.2 | 0 | 0 | 19 | 0.9 | pass | 93dc6bb |
-| l1_lookup | `make -C syn pnr-unit UNIT=l1_lookup` | TAG_W=36 | 244 | 34 | +985.3 | +84.1 | +1233.4 | +38.5 | 0 | 0 | 3 | 1.1 | pass | 459591b |
-| launch_smem | `make -C syn pnr-unit UNIT=launch_smem` | ARRAY_KB=64 | 1,045 | 127 | +1404.8 | +13.6 | +1702.2 | +2.4 | 0 | 0 | 8 | 2.7 | pass | 7fa1134 |
-| lsu_drop | `make -C syn pnr-unit UNIT=lsu_drop` | SOURCES=5 | 1,295 | 104 | +858.9 | +87.7 | +1177.6 | +42.5 | 0 | 0 | 6 | 1.1 | pass | 459591b |
-| dp4a_lane | `make -C syn pnr-unit UNIT=dp4a_lane` | inference build | 3,027 | 374 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 0 | 14 | 1.7 | pass | edfd29e |
-| launch_apb | `make -C syn pnr-unit UNIT=launch_apb` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,143 | 433 | +643.1 | +14.2 | +1058.7 | +1.6 | 0 | 0 | 24 | 3.0 | pass | edfd29e |
-| l1_excl | `make -C syn pnr-unit UNIT=l1_excl` | none | 3,845 | 664 | +1193.9 | +32.6 | +1580.8 | +4.0 | 0 | 0 | 156 | 2.5 | pass | 93dc6bb |
-| launch_intake | `make -C syn pnr-unit UNIT=launch_intake` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | 635 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 0 | 123 | 1.9 | pass | 93dc6bb |
-| launch_warps | `make -C syn pnr-unit UNIT=launch_warps` | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | 709 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 0 | 39 | 2.2 | pass | edfd29e |
-| launch_alloc | `make -C syn pnr-unit UNIT=launch_alloc` | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | 807 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 0 | 119 | 5.0 | pass | 543594f |
-| launch_done | `make -C syn pnr-unit UNIT=launch_done` | RECORD_DEPTH=16 | 11,708 | 1,590 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 0 | 147 | 4.1 | pass | 543594f |
-| fetch | `make -C syn pnr-unit UNIT=fetch` | WARP_SLOTS=8 | 12,213 | 1,701 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 0 | 99 | 4.6 | pass | 7faa66b |
-| icache | `make -C syn pnr-unit UNIT=icache` | NUM_PORTS=1 | 14,034 | 13,498 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 0 | 124 | 8.4 | pass | 7faa66b |
-| bank_arb | `make -C syn pnr-unit UNIT=bank_arb` | defaults of oc_opcoll | 8,562 | not recorded | not recorded | not recorded | not recorded | +0.8 | 0 | 0 | 52 | 3.3 | pass | edfd29e |
-| launch_contain | `make -C syn pnr-unit UNIT=launch_contain` | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | 1,816 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 0 | 55 | 7.1 | pass | df2d818 |
-| alu_lane | `make -C syn pnr-unit UNIT=alu_lane` | one of the 16 lanes of oc_alu | 20,879 | 2,486 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 0 | 47 | 6.1 | pass | 6ab903b |
-| fp64_lane | `make -C syn pnr-unit UNIT=fp64_lane` | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | 3,685 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 0 | 52 | 8.2 | pass | 0f33d64 |
-| rf_bank | `make -C syn pnr-unit UNIT=rf_bank` | one of the 4 register-file banks | 16 macros | 4,403 | +1364.3 | +19.5 | +1468.3 | -6.1 | 0 | 0 | 14 | 3.2 | fail | 5ad06d5 |
+| Unit | Parameters | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Peak GB | Result | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| rf_bank | one of the 4 register-file banks | 16 | +1365.2 | +33.0 | +1468.1 | +5.4 | 0 | 19 | 3.2 | pass | 2cbfae0 |
+| lsu_event | NUM_SUBCORES=1 | 76 | +1179.2 | +42.8 | +1320.3 | +12.2 | 0 | 2 | 1.0 | pass | 92e35b5 (a) |
+| collect_alloc | none | 113 | +1164.5 | +39.1 | +1317.8 | +18.4 | 0 | 1 | 1.0 | pass | e618446 |
+| launch_member | NUM_WARPS=8 | 200 | +1265.2 | +95.8 | +1363.8 | +43.8 | 0 | 2 | 1.0 | pass | e618446 |
+| launch_sources | NUM_SUBCORES=1 | 297 | +1436.5 | +6.6 | +1443.9 | +3.1 | 0 | 2 | 1.0 | pass | 2cbfae0 |
+| l1_lookup | TAG_W=36 | 317 | +981.9 | +88.8 | +1236.2 | +40.9 | 0 | 7 | 1.0 | pass | 2cbfae0 |
+| collect_release | none | 338 | +1179.2 | +28.3 | +1321.1 | +11.6 | 0 | 3 | 1.3 | pass | e618446 |
+| lsu_kill | none | 545 | +1462.6 | +46.9 | +1717.0 | +19.8 | 0 | 4 | 1.3 | pass | 92e35b5 (a) |
+| lsu_gate | NUM_SUBCORES=1 | 621 | +566.0 | +97.6 | +1063.3 | +47.1 | 0 | 3 | 1.1 | pass | 92e35b5 (a) |
+| lsu_ldtport | none | 668 | +942.8 | +78.5 | +1188.8 | +38.2 | 0 | 5 | 1.4 | pass | 92e35b5 (b) |
+| lsu_fault | none | 889 | +1131.8 | +49.1 | +1297.1 | +13.3 | 0 | 5 | 1.3 | pass | 92e35b5 (a) |
+| launch_smem | ARRAY_KB=64 | 1,045 | +1404.8 | +13.6 | +1702.2 | +2.4 | 0 | 8 | 2.7 | pass | 7fa1134 |
+| alu_ctrl | none | 1,343 | +1013.4 | +39.1 | +1221.2 | +10.3 | 0 | 10 | 2.2 | pass | 2cbfae0 |
+| lsu_drop | SOURCES=6 | 1,396 | +860.2 | +88.1 | +1182.7 | +42.7 | 0 | 3 | 1.1 | pass | 92e35b5 (a) |
+| lsu_retire | none, with oc_lsu_drop inside | 1,695 | +767.8 | +80.3 | +1158.7 | +39.4 | 0 | 6 | 1.5 | pass | 92e35b5 (b) |
+| launch_apb | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,018 | +554.1 | +34.2 | +1014.7 | +8.8 | 0 | 9 | 1.9 | pass | e618446 |
+| dp4a_lane | inference build | 3,027 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 14 | 1.7 | pass | edfd29e |
+| l1_excl | none | 3,856 | +971.1 | +36.7 | +1218.8 | +12.1 | 0 | 14 | 2.4 | pass | 2cbfae0 |
+| launch_intake | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 123 | 1.9 | pass | 93dc6bb |
+| launch_warps | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 39 | 2.2 | pass | edfd29e |
+| launch_alloc | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 119 | 5.0 | pass | 543594f |
+| bank_arb | defaults of oc_opcoll | 8,562 | n/r | n/r | n/r | +0.8 | 0 | 52 | 3.3 | pass | edfd29e |
+| launch_done | RECORD_DEPTH=16 | 11,708 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 147 | 4.1 | pass | 543594f |
+| dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (stale RTL) | 2cbfae0 |
+| fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass | 7faa66b |
+| icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass | 7faa66b |
+| launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass | df2d818 |
+| alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (stale RTL) | 6ab903b |
+| fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (stale RTL) | 0f33d64 |
 
-fp64_lane's routing was held for 36 minutes while another layout routed,
-which the 52 minutes leave out. rf_bank routes without a router violation but
-fails hold at the fast corner. `make synth` has not completed on the whole
-block as one flat run (known issue K4).
+rf_bank passes with hold repair that may insert buffers up to its instance
+count. `make synth` has not completed on the whole block (known issue K4).
