@@ -49,9 +49,9 @@ K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corne
                                                0985092) had -1,480 ps after pre-placement buffering, on a round trip
                                                through the load-store unit's and the L1's handshakes that has since
                                                been cut in the L1, and was not synthesized again.
-K4    make pnr has finished for 29 of the 63   The layout configuration synthesizes to 1,799,342 cells, 45 times the
+K4    make pnr has finished for 31 of the 63   The layout configuration synthesizes to 1,799,342 cells, 45 times the
       units of its list, three of them on RTL  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      that has changed since, make synth has   Synthesis and Timing, section 6). make -C syn pnr-unit passes for 29
+      that has changed since, make synth has   Synthesis and Timing, section 6). make -C syn pnr-unit passes for 31
       not completed bottom-up, and gls-reset   units, listed with their commits in section 6.2: routed, no router
       has not run on the netlist of the        violation, no negative setup or hold slack at WC and BC (bank_arb's WC
       reduced configuration.                   figures were not recorded). The rows of alu_lane and fp64_lane are of
@@ -67,35 +67,35 @@ K4    make pnr has finished for 29 of the 63   The layout configuration synthesi
                                                routing at 4.0 GB when less than 3 GB of the machine stayed free, and
                                                subcore_port failed twice (stopped at 5.5 GB by the machine's
                                                out-of-memory handler, then 10,396 global routing overflows in a core
-                                               eight times as tall as wide). l1_tags, sfu_ctrl and lsu_l1req_slice
-                                               were still routing when the runs were stopped for the landing.
-                                               collector_unit, dispatch_ctrl, dispatch_slice, issue, l1_access,
-                                               l1_ar, l1_ctl, l1_mshr, l1_port, l1_rsp, l1_serve, l1_wr,
-                                               launch_barrier, lsu_agu, lsu_arb, lsu_cfg, lsu_wrtrack, sfu_lane,
-                                               writeback and the control parts and slices of the load-store unit's
-                                               request port, atomic sequencer, return path, coalescer and load table
-                                               were not started. Every unit of the list synthesizes to fewer than
-                                               40,000 cells (the largest new part, lsu_return_ctrl, 29,929), and
-                                               every parent holds only instances (K38), so no cell of the reduced
-                                               configuration is outside the list. The input delays start at the clock
-                                               pin of a register of the unit, and the skew between that register and
-                                               the others is not modelled. The minimum output delay of 0 ps from the
-                                               ideal edge does not check the 50 ps after the clock that the receiving
-                                               unit's minimum input delay assumes. A flat make synth of oc_sm
-                                               (compute) does not finish on the project's machine (stopped before ABC
-                                               mapping after 2 h 3 min at 10.12 GB), so make synth cuts oc_sm into 63
-                                               blocks and synthesizes and times them bottom-up (K3, Ocotea-SM
-                                               Synthesis and Timing, section 4.6). The reduced configuration
-                                               synthesizes in 2 h 58 min (3.78 GB peak) to 1,799,342 cells and
-                                               282,805 um2, and its slow-corner timing report had not finished. make
-                                               gls-top passes on the reduced configuration's netlist (rand_pnr_1
-                                               matches the model), split into 63 pieces that are verilated one at a
-                                               time (section 7.2). make gls-reset-units passes on the linked netlists
-                                               of 33 layout units, finds 2 with no control output and no register
-                                               with a reset (rf_bank, launch_member), and has no netlist for 30.
-                                               gls-reset was not run on the reduced configuration's netlist, because
-                                               Icarus needs about 18.5 GB to compile it and its compile cannot be
-                                               split. gls-top was not run again on the current RTL.
+                                               eight times as tall as wide). l1_tags and sfu_ctrl pass, and
+                                               lsu_l1req_slice was stopped in its router with 12,542 violations left,
+                                               to free the machine for the landing. collector_unit, dispatch_ctrl,
+                                               dispatch_slice, issue, l1_access, l1_ar, l1_ctl, l1_mshr, l1_port,
+                                               l1_rsp, l1_serve, l1_wr, launch_barrier, lsu_agu, lsu_arb, lsu_cfg,
+                                               lsu_wrtrack, sfu_lane, writeback and the control parts and slices of
+                                               the load-store unit's request port, atomic sequencer, return path,
+                                               coalescer and load table were not started. Every unit of the list
+                                               synthesizes to fewer than 40,000 cells (the largest new part,
+                                               lsu_return_ctrl, 29,929), and every parent holds only instances (K38),
+                                               so no cell of the reduced configuration is outside the list. The input
+                                               delays start at the clock pin of a register of the unit, and the skew
+                                               between that register and the others is not modelled. The minimum
+                                               output delay of 0 ps from the ideal edge does not check the 50 ps
+                                               after the clock that the receiving unit's minimum input delay assumes.
+                                               A flat make synth of oc_sm (compute) does not finish on the project's
+                                               machine (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so
+                                               make synth cuts oc_sm into 63 blocks and synthesizes and times them
+                                               bottom-up (K3, Ocotea-SM Synthesis and Timing, section 4.6). The
+                                               reduced configuration synthesizes in 2 h 58 min (3.78 GB peak) to
+                                               1,799,342 cells and 282,805 um2, and its slow-corner timing report had
+                                               not finished. make gls-top passes on the reduced configuration's
+                                               netlist (rand_pnr_1 matches the model), split into 63 pieces that are
+                                               verilated one at a time (section 7.2). make gls-reset-units passes on
+                                               the linked netlists of 33 layout units, finds 2 with no control output
+                                               and no register with a reset (rf_bank, launch_member), and has no
+                                               netlist for 30. gls-reset was not run on the reduced configuration's
+                                               netlist, because Icarus needs about 18.5 GB to compile it and its
+                                               compile cannot be split. gls-top was not run again on the current RTL.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

@@ -1206,6 +1206,8 @@ launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                  
 launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
 bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass   edfd29e
 launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
+l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +109.3   +56.8   +754.7   +9.9    0   0        50      4.7     pass   2cbfae0
+sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass   74b10f3
 dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass   2cbfae0
 fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
@@ -1222,10 +1224,12 @@ left. Its RTL and that of dp4a_ctrl, whose row is of commit 2cbfae0, have
 since changed on the execution branch (the shared result queue).
 subcore_port failed twice (section 6.3). l1_bank passed clock-tree
 synthesis at commit 349a211 (section 6.3) and was not routed. l1_tags
-(commit 2cbfae0), sfu_ctrl (commit 74b10f3, the execution branch at commit
-adc23dd merged with the flow at commit f1c5c6c) and lsu_l1req_slice
-(commit 40534f0) were in detailed routing when the queue stopped starting
-runs. writeback (from the same merge as sfu_ctrl), collector_unit, issue,
+(commit 2cbfae0) and sfu_ctrl (commit 74b10f3, the execution branch at
+commit adc23dd merged with the flow at commit f1c5c6c, a merge that is not
+in the history, with the RTL of oc_sfu_ctrl and oc_result_queue of commit
+6e2a436) finished after the queue had stopped starting runs and pass.
+lsu_l1req_slice (commit 40534f0) was stopped in its detailed router with
+12,542 violations left, to free the machine for the landing. writeback (from the same merge as sfu_ctrl), collector_unit, issue,
 sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
 l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and the
 load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg, lsu_l1req_ctrl
@@ -1376,7 +1380,7 @@ sfu_lane (commit 935f87b, hold margin 10 ps) took 24 minutes up to global
 routing, of which global placement took 5.9 and global routing 10.6. The
 detailed router's first iteration took 31.5 minutes at 11.3 GB and left
 22,202 violations, against 4,720 after 9.3 minutes on alu_lane. At that
-rate its routing would have ended after the session, and it held the
+rate its routing would have ended after the landing, and it held the
 memory that the other layouts needed, so the run was stopped during the
 router's second iteration. No routed figure exists.
 
@@ -1386,7 +1390,7 @@ synthesis 4,258 endpoints failed setup at the slow corner, by up to
 393.6 ps, all of them output ports of the register-file write
 (``wb_rf_wr_row_w``, ``wb_rf_wr_data_w``). The setup repair had brought
 the worst to -91.3 ps after 2,190 iterations when the run was stopped, at
-23:32, because its routing could not have ended within the session.
+23:32, because its routing could not have ended before the landing.
 The worst path of that placement (placement parasitics, slow corner, ideal
 clock) runs from input port to output port. It starts at a tag bit of the
 ALU response (``alu_wb_rsp_e4``, 500 ps of input delay), passes the

@@ -318,6 +318,13 @@ new cache   4e7d546   0 to 7      1,055 s      passed (143 passed, 0 failed, 6 k
                                                new, with 61% of its look-ups
                                                missed; the machine also ran a
                                                layout and a synthesis
+warm        eb3ae94   0 to 7      1,017 s      passed (161 passed, 0 failed, 1 known
+                                               failure; 29 mutants killed, M06
+                                               waived; coverage lines 99.5%,
+                                               branches 98.6%, 90 of 90 cover
+                                               properties); 30% of the compiler
+                                               cache's look-ups missed; the
+                                               machine also ran two layouts
 =========== ========= =========== ============ ====================================
 
 The run of commit fb64590 found every compile in the cache (1,199 of

@@ -119,13 +119,13 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 161 of 162 unit and top-level tests; fault_drain_mshr_full drains past the bound and is listed as a known failure (known issue K30) | `make test` |
+| Tests that pass | 161 of 162 unit and top-level tests in the clean-clone CI run of commit eb3ae94 (1,017 s on eight cores); fault_drain_mshr_full drains past the bound and is listed as a known failure (known issue K30) | `make test` |
 | Random kernels on many seeds | 420 seeds (1071 to 1210 in each configuration, commit a20418a): all passed, largest drain 47 cycles. Earlier: 210 seeds (1001 to 1070), 208 passed, and the two failures are kept as cases and now pass (known issues K30 and K42) | `make long` |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass on the merged tree with the park queue | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (proved equivalent) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
-| Coverage over make test | lines 99.4%, branches 98.6% of the points in procedural code (goal 90%), 88 of 88 cover properties hit; four known failures that stop on an assertion write no file | `make coverage` |
+| Coverage over make test | lines 99.5%, branches 98.6% of the points in procedural code (goal 90%), 90 of 90 cover properties hit; the known failure stops on an assertion and writes no file | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
@@ -162,13 +162,14 @@ hold the logic of the parent modules, which hold only instances. Every unit
 synthesizes to fewer than 40,000 cells.
 `make -C syn pnr-unit UNIT=<name>` runs one unit, and `syn/report_pnr.py`
 prints the table. Section 6 of the synthesis and timing document gives each
-unit with its parameters and cell count. The 29 units that pass are given in
+unit with its parameters and cell count. The 31 units that pass are given in
 the following table (slacks in picoseconds, runtime as the sum of the flow
 steps). The rows of alu_lane, fp64_lane and dp4a_ctrl were laid out before
 their RTL changed in later commits, so they no longer stand for the current
 design. The rows marked (a) and (b) were laid out from the load-store RTL of
-commit 92e35b5 with the flow settings of this release (section 6.2 of the
-synthesis and timing document). The other 34 units of the list have no
+commit 92e35b5, and (c) from the execution RTL of commit 6e2a436, with the
+flow settings of this release (section 6.2 of the synthesis and timing
+document). The other 32 units of the list have no
 routed result, because their runs were stopped, failed or were not started
 (known issue K4).
 
@@ -197,6 +198,8 @@ routed result, because their runs were stopped, failed or were not started
 | launch_alloc | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 119 | 5.0 | pass | 543594f |
 | bank_arb | defaults of oc_opcoll | 8,562 | n/r | n/r | n/r | +0.8 | 0 | 52 | 3.3 | pass | edfd29e |
 | launch_done | RECORD_DEPTH=16 | 11,708 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 147 | 4.1 | pass | 543594f |
+| l1_tags | SET_W=7, TAG_W=36 | 11,030 | +109.3 | +56.8 | +754.7 | +9.9 | 0 | 50 | 4.7 | pass | 2cbfae0 |
+| sfu_ctrl | none | 11,864 | +759.6 | +38.2 | +1376.9 | +10.5 | 0 | 46 | 4.7 | pass | 6e2a436 (c) |
 | dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (stale RTL) | 2cbfae0 |
 | fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass | 7faa66b |
 | icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass | 7faa66b |
