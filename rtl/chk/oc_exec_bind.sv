@@ -35,3 +35,10 @@ bind oc_sfu oc_exec_hs_chk #(
     .rsp_ready  (wb_sfu_rsp_ready_w),
     .rsp_payload(sfu_wb_rsp_e8)
 );
+
+bind oc_result_queue oc_result_queue_chk u_result_queue_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(valid_q[LATENCY-1]),
+    .push_ready(queue_in_ready)
+);

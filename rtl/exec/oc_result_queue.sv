@@ -98,7 +98,8 @@ module oc_result_queue #(
 
   assign credit_ready = (queue_count + inflight) < COUNT_W'(DEPTH);
 
-  // The queue never refuses a push under the credit count.
+  // The queue never refuses a push under the credit count, so its ready is
+  // read only by the checker.
   logic unused_queue;
   assign unused_queue = queue_in_ready;
 
