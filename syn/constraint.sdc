@@ -15,7 +15,6 @@ set_clock_uncertainty 50 [get_clocks clk]
 set in_delay_max  500
 set in_delay_min  50
 set out_delay_max 500
-set out_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
@@ -36,7 +35,13 @@ set reference     [expr {$reference_pin eq "" ? {} : [list -reference_pin $refer
 set_input_delay  -max $in_delay_max  -clock clk {*}$reference $data_inputs
 set_input_delay  -min $in_delay_min  -clock clk {*}$reference $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
-set_output_delay -min $out_delay_min -clock clk [all_outputs]
+
+# ---- output hold ----
+# The receiving unit repairs its hold paths against an input that changes
+# no earlier than in_delay_min after its reference register is clocked. An
+# output must therefore change no earlier than that, against the same
+# reference, so the minimum output delay is its negative.
+set_output_delay -min [expr {-$in_delay_min}] -clock clk {*}$reference [all_outputs]
 
 # ---- late load-store response ready ----
 # The load-store unit decides lsu_l1_rsp_ready_m4 late in the cycle (about
