@@ -402,6 +402,9 @@ The CTA is released in the cycle in which the launch unit frees the last of
 its warp slots on the warp-free port of a sub-core. Each warp slot returns its
 register granules in the cycle in which it is freed, and the shared-memory
 range returns no later than the first warp slot. The release is internal.
+While the completion queue is empty and the record queue has room,
+``m_axis_done_tvalid`` rises with the CTA's completion 3 cycles after the
+release, unless a rejected descriptor's completion is queued ahead of it.
 From outside, STATUS[4:0] drops only when the CTA slot is freed, which also
 waits for room in the record and completion queues. The drain checker of the
 testbench measures every drain and prints the largest of a run as ``drain max
@@ -510,6 +513,8 @@ ERR_PC      [31:0]   PC as a byte offset in the code window
 ERR_LANES   [31:0]   lanes that fault with the recorded cause
 =========== ======== ======================================================
 
+A KILLED record holds warp 0, PC 0 and lanes 0.
+
 6 APB registers
 ===============
 
@@ -517,6 +522,7 @@ The registers are 32 bits wide at the byte offsets in the following table.
 Reads of unmapped offsets return zero with ``pslverr`` set, and writes to
 them are ignored with ``pslverr`` set. ``pready`` is high from the second
 cycle after reset, so every access completes in its access phase. RO registers ignore writes.
+Bits that the table does not name read 0 and ignore writes.
 
 =========== ============= ====== =========== ====================================================
 Offset      Name          Access Reset       Fields
@@ -561,11 +567,17 @@ n   Counter
 === ================================================================
 0   clock cycles
 1   warp instructions issued
-2   FP32/INT32 lane half-warp cycles (two per instruction)
+2   FP32/INT32 lane half-warp cycles, two for each instruction from
+    MOV to HFMA2 that has an executing lane
 3   L1 load hits (lines)
 4   L1 load misses (lines)
 5   shared-memory passes
 === ================================================================
+
+Each load line that the L1 takes, stack fills and a killed CTA's lines
+included, counts once when its lookup completes, or for a parked line when it
+leaves the park queue. A hit counts in counter 3 and any other outcome in
+counter 4.
 
 ``irq`` is high while any IRQ_STATUS bit is set together with its enable.
 
@@ -573,7 +585,8 @@ n   Counter
 =============
 
 Every transaction is an INCR burst of beats of 32 bytes (``awsize`` and
-``arsize`` 5) inside one 128-byte line. A line fill reads 4 beats. ``lock``,
+``arsize`` 5) inside one 128-byte line. It starts at its line's address and
+has 4 beats, and a write strobes only the bytes it writes. ``lock``,
 ``cache`` and ``prot`` are 0 except for global atomics, which use exclusive
 accesses (``arlock``/``awlock`` 1). The IDs are listed in the following
 table.
@@ -607,10 +620,10 @@ waiting exclusive read first, then the oldest probe read, then fills and
 instruction refills.
 
 A global atomic is performed line by line. Each line is read with an
-exclusive 4-beat read, the lanes on the line are applied, and the words they
-changed are written with an exclusive write. A write answered OKAY instead of
+exclusive 4-beat read, the lanes on the line are applied, and the words that
+its lanes address are written with an exclusive write. A write answered OKAY instead of
 EXOKAY is retried from the read, up to ATOM_RETRY times for each line. The instruction
-faults with ATOMIC and every active lane when an exclusive read is answered
+faults with ATOMIC and every executing lane when an exclusive read is answered
 OKAY (a slave without an exclusive monitor), or when the write still fails
 after ATOM_RETRY retries. A line whose read or write is answered SLVERR or
 DECERR is not retried, and the instruction faults after its last line as a

@@ -159,9 +159,9 @@ K19   A third waiting global atomic holds the  Two global atomics wait in a queu
                                                killed CTA's queued atomic whose marker waits behind a stream request
                                                blocked on another atomic's line still waits for that atomic's
                                                sequence.
-K20   Some records and images are compared     The specification gives no warp, PC or lanes for a KILLED record, and
-      only in part.                            the model compares only its tag and cause. The spilled image of a
-                                               stack region is not compared, and the model refuses a case that checks
+K20   Some records and images are compared     The model compares only the tag and cause of a KILLED record. The
+      only in part.                            spilled image of a stack region is not compared, and the model refuses
+                                               a case that checks
                                                one. gatom_kill_wait and gatom_kill_queued check that at most one
                                                exclusive access reaches AXI after the kill, because at the AXI port
                                                an access that the L1 accepted before the kill cannot be told from one
