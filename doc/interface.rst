@@ -542,8 +542,9 @@ Offset      Name          Access Reset       Fields
 0x01C       BAR_WATCHDOG  RW     0xF4240     [31:0] barrier watchdog limit, cycles; 0 disables
                                              the watchdog
 0x020       ATOM_RETRY    RW     0x10        [7:0] global atomic retry limit
-0x024       KILL_TAG      WO     -           a write kills every resident CTA with the tag; reads
-                                             0
+0x024       KILL_TAG      WO     -           a write kills every CTA with the tag whose release has
+                                             not begun, one whose warps have all exited included;
+                                             reads 0
 0x028       VERSION       RO     0x00010000  [31:16] major version (1), [15:0] minor version (0)
 0x040       ERR_COUNT     RO     0x0         [4:0] records queued
 0x044       ERR_TAG       RO     0x0         head record, section 5.3; 0 when empty

@@ -161,13 +161,12 @@ K19   A third waiting global atomic holds the  Two global atomics wait in a queu
                                                sequence.
 K20   Some records and images are compared     The model compares only the tag and cause of a KILLED record. The
       only in part.                            spilled image of a stack region is not compared, and the model refuses
-                                               a case that checks
-                                               one. gatom_kill_wait and gatom_kill_queued check that at most one
-                                               exclusive access reaches AXI after the kill, because at the AXI port
-                                               an access that the L1 accepted before the kill cannot be told from one
-                                               sent after it. The rule that none is sent after the kill is asserted
-                                               in the load-store unit's checker and tested in test-lsu.
-                                               rand_long_compute_1003, rand_long_compute_1039 and
+                                               a case that checks one. gatom_kill_wait and gatom_kill_queued check
+                                               that at most one exclusive access reaches AXI after the kill, because
+                                               at the AXI port an access that the L1 accepted before the kill cannot
+                                               be told from one sent after it. The rule that none is sent after the
+                                               kill is asserted in the load-store unit's checker and tested in
+                                               test-lsu. rand_long_compute_1003, rand_long_compute_1039 and
                                                rand_long_inference_1006 keep kernels in which special-function
                                                results steer lanes (K26), because they fail on an assertion or the
                                                drain bound. They run under set steered_lanes exclude, so the model
