@@ -531,7 +531,9 @@ Offset      Name          Access Reset       Fields
 0x004       CONFIG        RO     per build   [3:0] sub-cores, [8:4] warp slots, [16:9] array KB,
                                              [17] build (1 = inference)
 0x008       CTRL          RW     0x0         [0] INVALIDATE: write 1 to invalidate both caches,
-                                             reads 1 until done; writing 0 has no effect
+                                             reads 1 until done and during the L1
+                                             invalidation of a split change; writing 0 has
+                                             no effect
 0x00C       STATUS        RO     0x0         [4:0] CTA slots in use, [8] a descriptor waits, [9]
                                              invalidate busy, [10] records pending
 0x010       IRQ_STATUS    W1C    0x0         [0] error record queued (rejections included), [1]
@@ -557,8 +559,9 @@ Offset      Name          Access Reset       Fields
 0x084 + 8n  CNT_HI        RO     0x0         counter n, bits [63:32]
 =========== ============= ====== =========== ====================================================
 
-The byte strobes apply to the writable registers. Unmapped or unaligned
-offsets set ``pslverr``. ``prdata`` is driven in the access phase.
+The byte strobes apply to IRQ_STATUS and the RW registers. A write to CTRL,
+KILL_TAG, ERR_POP or a counter acts whatever its strobes, and KILL_TAG takes
+all 32 bits of ``pwdata``. Unmapped or unaligned offsets set ``pslverr``. ``prdata`` is driven in the access phase.
 
 The counters are listed in the following table. A write to any counter
 offset clears all counters.
@@ -630,8 +633,9 @@ after ATOM_RETRY retries. A line whose read or write is answered SLVERR or
 DECERR is not retried, and the instruction faults after its last line as a
 load does.
 Read responses may return in any order across IDs and interleave. The block
-accepts every response, and ``rready`` drops only while the L1 serve queue is
-full.
+accepts every response. ``rready`` drops while the L1 serve queue is full,
+and for one cycle after two cycles in a row in which a read of the bank array
+that a load waits for lost banks to fill beats.
 
 8 Requests that meet
 ====================
