@@ -40,10 +40,12 @@ struct CheckRegion {
 
 // One testbench step: a descriptor, or a host action between descriptors
 struct Step {
-  enum Kind { kDesc, kSync, kWord, kInvalidate } kind = kDesc;
+  enum Kind { kDesc, kSync, kWord, kInvalidate, kReads } kind = kDesc;
   std::vector<uint64_t> beats;
   uint64_t addr = 0;
   uint32_t value = 0;
+  uint64_t hi = 0;
+  uint64_t count = 0;
   bool after_reset = false;
 };
 
@@ -454,6 +456,13 @@ RunFile read_run(const std::string& path, const std::string& hexdir) {
       run.synced = true;
     } else if (cmd == "invalidate" && t.size() == 1) {
       add_step(run, Step::kInvalidate);
+    } else if (cmd == "wait_reads" && t.size() == 4) {
+      add_step(run, Step::kReads);
+      run.steps.back().addr = number(t[1], where);
+      run.steps.back().hi = number(t[2], where);
+      run.steps.back().count = number(t[3], where);
+      if (run.steps.back().addr >= run.steps.back().hi || run.steps.back().count == 0)
+        fail(where, "wait_reads LO HI N with LO below HI and N at least 1");
     } else if (cmd == "kill" && t.size() == 3) {
       run.kills.push_back({number(t[2], where), uint32_t(number(t[1], where))});
     } else if (cmd == "reset" && t.size() == 2) {
@@ -533,6 +542,11 @@ int run_model(const std::string& run_path, const std::string& outdir, const std:
           break;
         case Step::kSync: out << "@sync\n"; break;
         case Step::kInvalidate: out << "@invalidate\n"; break;
+        case Step::kReads:
+          std::snprintf(text, sizeof text, "@reads %012llx %012llx %llu\n", (unsigned long long)step.addr,
+                        (unsigned long long)step.hi, (unsigned long long)step.count);
+          out << text;
+          break;
         case Step::kWord:
           std::snprintf(text, sizeof text, "@word %012llx %08x\n", (unsigned long long)step.addr, step.value);
           out << text;

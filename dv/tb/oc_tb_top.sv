@@ -152,7 +152,8 @@ module oc_tb_top;
     STEP_DESC,
     STEP_SYNC,
     STEP_WORD,
-    STEP_INVALIDATE
+    STEP_INVALIDATE,
+    STEP_READS
   } step_kind_e;
 
   class tb_step;
@@ -160,6 +161,8 @@ module oc_tb_top;
     beat_q_t                beats;
     longint unsigned        addr;
     logic            [31:0] value;
+    longint unsigned        hi;
+    int unsigned            count;
   endclass
 
   tb_step steps[$];
@@ -243,7 +246,7 @@ module oc_tb_top;
   endfunction
 
   // One descriptor per line as hex beats, TLAST on the last; host actions
-  // start with @ (sync, word ADDR VALUE, invalidate)
+  // start with @ (sync, word ADDR VALUE, invalidate, reads LO HI N)
   task automatic load_descs(string path, bit after_reset);
     int fd;
     string line;
@@ -261,6 +264,11 @@ module oc_tb_top;
         step.kind = STEP_SYNC;
       end else if (tokens[0] == "@invalidate") begin
         step.kind = STEP_INVALIDATE;
+      end else if (tokens[0] == "@reads" && tokens.size() == 4) begin
+        step.kind = STEP_READS;
+        void'($sscanf(tokens[1], "%h", step.addr));
+        void'($sscanf(tokens[2], "%h", step.hi));
+        void'($sscanf(tokens[3], "%d", step.count));
       end else if (tokens[0] == "@word" && tokens.size() == 3) begin
         step.kind = STEP_WORD;
         void'($sscanf(tokens[1], "%h", step.addr));
@@ -366,6 +374,18 @@ module oc_tb_top;
     descs_sent++;
   endtask
 
+  // Wait until count reads in [lo, hi) have been accepted on AR since the
+  // step started. A handshake is sampled at the falling edge before it.
+  task automatic wait_reads(longint unsigned lo, longint unsigned hi, int unsigned count);
+    int unsigned seen = 0;
+    while (seen < count) begin
+      @(negedge clk);
+      if (rst_n && arvalid && arready && longint'(araddr) >= lo && longint'(araddr) < hi) seen++;
+    end
+    @(posedge clk);
+    $display("TB: %0d reads in %012x to %012x accepted by cycle %0d", count, lo, hi, cycle);
+  endtask
+
   // Write CTRL.INVALIDATE and wait until it reads back zero
   task automatic invalidate_caches();
     logic [31:0] value;
@@ -399,7 +419,8 @@ module oc_tb_top;
       case (list[i].kind)
         STEP_SYNC: while (dones.size() < descs_sent) @(posedge clk);
         STEP_WORD: u_mem.write_word(list[i].addr, list[i].value);
-        default:   invalidate_caches();
+        STEP_READS: wait_reads(list[i].addr, list[i].hi, list[i].count);
+        default: invalidate_caches();
       endcase
     end
     s_axis_cta_tvalid <= 1'b0;
@@ -733,10 +754,20 @@ module oc_tb_top;
     return kill_read_cycle != 0 && cycle >= kill_read_cycle + kill_delay;
   endfunction
 
+  // A kill can also follow the last beat of its CTA's own descriptor by
+  // kill_accept_delay cycles, to land during admission.
+  bit              kill_after_accept;
+  longint unsigned kill_accept_delay;
+
+  function automatic bit kill_accept_due();
+    return kill_after_accept && accept_cycles.exists(kill_tag) &&
+        cycle >= accept_cycles[kill_tag] + kill_accept_delay;
+  endfunction
+
   // A CTA that completes before its trigger ends the wait, because a later
   // write would name no resident CTA
   task automatic kill_when_due();
-    while (kill_armed && !kill_write_seen && !kill_read_due() &&
+    while (kill_armed && !kill_write_seen && !kill_read_due() && !kill_accept_due() &&
            !(kill_cycle != 0 && cycle >= kill_cycle) && !done_tags.exists(
         kill_tag
     ))
@@ -745,6 +776,11 @@ module oc_tb_top;
     if (kill_armed) begin
       apb_write(OC_REG_KILL_TAG, kill_tag);
       $display("TB: KILL_TAG %08x written at cycle %0d", kill_tag, cycle);
+      if (kill_after_accept)
+        $display(
+            "TB: the kill ended %0d cycles after the descriptor's last beat",
+            cycle - accept_cycles[kill_tag]
+        );
       kill_done_cycle = cycle;
       kill_armed = 1'b0;
     end
@@ -1131,6 +1167,7 @@ module oc_tb_top;
         if (!$value$plusargs("kill_read_lo=%h", kill_read_lo)) kill_read_lo = 0;
         if (!$value$plusargs("kill_read_hi=%h", kill_read_hi)) kill_read_hi = 0;
         if (!$value$plusargs("kill_delay=%d", kill_delay)) kill_delay = 0;
+        kill_after_accept = $value$plusargs("kill_accept=%d", kill_accept_delay);
         kill_armed = 1'b1;
         fork
           kill_when_due();
