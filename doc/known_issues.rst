@@ -240,6 +240,16 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
+K44   A global store right behind a load that  check_store_misaligned, check_store_range and check_store_perm, each
+      fails its window check is written.       also with the suffixes _inference and _pnr: one warp stores a row of
+                                               G0, makes a load from G1 that faults with MISALIGNED, ADDR_RANGE or
+                                               PERMISSION, and then stores the rows at G0 + 128 and G0 + 256. The
+                                               completion, the record (the load at PC 0x40, all 32 lanes) and the
+                                               older row match the model, but the row at G0 + 128 is written by all
+                                               32 lanes, so 32 of the 1,088 compared words differ. The row at G0 +
+                                               256 keeps its words. A failing instruction performs no access and a
+                                               warp's memory instructions take effect in program order (Instruction
+                                               Set, section 5), so the store after the load must not be written.
 ===== ======================================== ======================================================================
 
 2 Closed issues
