@@ -250,6 +250,16 @@ K44   A global store right behind a load that  check_store_misaligned, check_sto
                                                256 keeps its words. A failing instruction performs no access and a
                                                warp's memory instructions take effect in program order (Instruction
                                                Set, section 5), so the store after the load must not be written.
+K45   A CTA killed during admission is         kill_admission, also with the suffixes _inference and _pnr: a CTA of
+      released only after its admission ends.  1,024 threads (256 in the pnr configuration) with 64 registers per
+                                               thread, running NOP and EXIT, is killed through KILL_TAG 100 cycles
+                                               after its descriptor's last beat, while its registers are written with
+                                               zeros. Its completion is FAULT with KILLED, but the drain checker
+                                               stops the run (a_drain_bound): the CTA is released 508 cycles after
+                                               the kill, with no AXI access made. The interface specification
+                                               (section 5.2) releases a killed CTA within 64 cycles of the later of
+                                               its kill and its last outstanding AXI response, and admission (K6)
+                                               takes about 600 cycles for such a CTA.
 ===== ======================================== ======================================================================
 
 2 Closed issues

@@ -1,0 +1,3 @@
+; kill_admission.s: nothing to do before the kill lands
+        NOP
+        EXIT
