@@ -220,16 +220,21 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                rand_long_inference_1020 in 34 (76), and no passing case drains in
                                                more than 58 cycles. fault_drain_mshr_full still fails. Its kept load
                                                hit waits at its sub-core port for a live return credit, and is
-                                               released 113 cycles after the kill. The pnr configuration keeps a
-                                               return credit for killed work, but the full configuration does not.
-                                               Reserving a load-table entry in each slice would cap live loads at 60
-                                               where 64 reads must be in flight, and a separate kept entry needs a
-                                               seventh load-table index bit in the L1 request, every MSHR target and
-                                               the L1 response, which is an interface change. Further waits on live
-                                               work remain, known by reasoning: a kept store or exclusive access in
-                                               the L1's kept register waits until the hold and pass registers are
-                                               empty, and later kept requests wait behind it on the live ready. No
-                                               directed case waits at the L1's hold register.
+                                               released 113 cycles after the kill. kept_credit_wait and
+                                               kept_credit_wait_inference fail for the same reason: a one-warp CTA's
+                                               kept load hit waits at sub-core 0's port while a live CTA's 64 loads,
+                                               answered after 1,000 cycles, hold all 16 live return credits of every
+                                               sub-core, and the CTA is released 945 cycles after its kill with
+                                               nothing outstanding. The pnr configuration keeps a return credit for
+                                               killed work, but the full configuration does not. Reserving a
+                                               load-table entry in each slice would cap live loads at 60 where 64
+                                               reads must be in flight, and a separate kept entry needs a seventh
+                                               load-table index bit in the L1 request, every MSHR target and the L1
+                                               response, which is an interface change. Further waits on live work
+                                               remain, known by reasoning: a kept store or exclusive access in the
+                                               L1's kept register waits until the hold and pass registers are empty,
+                                               and later kept requests wait behind it on the live ready. No directed
+                                               case waits at the L1's hold register.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
                                                in 136 s), and leaves out shared passes, kept atomics, the hold and
