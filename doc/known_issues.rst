@@ -231,10 +231,17 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                reads must be in flight, and a separate kept entry needs a seventh
                                                load-table index bit in the L1 request, every MSHR target and the L1
                                                response, which is an interface change. Further waits on live work
-                                               remain, known by reasoning: a kept store or exclusive access in the
-                                               L1's kept register waits until the hold and pass registers are empty,
-                                               and later kept requests wait behind it on the live ready. No directed
-                                               case waits at the L1's hold register.
+                                               fail kept_register_store_hit and kill_port_live_hold, with 74 and 75
+                                               live line misses at 2,000 cycles that take every MSHR, fill the park
+                                               queue and the L1's hold and pass registers and, with the 75th, the
+                                               load-store unit's port register. In the first, a one-warp CTA's kept
+                                               hit waits on the kept ready behind another killed CTA's kept store in
+                                               the L1's kept register and is released 714 cycles after its kill (15
+                                               cycles without the store). In the second, a CTA killed through
+                                               KILL_TAG has a load line in the stage before the port register, behind
+                                               the held live request, and is released 1,692 cycles after the kill (10
+                                               cycles with 74 live lines). Neither CTA has an AXI response
+                                               outstanding. No directed case waits at the L1's hold register.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
                                                in 136 s), and leaves out shared passes, kept atomics, the hold and

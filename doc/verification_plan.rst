@@ -1139,6 +1139,16 @@ L1 request port        fault_drain_store_wait,        32-line stores 600 cycles 
                        kill_park_full,                (fault_drain_store_wait), or 6 warps that load
                        kept_port_closed,              the same 32 lines 600 cycles late, so fifth
                        kept_port_closed_pnr           and sixth targets fill the park queue
+return credit, every   kept_credit_wait,              64 loads of 16 warps, four per warp, answered
+live credit taken      kept_credit_wait_inference     after 1,000 cycles
+L1 kept register,      kept_register_store_hit        74 line misses at 2,000 cycles take every MSHR
+store, with a second                                  and fill the park queue and the hold and pass
+killed CTA's hit                                      registers
+behind it
+L1 request port, a     kill_port_live_hold            75 line misses at 2,000 cycles, the last held
+KILL_TAG kill, live                                   in the port register
+request in the port
+register
 ====================== ============================== ==============================================
 
 The spill of kept_spill_credit comes from the fourth of four nested
