@@ -219,16 +219,28 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                rand_long_inference_1020 in 34 (76), and no passing case drains in
                                                more than 58 cycles. fault_drain_mshr_full still fails. Its kept load
                                                hit waits at its sub-core port for a live return credit, and is
-                                               released 113 cycles after the kill. The pnr configuration keeps a
-                                               return credit for killed work, but the full configuration does not.
-                                               Reserving a load-table entry in each slice would cap live loads at 60
-                                               where 64 reads must be in flight, and a separate kept entry needs a
-                                               seventh load-table index bit in the L1 request, every MSHR target and
-                                               the L1 response, which is an interface change. Further waits on live
-                                               work remain, known by reasoning: a kept store or exclusive access in
-                                               the L1's kept register waits until the hold and pass registers are
-                                               empty, and later kept requests wait behind it on the live ready. No
-                                               directed case waits at the L1's hold register.
+                                               released 113 cycles after the kill. kept_credit_wait and
+                                               kept_credit_wait_inference fail for the same reason: a one-warp CTA's
+                                               kept load hit waits at sub-core 0's port while a live CTA's 64 loads,
+                                               answered after 1,000 cycles, hold all 16 live return credits of every
+                                               sub-core, and the CTA is released 945 cycles after its kill with
+                                               nothing outstanding. The pnr configuration keeps a return credit for
+                                               killed work, but the full configuration does not. Reserving a
+                                               load-table entry in each slice would cap live loads at 60 where 64
+                                               reads must be in flight, and a separate kept entry needs a seventh
+                                               load-table index bit in the L1 request, every MSHR target and the L1
+                                               response, which is an interface change. Further waits on live work
+                                               fail kept_register_store_hit and kill_port_live_hold, with 74 and 75
+                                               live line misses at 2,000 cycles that take every MSHR, fill the park
+                                               queue and the L1's hold and pass registers and, with the 75th, the
+                                               load-store unit's port register. In the first, a one-warp CTA's kept
+                                               hit waits on the kept ready behind another killed CTA's kept store in
+                                               the L1's kept register and is released 714 cycles after its kill (15
+                                               cycles without the store). In the second, a CTA killed through
+                                               KILL_TAG has a load line in the stage before the port register, behind
+                                               the held live request, and is released 1,692 cycles after the kill (10
+                                               cycles with 74 live lines). Neither CTA has an AXI response
+                                               outstanding. No directed case waits at the L1's hold register.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
                                                in 136 s), and leaves out shared passes, kept atomics, the hold and
@@ -239,6 +251,26 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
+K44   A global store right behind a load that  check_store_misaligned, check_store_range and check_store_perm, each
+      fails its window check is written.       also with the suffixes _inference and _pnr: one warp stores a row of
+                                               G0, makes a load from G1 that faults with MISALIGNED, ADDR_RANGE or
+                                               PERMISSION, and then stores the rows at G0 + 128 and G0 + 256. The
+                                               completion, the record (the load at PC 0x40, all 32 lanes) and the
+                                               older row match the model, but the row at G0 + 128 is written by all
+                                               32 lanes, so 32 of the 1,088 compared words differ. The row at G0 +
+                                               256 keeps its words. A failing instruction performs no access and a
+                                               warp's memory instructions take effect in program order (Instruction
+                                               Set, section 5), so the store after the load must not be written.
+K45   A CTA killed during admission is         kill_admission, also with the suffixes _inference and _pnr: a CTA of
+      released only after its admission ends.  1,024 threads (256 in the pnr configuration) with 64 registers per
+                                               thread, running NOP and EXIT, is killed through KILL_TAG 100 cycles
+                                               after its descriptor's last beat, while its registers are written with
+                                               zeros. Its completion is FAULT with KILLED, but the drain checker
+                                               stops the run (a_drain_bound): the CTA is released 508 cycles after
+                                               the kill, with no AXI access made. The interface specification
+                                               (section 5.2) releases a killed CTA within 64 cycles of the later of
+                                               its kill and its last outstanding AXI response, and admission (K6)
+                                               takes about 600 cycles for such a CTA.
 ===== ======================================== ======================================================================
 
 2 Closed issues
