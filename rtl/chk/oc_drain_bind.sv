@@ -13,6 +13,8 @@ bind oc_sm oc_drain_chk #(
     .lc_sc_warp_init_l         (lc_sc_warp_init_l),
     .lc_sc_warp_free_valid_l   (lc_sc_warp_free_valid_l),
     .lc_sc_warp_free_wslot_l   (lc_sc_warp_free_wslot_l),
+    .slot_owned                (u_launch.wp_owned_l),
+    .slot_cta                  (u_launch.wp_cta_l),
     .sc_lc_warp_busy_i         (sc_lc_warp_busy_i),
     .lsu_sc_event_valid_m      (lsu_sc_event_valid_m),
     .lsu_sc_event_m            (lsu_sc_event_m),

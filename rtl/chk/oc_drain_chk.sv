@@ -19,6 +19,10 @@ module oc_drain_chk
     input logic          [NUM_SUBCORES-1:0] lc_sc_warp_free_valid_l,
     input oc_wslot_t     [NUM_SUBCORES-1:0] lc_sc_warp_free_wslot_l,
 
+    // launch unit's warp slot table
+    input logic    [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] slot_owned,
+    input oc_cta_t [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] slot_cta,
+
     // sub-cores
     input logic           [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] sc_lc_warp_busy_i,
     input logic           [NUM_SUBCORES-1:0]                 lsu_sc_event_valid_m,
@@ -106,6 +110,8 @@ module oc_drain_chk
 
   longint unsigned                                    cycle_q;
   oc_cta_t         [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] warp_cta_q;
+  logic            [NUM_SUBCORES-1:0][WARP_SLOTS-1:0] slot_owned_q;
+  int unsigned                                        slots_taken       [  OC_CTA_SLOTS];
   int unsigned                                        warps_q           [  OC_CTA_SLOTS];
   logic            [OC_CTA_SLOTS-1:0]                 kill_q;
   longint unsigned                                    start_q           [  OC_CTA_SLOTS];
@@ -164,10 +170,21 @@ module oc_drain_chk
     );
   endfunction
 
+  // warp slots that each CTA takes in this cycle
+  always_comb begin
+    for (int c = 0; c < OC_CTA_SLOTS; c++) slots_taken[c] = 0;
+    for (int s = 0; s < NUM_SUBCORES; s++) begin
+      for (int w = 0; w < WARP_SLOTS; w++) begin
+        if (slot_owned[s][w] && !slot_owned_q[s][w]) slots_taken[slot_cta[s][w]]++;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q       <= 0;
       warp_cta_q    <= '0;
+      slot_owned_q  <= '0;
       kill_q        <= '0;
       release_q     <= '0;
       outstanding_q <= '0;
@@ -343,21 +360,23 @@ module oc_drain_chk
         end
       end
 
-      // warps of each CTA, and release of a killed one
+      // Warps of each CTA, and release of a killed one. A warp slot counts
+      // from its allocation, because a CTA killed in admission frees slots
+      // whose warps never started.
       for (int s = 0; s < NUM_SUBCORES; s++) begin
         if (lc_sc_warp_init_valid_l[s]) begin
           warp_cta_q[s][lc_sc_warp_init_l[s].wslot] <= lc_sc_warp_init_l[s].cta;
         end
       end
+      slot_owned_q <= slot_owned;
       for (int c = 0; c < OC_CTA_SLOTS; c++) begin
         int unsigned started;
         int unsigned freed;
-        started = 0;
+        started = slots_taken[c];
         freed   = 0;
         for (int s = 0; s < NUM_SUBCORES; s++) begin
-          if (lc_sc_warp_init_valid_l[s] && (lc_sc_warp_init_l[s].cta == OC_CTA_W'(c))) started++;
           if (lc_sc_warp_free_valid_l[s]
-              && (warp_cta_q[s][lc_sc_warp_free_wslot_l[s]] == OC_CTA_W'(c))) begin
+              && (slot_cta[s][lc_sc_warp_free_wslot_l[s]] == OC_CTA_W'(c))) begin
             freed++;
           end
         end
