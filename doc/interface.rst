@@ -139,6 +139,14 @@ memory takes a contiguous range of 1 KB granules, first fit. The CTA's
 registers and shared memory are written with zeros and its predicates are
 cleared before any of its warps fetches.
 
+The CTA is resident, and KILL_TAG can kill it, from the cycle after its CTA
+slot is taken. A kill before its last warp has started stops the zeroing
+after the rows already accepted, and none of its remaining warps starts. Its
+warp slots, register granules and shared-memory range are then released as
+for any killed CTA (section 5.2). Rows that were not zeroed are never read by
+the killed CTA, and every CTA writes zeros into all the rows it is allocated
+before its first warp starts.
+
 3.4 Stack region
 ----------------
 
@@ -401,7 +409,10 @@ instruction refill  never. A kill stops fetch, the response to a fetch of a
 The CTA is released in the cycle in which the launch unit frees the last of
 its warp slots on the warp-free port of a sub-core. Each warp slot returns its
 register granules in the cycle in which it is freed, and the shared-memory
-range returns no later than the first warp slot. The release is internal.
+range returns no later than the first warp slot. A CTA killed during
+admission frees each warp slot it was allocated, including those whose warps
+never started, and has no AXI response outstanding, so its bound counts from
+the kill. The release is internal.
 From outside, STATUS[4:0] drops only when the CTA slot is freed, which also
 waits for room in the record and completion queues. The drain checker of the
 testbench measures every drain and prints the largest of a run as ``drain max

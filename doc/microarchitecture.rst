@@ -1269,6 +1269,27 @@ and shared-memory row of the new CTA, broadcasts the CTA's configuration to
 the units that keep per-CTA state, and then starts each warp with its PC, live
 mask, granule map and epoch.
 
+Each sub-core has a setup engine that takes a warp slot, then the slot's
+granules one at a time, and writes the eight rows of each granule through the
+write-back port. The shared-memory range is zeroed through the L1 zero port
+at the same time. Admission waits for both before it broadcasts the
+configuration. A CTA that takes all 64 granules of a sub-core therefore
+spends at least 512 cycles in setup.
+
+The CTA is in SETUP, and can be killed, from the cycle after it takes its
+CTA slot until its last warp has started. A kill in SETUP stops each setup
+engine before its next slot or granule, or once the row at its port has been
+accepted, and stops the shared-memory zeroing in the same way. Each warp
+slot counts the granules it holds, so the release returns exactly those. The
+configuration is still broadcast, which clears the CTA's barriers, but no
+further warp starts, and the CTA enters RUN and drains as in section 7.3.
+
+A row whose zeroing was cut short still holds an earlier CTA's data. The
+killed CTA never reads it, because zeroing is cut short only when none of
+its warps has started, and then none starts. The next CTA that is given the
+row zeroes it in its own setup, because every admission zeroes all the rows
+it allocates and starts no warp before that is done.
+
 The top module of the unit (``oc_launch``) holds only its parts and their
 connections. Beside the parts named in this section, ``oc_launch_member``
 decodes which warp slots each CTA slot owns, and ``oc_launch_sources``
@@ -1395,7 +1416,9 @@ holds n of its warps is therefore released n + 2 cycles after its drain ends,
 unless other finished CTAs are ahead of it. The drain bound of the interface
 specification (section 5.2) is checked at the top level by ``oc_drain_chk``,
 which times each killed CTA from its last AXI response to the free of its
-last warp slot. The launch unit test times the launch unit's share, from the
+last warp slot. It counts a CTA's warp slots from their allocation, so the
+slots of a CTA killed in admission are counted although their warps never
+started. The launch unit test times the launch unit's share, from the
 last cycle in which a warp of the CTA is busy.
 
 7.4 Cache maintenance

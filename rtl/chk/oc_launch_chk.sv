@@ -6,9 +6,10 @@ module oc_launch_chk
   import oc_pkg::*;
   import oc_launch_pkg::*;
 #(
-    parameter  int unsigned NUM_SUBCORES = 4,
-    parameter  int unsigned WARP_SLOTS   = 16,
-    localparam int unsigned NUM_WARPS    = NUM_SUBCORES * WARP_SLOTS
+    parameter  int unsigned NUM_SUBCORES  = 4,
+    parameter  int unsigned WARP_SLOTS    = 16,
+    parameter  int unsigned RELEASE_LIMIT = 64,
+    localparam int unsigned NUM_WARPS     = NUM_SUBCORES * WARP_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -137,6 +138,46 @@ module oc_launch_chk
 
   a_free_finishing :
   assert property (@(posedge clk) disable iff (!rst_n) (lc_sc_warp_free_valid_l != '0) |-> freeing);
+
+  // ---- release of a CTA killed in admission ----
+  // A CTA killed before its descriptor is taken has made no AXI access, so
+  // its release is timed from the kill. The count stops when its slot leaves
+  // FREEING, one or two cycles after its last warp slot is freed.
+  logic [OC_CTA_SLOTS-1:0] kill_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_q <= '0;
+    else kill_q <= lc_all_kill_l;
+  end
+
+  for (genvar c = 0; c < OC_CTA_SLOTS; c++) begin : g_admit_kill
+    logic        waiting_q;
+    int unsigned age_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q <= 1'b0;
+        age_q     <= 0;
+      end else if (lc_all_kill_l[c] && !kill_q[c] && (al_all_state_l[c] == OC_CTA_SETUP)) begin
+        waiting_q <= 1'b1;
+        age_q     <= 0;
+      end else if (waiting_q) begin
+        if ((al_all_state_l[c] == OC_CTA_PUSH) || (al_all_state_l[c] == OC_CTA_FREE)) begin
+          waiting_q <= 1'b0;
+        end
+        age_q <= age_q + 1;
+      end
+    end
+
+    a_admit_kill_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting_q && (al_all_state_l[c] != OC_CTA_PUSH) && (al_all_state_l[c] != OC_CTA_FREE)
+        |-> age_q < RELEASE_LIMIT)
+    else
+      $error("CTA slot %0d killed in admission not released %0d cycles after its kill", c, age_q);
+
+    c_admit_kill :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        lc_all_kill_l[c] && !kill_q[c] && (al_all_state_l[c] == OC_CTA_SETUP));
+  end
 
   a_ic_inval_with_l1 :
   assert property (@(posedge clk) disable iff (!rst_n) lc_ic_inval_req_l && !$past(

@@ -101,9 +101,9 @@ module oc_launch
   logic                                                         al_wp_setup_start_l;
   oc_cta_t                                                      al_wp_setup_cta_l;
   logic                                                         al_wp_init_start_l;
+  logic                                                         al_wp_abort_l;
   logic                                                         al_wp_free_start_l;
   oc_cta_t                                                      al_wp_free_cta_l;
-  logic           [             3:0]                            al_wp_free_granules_l;
   logic           [NUM_SUBCORES-1:0]                            wp_al_setup_busy_l;
   logic           [NUM_SUBCORES-1:0]                            wp_al_init_busy_l;
   logic           [NUM_SUBCORES-1:0]                            wp_al_free_busy_l;
@@ -128,6 +128,7 @@ module oc_launch
   logic                                                         sm_al_scan_found_l;
   logic           [      GRAN_W-1:0]                            sm_al_scan_base_l;
   logic                                                         al_sm_alloc_l;
+  logic                                                         al_sm_abort_l;
   logic                                                         sm_al_zero_busy_l;
   logic                                                         al_sm_free_valid_l;
   logic           [      GRAN_W-1:0]                            al_sm_free_base_l;
@@ -205,7 +206,6 @@ module oc_launch
       .rst_n                 (rst_n),
       .in_al_desc_valid_l    (in_al_desc_valid_l),
       .in_al_desc_l          (in_al_desc_l),
-      .in_al_granules_l      (in_al_granules_l),
       .in_al_smem_granules_l (in_al_smem_granules_l),
       .in_al_sc_warps_l      (in_al_sc_warps_l),
       .in_al_sc_granules_l   (in_al_sc_granules_l),
@@ -213,9 +213,9 @@ module oc_launch
       .al_wp_setup_start_l   (al_wp_setup_start_l),
       .al_wp_setup_cta_l     (al_wp_setup_cta_l),
       .al_wp_init_start_l    (al_wp_init_start_l),
+      .al_wp_abort_l         (al_wp_abort_l),
       .al_wp_free_start_l    (al_wp_free_start_l),
       .al_wp_free_cta_l      (al_wp_free_cta_l),
-      .al_wp_free_granules_l (al_wp_free_granules_l),
       .wp_al_setup_busy_l    (wp_al_setup_busy_l),
       .wp_al_init_busy_l     (wp_al_init_busy_l),
       .wp_al_free_busy_l     (wp_al_free_busy_l),
@@ -228,6 +228,7 @@ module oc_launch
       .sm_al_scan_found_l    (sm_al_scan_found_l),
       .sm_al_scan_base_l     (sm_al_scan_base_l),
       .al_sm_alloc_l         (al_sm_alloc_l),
+      .al_sm_abort_l         (al_sm_abort_l),
       .sm_al_zero_busy_l     (sm_al_zero_busy_l),
       .al_sm_free_valid_l    (al_sm_free_valid_l),
       .al_sm_free_base_l     (al_sm_free_base_l),
@@ -275,6 +276,7 @@ module oc_launch
         .al_wp_setup_warps_l    (in_al_sc_warps_l[sc]),
         .al_wp_granules_l       (in_al_granules_l),
         .wp_al_setup_busy_l     (wp_al_setup_busy_l[sc]),
+        .al_wp_abort_l          (al_wp_abort_l),
         .al_wp_init_start_l     (al_wp_init_start_l),
         .al_wp_init_pc_l        (in_al_desc_l.entry_pc),
         .al_wp_init_threads_l   (in_al_desc_l.threads),
@@ -282,7 +284,6 @@ module oc_launch
         .wp_al_init_busy_l      (wp_al_init_busy_l[sc]),
         .al_wp_free_start_l     (al_wp_free_start_l),
         .al_wp_free_cta_l       (al_wp_free_cta_l),
-        .al_wp_free_granules_l  (al_wp_free_granules_l),
         .wp_al_free_busy_l      (wp_al_free_busy_l[sc]),
         .wp_al_free_slots_l     (wp_al_free_slots_l[sc]),
         .wp_al_free_granules_l  (wp_al_free_granules_l[sc]),
@@ -332,6 +333,7 @@ module oc_launch
       .sm_al_scan_found_l(sm_al_scan_found_l),
       .sm_al_scan_base_l (sm_al_scan_base_l),
       .al_sm_alloc_l     (al_sm_alloc_l),
+      .al_sm_abort_l     (al_sm_abort_l),
       .sm_al_zero_busy_l (sm_al_zero_busy_l),
       .al_sm_free_valid_l(al_sm_free_valid_l),
       .al_sm_free_base_l (al_sm_free_base_l),

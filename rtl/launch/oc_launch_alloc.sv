@@ -18,7 +18,6 @@ module oc_launch_alloc
     // parsed descriptor
     input  logic                             in_al_desc_valid_l,
     input  oc_desc_t                         in_al_desc_l,
-    input  logic     [             3:0]      in_al_granules_l,
     input  logic     [             7:0]      in_al_smem_granules_l,
     input  logic     [NUM_SUBCORES-1:0][5:0] in_al_sc_warps_l,
     input  logic     [NUM_SUBCORES-1:0][8:0] in_al_sc_granules_l,
@@ -28,9 +27,9 @@ module oc_launch_alloc
     output logic                                                  al_wp_setup_start_l,
     output oc_cta_t                                               al_wp_setup_cta_l,
     output logic                                                  al_wp_init_start_l,
+    output logic                                                  al_wp_abort_l,
     output logic                                                  al_wp_free_start_l,
     output oc_cta_t                                               al_wp_free_cta_l,
-    output logic    [             3:0]                            al_wp_free_granules_l,
     input  logic    [NUM_SUBCORES-1:0]                            wp_al_setup_busy_l,
     input  logic    [NUM_SUBCORES-1:0]                            wp_al_init_busy_l,
     input  logic    [NUM_SUBCORES-1:0]                            wp_al_free_busy_l,
@@ -45,6 +44,7 @@ module oc_launch_alloc
     input  logic              sm_al_scan_found_l,
     input  logic [GRAN_W-1:0] sm_al_scan_base_l,
     output logic              al_sm_alloc_l,
+    output logic              al_sm_abort_l,
     input  logic              sm_al_zero_busy_l,
     output logic              al_sm_free_valid_l,
     output logic [GRAN_W-1:0] al_sm_free_base_l,
@@ -113,13 +113,13 @@ module oc_launch_alloc
   oc_cta_state_e [OC_CTA_SLOTS-1:0]                   state_q;
   logic          [OC_CTA_SLOTS-1:0][            31:0] tag_q;
   logic          [OC_CTA_SLOTS-1:0][OC_THREADS_W-1:0] threads_q;
-  logic          [OC_CTA_SLOTS-1:0][             3:0] granules_q;
   logic          [OC_CTA_SLOTS-1:0][      GRAN_W-1:0] smem_base_q;
   logic          [OC_CTA_SLOTS-1:0][      GRAN_W-1:0] smem_count_q;
 
   admit_state_e                                       ad_state_q;
   oc_cta_t                                            ad_cta_q;
   logic                                               ad_freed_q;
+  logic                                               ad_killed;
   logic          [             1:0]                   split_q;
   logic          [OC_CTA_SLOTS-1:0]                   cta_free;
   logic          [OC_CTA_SLOTS-1:0]                   cta_free_onehot;
@@ -215,6 +215,12 @@ module oc_launch_alloc
     end
   end
 
+  // ---- kill during setup ----
+  // A kill cuts the zeroing short and starts no further warp, and the CTA
+  // then drains in RUN. Rows it left unzeroed are safe, because every
+  // admission zeroes all the rows it allocates.
+  assign ad_killed = ct_al_killed_l[ad_cta_q] && (state_q[ad_cta_q] == OC_CTA_SETUP);
+
   // ---- scan start, one cycle after the fit ----
   logic scan_first_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,6 +237,8 @@ module oc_launch_alloc
   assign al_wp_setup_start_l    = (ad_state_q == AD_SETUP_START);
   assign al_wp_setup_cta_l      = ad_cta_q;
   assign al_wp_init_start_l     = (ad_state_q == AD_INIT_START);
+  assign al_wp_abort_l          = ad_killed;
+  assign al_sm_abort_l          = ad_killed;
   assign al_in_desc_take_l      = (ad_state_q == AD_INIT_WAIT) && (wp_al_init_busy_l == '0);
   assign al_ap_desc_wait_l      = in_al_desc_valid_l;
   assign lc_l1_split_l          = split_q;
@@ -288,13 +296,12 @@ module oc_launch_alloc
     end
   end
 
-  assign al_wp_free_start_l    = (fr_state_q == FR_START);
-  assign al_wp_free_cta_l      = fr_cta_q;
-  assign al_wp_free_granules_l = granules_q[fr_cta_q];
-  assign al_sm_free_valid_l    = (fr_state_q == FR_START);
-  assign al_sm_free_base_l     = smem_base_q[fr_cta_q];
-  assign al_sm_free_count_l    = smem_count_q[fr_cta_q];
-  assign free_event            = (fr_state_q == FR_WAIT) && (wp_al_free_busy_l == '0);
+  assign al_wp_free_start_l = (fr_state_q == FR_START);
+  assign al_wp_free_cta_l   = fr_cta_q;
+  assign al_sm_free_valid_l = (fr_state_q == FR_START);
+  assign al_sm_free_base_l  = smem_base_q[fr_cta_q];
+  assign al_sm_free_count_l = smem_count_q[fr_cta_q];
+  assign free_event         = (fr_state_q == FR_WAIT) && (wp_al_free_busy_l == '0);
 
   // ---- CTA table ----
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,7 +309,6 @@ module oc_launch_alloc
       for (int c = 0; c < OC_CTA_SLOTS; c++) state_q[c] <= OC_CTA_FREE;
       tag_q        <= '0;
       threads_q    <= '0;
-      granules_q   <= '0;
       smem_base_q  <= '0;
       smem_count_q <= '0;
     end else begin
@@ -310,7 +316,6 @@ module oc_launch_alloc
         state_q[ad_cta_q]      <= OC_CTA_SETUP;
         tag_q[ad_cta_q]        <= in_al_desc_l.tag;
         threads_q[ad_cta_q]    <= in_al_desc_l.threads;
-        granules_q[ad_cta_q]   <= in_al_granules_l;
         smem_base_q[ad_cta_q]  <= (in_al_smem_granules_l != '0) ? sm_al_scan_base_l : '0;
         smem_count_q[ad_cta_q] <= GRAN_W'(in_al_smem_granules_l);
       end

@@ -21,6 +21,7 @@ module oc_launch_smem
 
     // allocation and zeroing of the found range
     input  logic al_sm_alloc_l,
+    input  logic al_sm_abort_l,
     output logic sm_al_zero_busy_l,
 
     // release of a range
@@ -117,6 +118,7 @@ module oc_launch_smem
   end
 
   // ---- zeroing ----
+  // A kill of the CTA ends the zeroing after the row at the port is taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zero_busy_q <= 1'b0;
@@ -128,7 +130,7 @@ module oc_launch_smem
       zero_end_q  <= (OC_SMEM_ROW_W'(base_q) + OC_SMEM_ROW_W'(need_q)) << ROW_SHIFT;
     end else if (zero_busy_q && l1_lc_zero_ready_m) begin
       zero_row_q <= zero_row_q + 1'b1;
-      if (zero_row_q + 1'b1 == zero_end_q) zero_busy_q <= 1'b0;
+      if ((zero_row_q + 1'b1 == zero_end_q) || al_sm_abort_l) zero_busy_q <= 1'b0;
     end
   end
 

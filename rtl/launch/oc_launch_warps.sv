@@ -19,6 +19,9 @@ module oc_launch_warps
     input  logic    [3:0] al_wp_granules_l,
     output logic          wp_al_setup_busy_l,
 
+    // kill of the CTA in setup
+    input logic al_wp_abort_l,
+
     // warp start
     input  logic                      al_wp_init_start_l,
     input  oc_pc_t                    al_wp_init_pc_l,
@@ -27,10 +30,9 @@ module oc_launch_warps
     output logic                      wp_al_init_busy_l,
 
     // release of a CTA's warps
-    input  logic          al_wp_free_start_l,
-    input  oc_cta_t       al_wp_free_cta_l,
-    input  logic    [3:0] al_wp_free_granules_l,
-    output logic          wp_al_free_busy_l,
+    input  logic    al_wp_free_start_l,
+    input  oc_cta_t al_wp_free_cta_l,
+    output logic    wp_al_free_busy_l,
 
     // free resources, registered
     output logic [ $clog2(WARP_SLOTS+1)-1:0] wp_al_free_slots_l,
@@ -65,6 +67,8 @@ module oc_launch_warps
     SU_ZERO = 2'd3
   } setup_state_e;
 
+  typedef logic [3:0] gran_count_t;
+
   // ---- slot tables ----
   logic            [  WARP_SLOTS-1:0] owned_q;
   logic            [  WARP_SLOTS-1:0] alive_q;
@@ -72,6 +76,7 @@ module oc_launch_warps
   oc_cta_warp_t    [  WARP_SLOTS-1:0] cta_warp_q;
   oc_epoch_t       [  WARP_SLOTS-1:0] epoch_q;
   oc_granule_map_t [  WARP_SLOTS-1:0] map_q;
+  gran_count_t     [  WARP_SLOTS-1:0] map_count_q;
   logic            [ OC_GRANULES-1:0] gran_free_q;
 
   // ---- setup engine ----
@@ -89,6 +94,8 @@ module oc_launch_warps
   logic            [ OC_GRANULES-1:0] gran_pick_onehot;
   logic            [OC_GRANULE_W-1:0] gran_pick;
   logic                               zero_fire_l;
+  logic                               slot_take_l;
+  logic                               gran_take_l;
 
   // ---- init engine ----
   logic            [  WARP_SLOTS-1:0] init_pending_q;
@@ -100,7 +107,6 @@ module oc_launch_warps
 
   // ---- free engine ----
   logic            [  WARP_SLOTS-1:0] free_pending_q;
-  logic            [             3:0] free_gran_count_q;
   logic            [  WARP_SLOTS-1:0] free_onehot;
   oc_wslot_t                          free_slot;
   logic            [      SLOT_W-1:0] free_index;
@@ -120,7 +126,11 @@ module oc_launch_warps
   end
 
   // ---- setup sequence ----
+  // A kill stops the sequence before its next slot or granule, or after the
+  // zero row at the port has been taken.
   assign zero_fire_l = (su_state_q == SU_ZERO) && sc_lc_rf_zero_ready_w;
+  assign slot_take_l = (su_state_q == SU_SLOT) && !al_wp_abort_l;
+  assign gran_take_l = (su_state_q == SU_GRAN) && !al_wp_abort_l;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,17 +157,19 @@ module oc_launch_warps
         SU_SLOT: begin
           su_slot_q       <= slot_pick;
           su_gran_index_q <= '0;
-          su_state_q      <= SU_GRAN;
+          su_state_q      <= al_wp_abort_l ? SU_IDLE : SU_GRAN;
         end
         SU_GRAN: begin
           su_gran_q  <= gran_pick;
           su_row_q   <= '0;
-          su_state_q <= SU_ZERO;
+          su_state_q <= al_wp_abort_l ? SU_IDLE : SU_ZERO;
         end
         SU_ZERO: begin
           if (zero_fire_l) begin
             su_row_q <= su_row_q + 1'b1;
-            if (su_row_q == ZERO_W'(ZERO_ROWS - 1)) begin
+            if (al_wp_abort_l) begin
+              su_state_q <= SU_IDLE;
+            end else if (su_row_q == ZERO_W'(ZERO_ROWS - 1)) begin
               su_gran_index_q <= su_gran_index_q + 1'b1;
               if (4'(su_gran_index_q) + 4'd1 < su_gran_count_q) begin
                 su_state_q <= SU_GRAN;
@@ -194,7 +206,7 @@ module oc_launch_warps
     init_index = init_slot[SLOT_W-1:0];
   end
 
-  assign lc_sc_warp_init_valid_l = init_go_q && (init_pending_q != '0);
+  assign lc_sc_warp_init_valid_l = init_go_q && (init_pending_q != '0) && !al_wp_abort_l;
   always_comb begin
     lc_sc_warp_init_l          = '0;
     lc_sc_warp_init_l.wslot    = init_slot;
@@ -228,19 +240,17 @@ module oc_launch_warps
     free_index = free_slot[SLOT_W-1:0];
     free_gran_mask = '0;
     for (int k = 0; k < OC_WARP_GRANULES; k++) begin
-      if (4'(k) < free_gran_count_q) free_gran_mask[map_q[free_index][k]] = 1'b1;
+      if (4'(k) < map_count_q[free_index]) free_gran_mask[map_q[free_index][k]] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_pending_q    <= '0;
-      free_gran_count_q <= '0;
+      free_pending_q <= '0;
     end else if (al_wp_free_start_l) begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
         free_pending_q[w] <= owned_q[w] && (cta_q[w] == al_wp_free_cta_l);
       end
-      free_gran_count_q <= al_wp_free_granules_l;
     end else if (free_fire_l) begin
       free_pending_q <= free_pending_q & ~free_onehot;
     end
@@ -259,6 +269,7 @@ module oc_launch_warps
       cta_warp_q     <= '0;
       epoch_q        <= '0;
       map_q          <= '0;
+      map_count_q    <= '0;
       gran_free_q    <= '1;
       init_pending_q <= '0;
     end else begin
@@ -270,23 +281,29 @@ module oc_launch_warps
         if (free_fire_l && free_onehot[w]) epoch_q[w] <= epoch_q[w] + 1'b1;
       end
 
+      // A killed CTA starts none of its warps, because the rows of its
+      // granules may not all have been zeroed.
+      if (al_wp_abort_l) init_pending_q <= '0;
+
       // allocate a slot
-      if (su_state_q == SU_SLOT) begin
+      if (slot_take_l) begin
         owned_q[slot_pick]        <= 1'b1;
         alive_q[slot_pick]        <= 1'b1;
         cta_q[slot_pick]          <= su_cta_q;
         cta_warp_q[slot_pick]     <= OC_CTA_WARP_W'(su_index_q);
         map_q[slot_pick]          <= '0;
+        map_count_q[slot_pick]    <= '0;
         init_pending_q[slot_pick] <= 1'b1;
       end
 
       // allocate a granule
-      if (su_state_q == SU_GRAN) begin
+      if (gran_take_l) begin
         map_q[su_slot_q][su_gran_index_q] <= gran_pick;
+        map_count_q[su_slot_q]            <= 4'(su_gran_index_q) + 4'd1;
       end
 
       gran_free_q <= (gran_free_q | (free_fire_l ? free_gran_mask : '0))
-          & ~((su_state_q == SU_GRAN) ? gran_pick_onehot : '0);
+          & ~(gran_take_l ? gran_pick_onehot : '0);
     end
   end
 

@@ -294,12 +294,17 @@ module oc_launch_tb
   // drain of killed CTAs
   localparam int DRAIN_LIMIT = 64;
   logic   slow_drain;
-  logic   kill_seen   [OC_CTA_SLOTS];
-  logic   drain_open  [OC_CTA_SLOTS];
-  logic   freed_now   [OC_CTA_SLOTS];
-  longint drain_start [OC_CTA_SLOTS];
+  logic   kill_seen      [OC_CTA_SLOTS];
+  logic   drain_open     [OC_CTA_SLOTS];
+  logic   freed_now      [OC_CTA_SLOTS];
+  longint drain_start    [OC_CTA_SLOTS];
   int     drain_max;
   int     drain_count;
+
+  // CTAs killed before all their warps started
+  logic   admit_killed   [OC_CTA_SLOTS];
+  int     unstarted_frees[OC_CTA_SLOTS];
+  longint last_free      [OC_CTA_SLOTS];
 
   initial begin
     foreach (gran_owner[s, g]) gran_owner[s][g] = -1;
@@ -322,10 +327,13 @@ module oc_launch_tb
     drain_max      = 0;
     drain_count    = 0;
     foreach (kill_seen[c]) begin
-      kill_seen[c]   = 1'b0;
-      drain_open[c]  = 1'b0;
-      freed_now[c]   = 1'b0;
-      drain_start[c] = 0;
+      kill_seen[c]       = 1'b0;
+      drain_open[c]      = 1'b0;
+      freed_now[c]       = 1'b0;
+      drain_start[c]     = 0;
+      admit_killed[c]    = 1'b0;
+      unstarted_frees[c] = 0;
+      last_free[c]       = 0;
     end
   end
 
@@ -365,10 +373,17 @@ module oc_launch_tb
       if (lc_all_kill_l[c] && !kill_seen[c]) begin
         drain_open[c]  = 1'b1;
         drain_start[c] = cycle;
+        // A kill between configuration and the last warp start leaves the
+        // remaining warps unstarted.
+        if (c == last_cfg_slot && pending_inits > 0) begin
+          pending_inits   = 0;
+          admit_killed[c] = 1'b1;
+          clear_zero_counts();
+        end
       end
       kill_seen[c] = lc_all_kill_l[c];
       if (drain_open[c] && busy_any) drain_start[c] = cycle;
-      if (drain_open[c] && freed_now[c] && !live_any) begin
+      if (drain_open[c] && freed_now[c] && !live_any && !admit_killed[c]) begin
         int drain;
         drain = int'(cycle - drain_start[c]);
         drain_open[c] = 1'b0;
@@ -378,6 +393,24 @@ module oc_launch_tb
       end
       freed_now[c] = 1'b0;
     end
+  endfunction
+
+  // The drain of a CTA killed in admission ends at its last free, which only
+  // its completion marks, because warps that never started are not tracked.
+  function automatic void close_admit_drain(int c);
+    int drain;
+    drain = int'(last_free[c] - drain_start[c]);
+    admit_killed[c] = 1'b0;
+    drain_open[c] = 1'b0;
+    drain_count++;
+    if (drain > drain_max) drain_max = drain;
+    $display(
+        "CTA slot %0d killed in admission: released %0d cycles after its kill, %0d warps freed unstarted",
+        c, drain, unstarted_frees[c]);
+    if (drain > DRAIN_LIMIT) begin
+      fail($sformatf("CTA slot %0d killed in admission drained in %0d cycles", c, drain));
+    end
+    if (unstarted_frees[c] > int'(warps_of[cta_tag[c]])) fail("unstarted warps freed twice");
   endfunction
 
   function automatic int find_warp_sc(int unsigned tag, int unsigned cta_warp, output int slot);
@@ -496,6 +529,12 @@ module oc_launch_tb
     end
   end
 
+  // ---- rows zeroed since the last configuration ----
+  function automatic void clear_zero_counts();
+    foreach (zero_rows[s, r]) zero_rows[s][r] = 0;
+    foreach (smem_rows[r]) smem_rows[r] = 0;
+  endfunction
+
   // ---- configuration broadcast: snapshot and check the zeroed rows ----
   int smem_expect_base;
   int smem_expect_rows;
@@ -508,10 +547,24 @@ module oc_launch_tb
     base = int'(lc_all_cta_cfg_l.smem_row_base);
     rows = int'(lc_all_cta_cfg_l.smem_rows);
     if (pending_inits != 0) fail("configuration before the previous CTA's inits");
-    last_cfg      = lc_all_cta_cfg_l;
-    last_cfg_slot = slot;
-    cta_tag[slot] = lc_all_cta_cfg_l.desc.tag;
-    pending_inits = int'(warps_of[lc_all_cta_cfg_l.desc.tag]);
+    last_cfg              = lc_all_cta_cfg_l;
+    last_cfg_slot         = slot;
+    cta_tag[slot]         = lc_all_cta_cfg_l.desc.tag;
+    pending_inits         = int'(warps_of[lc_all_cta_cfg_l.desc.tag]);
+    unstarted_frees[slot] = 0;
+
+    // Killed in setup: its zeroing may be cut short, and no warp starts.
+    if (lc_all_kill_l[slot]) begin
+      pending_inits      = 0;
+      admit_killed[slot] = 1'b1;
+      clear_zero_counts();
+      for (int g = base / 8; g < (base + rows) / 8; g++) begin
+        if (smem_owner[g] >= 0) fail($sformatf("shared granule %0d reused while owned", g));
+        smem_owner[g] = slot;
+      end
+      return;
+    end
+
     if (rows != ((lc_all_cta_cfg_l.desc.smem_bytes + 1023) / 1024) * 8) fail("shared rows");
     if (base + rows > int'(lc_all_cta_cfg_l.desc.split) * ROWS_PER_QUARTER) begin
       fail("shared range beyond the split");
@@ -543,6 +596,10 @@ module oc_launch_tb
     last     = (threads - 1) / 32;
     granules = (last_cfg.desc.nregs + 7) / 8;
     live     = (init.cta_warp == last && threads % 32 != 0) ? (32'd1 << (threads % 32)) - 1 : '1;
+    if (admit_killed[last_cfg_slot] && int'(init.cta) == last_cfg_slot) begin
+      fail($sformatf("warp %0d.%0d started after its CTA was killed in admission", s, w));
+      return;
+    end
     if (pending_inits <= 0) fail("warp init without configuration");
     pending_inits--;
     if (w >= WARP_SLOTS) fail("warp slot out of range");
@@ -604,7 +661,21 @@ module oc_launch_tb
   endfunction
 
   function automatic void sample_free(int s, int w);
-    if (!warp[s][w].live) fail($sformatf("free of idle warp %0d.%0d", s, w));
+    if (!warp[s][w].live) begin
+      int owner;
+      owner = -1;
+      for (int c = 0; c < OC_CTA_SLOTS; c++) if (admit_killed[c]) owner = c;
+      if (owner < 0) begin
+        fail($sformatf("free of idle warp %0d.%0d", s, w));
+        return;
+      end
+      unstarted_frees[owner]++;
+      for (int g = 0; g < ARRAY_KB; g++) if (smem_owner[g] == owner) smem_owner[g] = -1;
+      last_free[owner] = cycle;
+      epoch[s][w]++;
+      return;
+    end
+    last_free[warp[s][w].cta] = cycle;
     for (int g = 0; g < OC_GRANULES; g++)
     if (gran_owner[s][g] == s * WARP_SLOTS + w) gran_owner[s][g] = -1;
     for (int g = 0; g < ARRAY_KB; g++) if (smem_owner[g] == warp[s][w].cta) smem_owner[g] = -1;
@@ -618,6 +689,9 @@ module oc_launch_tb
     d = data;
     if (received.exists(d.tag)) fail($sformatf("second completion for tag %0d", d.tag));
     received[d.tag] = d;
+    for (int c = 0; c < OC_CTA_SLOTS; c++) begin
+      if (admit_killed[c] && cta_tag[c] == d.tag) close_admit_drain(c);
+    end
     for (int s = 0; s < NUM_SUBCORES; s++) begin
       for (int w = 0; w < WARP_SLOTS; w++) begin
         if (warp[s][w].live && warp[s][w].tag == d.tag)

@@ -707,6 +707,34 @@ task automatic test_drain_blocked();
   check_results("drain with queues full");
 endtask
 
+// A CTA that takes every register granule and the whole shared range of the
+// split is killed while its rows are being zeroed. It is released within the
+// drain bound without starting a warp, and the next CTA of the same size gets
+// every slot, granule and shared row back, each zeroed once.
+task automatic test_kill_in_setup();
+  int unsigned delays[3];
+  desc_t       d;
+  desc_t       next;
+  delays[0] = $urandom_range(120, 80);
+  delays[1] = $urandom_range(350, 250);
+  delays[2] = $urandom_range(650, 550);
+  foreach (delays[i]) begin
+    d         = rand_desc(32, 0, 1);
+    d.threads = (NUM_WARPS >= 32) ? 1024 : NUM_WARPS * 32;
+    d.nregs   = 64;
+    d.smem    = QUARTER_BYTES;
+    launch_desc(d, 1'b0, 0);
+    repeat (delays[i]) @(negedge clk);
+    apb_write(OC_REG_KILL_TAG, d.tag);
+    expect_fault(d.tag, OC_CAUSE_KILLED, 0, 0, 0);
+    next     = d;
+    next.tag = next_tag++;
+    launch_desc(next, 1'b1, 20);
+    wait_started(next.tag);
+    check_results($sformatf("kill in setup after %0d cycles", delays[i]));
+  end
+endtask
+
 // A kill lands while warps wait at a barrier. The waiting warps are released
 // once and freed, and the next CTA in the slot finds the barrier empty.
 task automatic test_kill_at_barrier();
@@ -808,6 +836,7 @@ initial begin
   test_backpressure();
   test_drain_slow();
   test_drain_blocked();
+  test_kill_in_setup();
   if ($test$plusargs("kill_at_barrier")) test_kill_at_barrier();
   test_random_good(20, 1);
   test_reset_mid_traffic();
