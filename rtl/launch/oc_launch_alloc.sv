@@ -119,7 +119,7 @@ module oc_launch_alloc
   admit_state_e                                       ad_state_q;
   oc_cta_t                                            ad_cta_q;
   logic                                               ad_freed_q;
-  logic                                               ad_killed;
+  logic                                               ad_abort_q;
   logic          [             1:0]                   split_q;
   logic          [OC_CTA_SLOTS-1:0]                   cta_free;
   logic          [OC_CTA_SLOTS-1:0]                   cta_free_onehot;
@@ -219,7 +219,12 @@ module oc_launch_alloc
   // A kill cuts the zeroing short and starts no further warp, and the CTA
   // then drains in RUN. Rows it left unzeroed are safe, because every
   // admission zeroes all the rows it allocates.
-  assign ad_killed = ct_al_killed_l[ad_cta_q] && (state_q[ad_cta_q] == OC_CTA_SETUP);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ad_abort_q <= 1'b0;
+    else
+      ad_abort_q <= ct_al_killed_l[ad_cta_q] && (state_q[ad_cta_q] == OC_CTA_SETUP)
+          && !al_in_desc_take_l;
+  end
 
   // ---- scan start, one cycle after the fit ----
   logic scan_first_q;
@@ -237,8 +242,8 @@ module oc_launch_alloc
   assign al_wp_setup_start_l    = (ad_state_q == AD_SETUP_START);
   assign al_wp_setup_cta_l      = ad_cta_q;
   assign al_wp_init_start_l     = (ad_state_q == AD_INIT_START);
-  assign al_wp_abort_l          = ad_killed;
-  assign al_sm_abort_l          = ad_killed;
+  assign al_wp_abort_l          = ad_abort_q;
+  assign al_sm_abort_l          = ad_abort_q;
   assign al_in_desc_take_l      = (ad_state_q == AD_INIT_WAIT) && (wp_al_init_busy_l == '0);
   assign al_ap_desc_wait_l      = in_al_desc_valid_l;
   assign lc_l1_split_l          = split_q;
