@@ -126,7 +126,9 @@ A descriptor that passes every check but does not fit in the free resources
 waits with ``s_axis_cta_tready`` low after its last beat until enough CTAs
 finish. A descriptor whose split differs from the current split also waits
 until no CTA is resident and the L1 has no miss or write outstanding. The L1
-is then invalidated and the split changes.
+is then invalidated and the split changes. A waiting descriptor has no CTA
+slot and is not resident, so a KILL_TAG write naming its tag has no effect
+on it.
 
 3.3 Allocation and start
 ------------------------
