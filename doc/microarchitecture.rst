@@ -1277,12 +1277,13 @@ configuration. A CTA that takes all 64 granules of a sub-core therefore
 spends at least 512 cycles in setup.
 
 The CTA is in SETUP, and can be killed, from the cycle after it takes its
-CTA slot until its last warp has started. A kill in SETUP stops each setup
-engine before its next slot or granule, or once the row at its port has been
-accepted, and stops the shared-memory zeroing in the same way. Each warp
-slot counts the granules it holds, so the release returns exactly those. The
-configuration is still broadcast, which clears the CTA's barriers, but no
-further warp starts, and the CTA enters RUN and drains as in section 7.3.
+CTA slot until its last warp has started. From the cycle after its kill
+level rises in SETUP, each setup engine stops before its next slot or
+granule, or once the row at its port has been accepted, the shared-memory
+zeroing stops in the same way, and no further warp starts. Each warp slot
+counts the granules it holds, so the release returns exactly those. The
+configuration is still broadcast, which clears the CTA's barriers, and the
+CTA then enters RUN and drains as in section 7.3.
 
 A row whose zeroing was cut short still holds an earlier CTA's data. The
 killed CTA never reads it, because zeroing is cut short only when none of
