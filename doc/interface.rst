@@ -126,7 +126,9 @@ A descriptor that passes every check but does not fit in the free resources
 waits with ``s_axis_cta_tready`` low after its last beat until enough CTAs
 finish. A descriptor whose split differs from the current split also waits
 until no CTA is resident and the L1 has no miss or write outstanding. The L1
-is then invalidated and the split changes.
+is then invalidated and the split changes. A waiting descriptor has no CTA
+slot and is not resident, so a KILL_TAG write naming its tag has no effect
+on it.
 
 3.3 Allocation and start
 ------------------------
@@ -138,6 +140,14 @@ warp takes ceil(registers / 8) granules of 8 registers in its sub-core. Shared
 memory takes a contiguous range of 1 KB granules, first fit. The CTA's
 registers and shared memory are written with zeros and its predicates are
 cleared before any of its warps fetches.
+
+The CTA is resident, and KILL_TAG can kill it, from the cycle after its CTA
+slot is taken. A kill before its last warp has started stops the zeroing
+after the rows already accepted, and none of its remaining warps starts. Its
+warp slots, register granules and shared-memory range are then released as
+for any killed CTA (section 5.2). Rows that were not zeroed are never read by
+the killed CTA, and every CTA writes zeros into all the rows it is allocated
+before its first warp starts.
 
 3.4 Stack region
 ----------------
@@ -401,10 +411,13 @@ instruction refill  never. A kill stops fetch, the response to a fetch of a
 The CTA is released in the cycle in which the launch unit frees the last of
 its warp slots on the warp-free port of a sub-core. Each warp slot returns its
 register granules in the cycle in which it is freed, and the shared-memory
-range returns no later than the first warp slot. The release is internal.
-While the completion queue is empty and the record queue has room,
-``m_axis_done_tvalid`` rises with the CTA's completion 3 cycles after the
-release, unless a rejected descriptor's completion is queued ahead of it.
+range returns no later than the first warp slot. A CTA killed during
+admission frees each warp slot it was allocated, including those whose warps
+never started, and has no AXI response outstanding, so its bound counts from
+the kill. The release is internal. While the completion queue is empty and
+the record queue has room, ``m_axis_done_tvalid`` rises with the CTA's
+completion 3 cycles after the release, unless a rejected descriptor's
+completion is queued ahead of it.
 From outside, STATUS[4:0] drops only when the CTA slot is freed, which also
 waits for room in the record and completion queues. The drain checker of the
 testbench measures every drain and prints the largest of a run as ``drain max
