@@ -261,16 +261,6 @@ K44   A global store right behind a load that  check_store_misaligned, check_sto
                                                256 keeps its words. A failing instruction performs no access and a
                                                warp's memory instructions take effect in program order (Instruction
                                                Set, section 5), so the store after the load must not be written.
-K45   A CTA killed during admission is         kill_admission, also with the suffixes _inference and _pnr: a CTA of
-      released only after its admission ends.  1,024 threads (256 in the pnr configuration) with 64 registers per
-                                               thread, running NOP and EXIT, is killed through KILL_TAG 100 cycles
-                                               after its descriptor's last beat, while its registers are written with
-                                               zeros. Its completion is FAULT with KILLED, but the drain checker
-                                               stops the run (a_drain_bound): the CTA is released 508 cycles after
-                                               the kill, with no AXI access made. The interface specification
-                                               (section 5.2) releases a killed CTA within 64 cycles of the later of
-                                               its kill and its last outstanding AXI response, and admission (K6)
-                                               takes about 600 cycles for such a CTA.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -442,4 +432,9 @@ K42   One output word of a clean CTA differed  rand_long_compute_1033 was traced
                                                instances. fma_denorm_round shows the fault alone (86 of 128 words
                                                wrong before the fix), test-alu and test-variant have vectors of that
                                                kind, and both cases pass.
+K45   A CTA killed during admission was        A kill now cuts the CTA's register and shared-memory zeroing short and
+      released after its admission ended.      starts no further warp, and the CTA drains at once. kill_admission,
+                                               kill_admission_inference and kill_admission_pnr are released 10 cycles
+                                               after the kill, and the launch checker bounds the release of a CTA
+                                               killed in admission by 64 cycles (make test-launch, make test).
 ===== ======================================== ======================================================================
