@@ -317,10 +317,12 @@ any warp of the CTA has started, and the exclusive reads and writes of a
 kept global atomic. Other load lines and shared passes of a killed CTA are
 withdrawn before the port and never offered.
 
-A load line or shared pass in the kept register enters m2 after the parked
-requests that re-enter and ahead of the hold and pass registers. A killed
+A killed CTA's request in the kept, hold or pass register enters m2 ahead of
+the parked requests that re-enter, and a load line or shared pass in the
+kept register also enters ahead of the hold and pass registers. A killed
 CTA's load therefore reaches the L1 however much live work fills the park
-queue, the hold and pass registers and the write tracker. A store or
+queue, the hold and pass registers and the write tracker, and however many
+live requests wake in the park queue. A store or
 exclusive access in the kept register waits until the hold and pass
 registers are empty, and the live ready stays low meanwhile. It then enters
 m2 as it would from the hold register, so the writes keep the order of the
@@ -454,9 +456,8 @@ L1 request port,     the kept register, which       the request ahead of it in t
 kept ready           another killed CTA's request   register
                      can hold
 L1 kept register     a load line or shared pass:    enters m2 in the first cycle in      oc_l1_chk
-                     parked re-entries, killed      which m2 moves and no parked entry
-                     entries leaving the park       re-enters or leaves
-                     queue, and m2
+                     killed entries leaving the     which m2 moves and no killed entry
+                     park queue, and m2             leaves the park queue
 L1 kept register,    a store or exclusive access:   live work: until the live requests   none
 store or exclusive   the hold and pass registers    in the hold and pass registers have
 access                                              entered m2
@@ -467,9 +468,10 @@ behind a store       older waiting live store       and serve, or the oldest out
 Return credit at the a kept global load or fill     live work: until a live load of its  none
 sub-core port        that finds no live credit, in  sub-core returns, one live read
                      the full configuration         latency
-L1 hold register     re-entries of parked requests  live work: one cycle in which m2     none
-                     of other CTAs                  moves for every re-entry picked
-                                                    ahead of it
+L1 hold and pass     a request that m2 admits:      enters m2 in the first cycle in      oc_l1_chk
+registers            killed entries leaving the     which m2 moves, no killed entry
+                     park queue, the kept register  leaves the park queue and the kept
+                     and m2                         register does not enter
 L1 park queue        its turn to leave through m2   24 cycles in which m2 moves          oc_l1_park_chk
 m2                   m3, a probe FIFO entry or a    m3: 2 cycles in a row; probe entry:  oc_l1_chk
                      store buffer entry             the killed CTAs' probe reads; store
@@ -654,7 +656,7 @@ cases.
 
 Requests of live CTAs to one line are completed in the order in which the
 L1 accepted them, whatever their warps. A waiting request is looked up again, ahead of
-new requests, after an event that can end its wait: an MSHR is released,
+new requests of live CTAs, after an event that can end its wait: an MSHR is released,
 a line takes its last beat, a line is installed or released by the serve
 queue (which also releases its reserved way), a write response returns, or
 an exclusive sequence ends. It keeps its entry until it completes, so it

@@ -999,9 +999,10 @@ behind a live CTA's request for at most one cycle.
 A second ready, the kept ready, is also a flop. It is set with the request
 ready and while a one-entry kept register is empty, and the load-store unit
 offers a request on it alone only for a killed CTA. Such a request goes into
-the kept register. A load line or shared pass there enters m2 after parked
-re-entries and ahead of the hold and pass registers, so a full park queue, a
-full write tracker or live requests held in both registers never delay it.
+the kept register. A load line or shared pass there enters m2 ahead of
+parked re-entries and of the hold and pass registers, so a full park queue, a
+full write tracker, live requests held in both registers or live entries
+woken in the park queue never delay it.
 A store or exclusive access there waits until the hold and pass registers
 are empty and holds the request ready low meanwhile, so that no younger
 write passes it and the write responses keep the order of the port.
@@ -1125,7 +1126,10 @@ requests parked on the line. No load merges into an exclusive read.
 A new request whose line has a parked entry parks behind it, and the entry
 remembers every older entry of its line, so one line's entries re-enter in
 order while other lines and shared passes go on. Woken entries re-enter m2
-ahead of the hold register and the request port, the oldest first. The pick
+ahead of the hold register and the request port, the oldest first. Only a
+killed CTA's request in the kept, hold or pass register that m2 admits goes
+ahead of them, together with a live held request in front of a killed one
+in the pass register, so live wake events never delay a killed CTA. The pick
 is made both as if the entry in m2 stays and as if it completes, and the
 outcome of m2 selects between the two, so the next entry of a line follows
 its predecessor into m2 in the next cycle. A re-entering entry keeps its slot
@@ -1254,6 +1258,10 @@ write tracker                 tracker, wait 1,000 cycles for their write        
 kept store behind a parked    as above with a 16th live store, which parks for    kept store written 4
 store                         tracker room                                        cycles after the parked
                                                                                   store, 950 after the kill
+killed loads beside           seven loads park on a set whose ways four live      answered at most 5 cycles
+re-entries                    fills reserve, and re-enter at each write response  after acceptance, beside
+                              of a live CTA's stores to the set, while killed     371 re-entries
+                              loads come between the stores
 ============================  ==================================================  ==========================
 
 7 Launch and containment

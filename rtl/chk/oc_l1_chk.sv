@@ -51,6 +51,11 @@ module oc_l1_chk
     input logic                           m2_load_hold,
     input logic                           pass_valid_q,
     input logic                           hold_admit,
+    input oc_cta_t                        hold_cta,
+    input oc_cta_t                        pass_cta,
+    input logic                           pass_admit,
+    input logic                           m2_load_pass,
+    input logic                           kept_admit,
     input logic                           pk_pick_valid,
     input logic                           pk_leaving,
     input logic                           kept_valid_q,
@@ -151,14 +156,28 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       kept_block_q |-> kept_valid_q && !kept_flow && !l1_lsu_req_ready_m1);
 
-  // A kept load or shared pass waits only for parked re-entries, killed
-  // entries leaving the queue, and m2.
+  // A kept load or shared pass waits only for killed entries leaving the
+  // queue and for m2, never for a live re-entry.
   logic m2_free;
+  logic kept_go;
   assign m2_free = !m2_valid_q || m2_go || m2_park;
+  assign kept_go = kept_valid_q && kept_admit;
 
   a_kept_flow_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kept_valid_q && kept_flow && !pk_pick_valid && !pk_leaving && m2_free |-> m2_load_kept);
+      kept_valid_q && kept_flow && !pk_leaving && m2_free |-> m2_load_kept);
+
+  // A killed CTA's request in the hold or pass register that m2 admits
+  // waits only for the kept register and m2, never for a live re-entry.
+  a_killed_hold_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid_q && lc_l1_kill_l[hold_cta] && hold_admit && !kept_go && m2_free
+      |-> m2_load_hold);
+
+  a_killed_pass_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid_q && lc_l1_kill_l[pass_cta] && pass_admit && !kept_go && m2_free
+      |-> m2_load_hold || m2_load_pass);
 
   a_kept_writes_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

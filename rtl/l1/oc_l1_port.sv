@@ -115,6 +115,10 @@ module oc_l1_port
   logic                   kept_flow;
   logic                   kept_block_q;
   logic                   kept_admit;
+  logic                   kept_go;
+  logic                   hold_go;
+  logic                   pass_go;
+  logic                   killed_first;
 
   assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
 
@@ -172,21 +176,32 @@ module oc_l1_port
   assign m2_fresh_global = m2_valid_q && !pk_port_reentry_m2
                         && !(m2_req_q.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
   assign pk_room = 32'(pk_port_count_m) + 32'(m2_fresh_global) < PARK_ENTRIES;
-  assign m2_load_park = m2_take && pk_port_pick_valid_m1;
   assign hold_admit = admit(
       hold_req_q.kind, hold_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   );
   assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_valid_q && !pass_valid_q && admit(
       kept_req_q.kind, kept_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   ));
-  assign m2_load_kept = m2_take && !pk_port_pick_valid_m1 && kept_valid_q && kept_admit;
-  assign m2_load_hold = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && hold_valid_q
-                     && hold_admit;
   assign pass_admit = admit(
       pass_req_q.kind, pass_req_q.cta, 1'b0, pk_port_leaving_m, hold_store_clear, lc_l1_kill_l
   ) && !((pass_req_q.kind == OC_L1_ATOM_WRITE) && (pass_req_q.line == hold_req_q.line));
-  assign m2_load_pass = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !m2_load_hold
-                     && pass_valid_q && pass_admit;
+
+  // ---- killed requests ahead of re-entries ----
+  // A killed CTA's request in the kept, hold or pass register that m2 admits
+  // goes ahead of the parked re-entries, so live wake events never delay it.
+  // A live held request ahead of a killed one in the pass register goes too.
+  assign kept_go = kept_valid_q && kept_admit;
+  assign hold_go = hold_valid_q && hold_admit;
+  assign pass_go = pass_valid_q && pass_admit && !hold_go;
+  assign killed_first = kept_go
+                     || (hold_go && (lc_l1_kill_l[hold_req_q.cta]
+                                     || (pass_valid_q && lc_l1_kill_l[pass_req_q.cta])))
+                     || (pass_go && lc_l1_kill_l[pass_req_q.cta]);
+
+  assign m2_load_park = m2_take && pk_port_pick_valid_m1 && !killed_first;
+  assign m2_load_kept = m2_take && !m2_load_park && kept_go;
+  assign m2_load_hold = m2_take && !m2_load_park && !m2_load_kept && hold_go;
+  assign m2_load_pass = m2_take && !m2_load_park && !m2_load_kept && !m2_load_hold && pass_go;
   assign m2_load_port = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !hold_valid_q
                      && req_take_m1 && admit(
       lsu_l1_req_m1.kind, lsu_l1_req_m1.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l

@@ -1165,8 +1165,12 @@ module oc_l1_tb;
   // Cycles in which the park queue was full, counted by the cycle process
   int park_full_cycles = 0;
 
+  // Re-entries of parked requests into m2
+  int n_reentries = 0;
+
   always @(posedge clk) begin
     if (rst_n && (&u_dut.u_park.valid_q)) park_full_cycles++;
+    if (rst_n && u_dut.m2_load_park) n_reentries++;
   end
 
   task automatic slow_memory(int latency);
@@ -1503,6 +1507,51 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- killed CTA's loads while parked entries re-enter ----
+  // CTA 1 misses on four lines of one set at 2,000 cycles of latency, which
+  // reserves every way, and seven more loads of the set park until a way
+  // frees. CTA 1 then writes further lines of the set, and each write
+  // response wakes the parked loads, which re-enter back to back and park
+  // again. Loads of killed CTA 2 offered between the stores must not wait
+  // behind those re-entries.
+  task automatic killed_behind_reentry(int unsigned split);
+    int unsigned ids[$];
+    int worst = 0;
+    int waited;
+    int reentries;
+    slow_memory(2000);
+    for (int k = 0; k < 4; k++) send_q.push_back(load_req(set_line(11, k, 60), 1));
+    while (ar_out < 4) @(posedge clk);
+    for (int k = 4; k < 11; k++) send_q.push_back(load_req(set_line(11, k, 60), 1));
+    while (u_dut.pk_count != 7) @(posedge clk);
+    lat_min = 20;
+    lat_max = 20;
+    kill_cta(2);
+    reentries = n_reentries;
+    for (int n = 0; n < 100; n++) begin
+      send_q.push_back(store_req(set_line(11, 12 + n, 60), 1));
+      send_q.push_back(load_req(longint'(20000 + n), 2));
+      ids.push_back(send_q[$].lanes);
+    end
+    foreach (ids[i]) while (!answered_at.exists(ids[i])) @(posedge clk);
+    foreach (ids[i]) begin
+      waited = int'(answered_at[ids[i]] - accepted_at[ids[i]]);
+      if (waited > worst) worst = waited;
+    end
+    $display(
+        "split %0d: killed loads beside %0d re-entries answered at most %0d cycles after acceptance",
+        split, n_reentries - reentries, worst);
+    if (worst > KILL_HIT_CYCLES)
+      fail($sformatf(
+           "a killed CTA's load waited %0d cycles behind live re-entries, bound %0d",
+           worst,
+           KILL_HIT_CYCLES
+           ));
+    drain("killed loads beside re-entries");
+    kill_set = '0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1576,6 +1625,7 @@ module oc_l1_tb;
       kept_store_tracker(1, 15);
       kept_store_tracker(1, 16);
       kept_ready_alone(1);
+      killed_behind_reentry(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
