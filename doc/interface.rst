@@ -318,19 +318,20 @@ kept global atomic. Other load lines and shared passes of a killed CTA are
 withdrawn before the port and never offered.
 
 A killed CTA's request in the kept, hold or pass register enters m2 ahead of
-the parked requests that re-enter, and a load line or shared pass in the
+the parked requests that re-enter, and a request other than a store in the
 kept register also enters ahead of the hold and pass registers. A killed
-CTA's load therefore reaches the L1 however much live work fills the park
-queue, the hold and pass registers and the write tracker, and however many
-live requests wake in the park queue. A store or
-exclusive access in the kept register waits until the hold and pass
-registers are empty, and the live ready stays low meanwhile. It then enters
-m2 as it would from the hold register, so the writes keep the order of the
+CTA's load or exclusive access therefore reaches the L1 however much live
+work fills the park queue, the hold and pass registers and the write
+tracker, and however many live requests wake in the park queue. A store in
+the kept register waits until the live stores in the hold and pass registers
+have entered m2, and the live ready stays low meanwhile. It then enters m2
+as it would from the hold register, so the writes keep the order of the
 port and the write responses follow it.
 
-A killed CTA's global loads and stores never wait in the L1's park queue
-(section 8.1). From the cycle after the kill reaches the L1, those of its
-loads and stores that are parked leave the queue ahead of every other
+A killed CTA's global loads, stores and exclusive reads never wait in the
+L1's park queue (section 8.1). From the cycle after the kill reaches the L1,
+those of its loads, stores and exclusive reads that are parked leave the
+queue ahead of every other
 request, oldest first, and the L1 takes no new request until they have
 left. Each of them, and each one that reaches the L1 later, is treated as
 follows.
@@ -342,22 +343,31 @@ follows.
   (section 7) and is answered with the probe's response and without data.
   It never merges into an MSHR.
 * A store, kept or not, is written at once when no older store waits in the
-  queue, and otherwise waits behind the oldest waiting store, because stores
-  reach AXI in the order of the port. The last free entry of the 16
+  queue, and otherwise waits behind the oldest waiting store, whatever its
+  CTA, because stores reach AXI in the order of the port, which is the order
+  in which the load-store unit matches their write responses. The last free entry of the 16
   in the write tracker is kept for such stores, so a live store waits while
   fewer than two entries are free. The store updates the line when the line is
   valid in the L1. A fill of its line that has not yet been
   installed, whether still reading or waiting to be served, is marked so
   that it installs nothing, and a serve that would install the line in the
   cycle of the store installs nothing either.
+* An exclusive read is sent as soon as the exclusive reader is free, past
+  every fill, write and parked request of its line, whatever their CTA. A
+  line that hits is invalidated, as for a live CTA's exclusive read, and a
+  fill of the line that has not yet been installed is marked as for a store.
+  Its exclusive write never parks either.
 
-A killed CTA's exclusive access that is parked is not a load or store of
-this kind. It stays in the queue and is looked up again as a live one is.
-A kept load therefore counts the drain from its own probe read, and a store
-from its own write response. That response returns after the responses of
-every older write, because ordinary writes share ID 0. A live load served by a fill that a killed
-CTA's store marked receives the line's data from before or after that
-store, because the write and the fill's read are not ordered on AXI.
+A kept load therefore counts the drain from its own probe read, a kept
+atomic from its own exclusive read and write, and a store from its own write
+response. That response returns after the responses of every older write,
+because ordinary writes share ID 0. A live load served by a fill that a
+killed CTA's store or exclusive read marked receives the line's data from
+before or after that CTA's writes, because the writes and the fill's read are
+not ordered on AXI. A killed CTA's exclusive read is not ordered behind its
+own CTA's older requests of the line either, so the CTA's own store to the
+line may land after its atomic. Only the killed CTA's own memory sees this,
+and its results are discarded.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -455,12 +465,13 @@ L1 request port      a request of the CTA in the    live work: until the L1 take
 L1 request port,     the kept register, which       the request ahead of it in the kept  oc_l1_chk
 kept ready           another killed CTA's request   register
                      can hold
-L1 kept register     a load line or shared pass:    enters m2 in the first cycle in      oc_l1_chk
+L1 kept register     a request other than a store:  enters m2 in the first cycle in      oc_l1_chk
                      killed entries leaving the     which m2 moves and no killed entry
                      park queue, and m2             leaves the park queue
-L1 kept register,    a store or exclusive access:   live work: until the live requests   none
-store or exclusive   the hold and pass registers    in the hold and pass registers have
-access                                              entered m2
+L1 kept register,    a store: the live stores in    live work: until the live stores in  none
+store                the hold and pass registers,   the hold and pass registers have
+                     which wait there for a park    entered m2, each when the park queue
+                     slot                           has a free slot
 L1 park queue,       a store of the CTA behind an   live work: the older store's fill    none
 behind a store       older waiting live store       and serve, or the oldest outstanding
                                                     write response when it waits for
@@ -473,10 +484,12 @@ registers            killed entries leaving the     which m2 moves, no killed en
                      park queue, the kept register  leaves the park queue and the kept
                      and m2                         register does not enter
 L1 park queue        its turn to leave through m2   24 cycles in which m2 moves          oc_l1_park_chk
-m2                   m3, a probe FIFO entry or a    m3: 2 cycles in a row; probe entry:  oc_l1_chk
-                     store buffer entry             the killed CTAs' probe reads; store
-                                                    buffer entry: the 2 writes ahead of
-                                                    it leaving on AW and W
+m2                   m3, a probe FIFO entry, a      m3: 2 cycles in a row; probe entry:  oc_l1_chk
+                     store buffer entry or the      the killed CTAs' probe reads; store
+                     exclusive reader               buffer entry: the 2 writes ahead of
+                                                    it leaving on AW and W; exclusive
+                                                    reader: the answer of the exclusive
+                                                    read ahead of it
 MSHR and serve queue the last beat of a fill that   answered within 3 cycles of the      oc_l1_chk
                      it merged into before the kill later of the kill and the last beat,
                                                     a hit within 8 cycles of acceptance
@@ -485,9 +498,8 @@ Write tracker        its write response, which      its own AXI response, which 
                      returns after the older writes follow live writes' responses
                      on ID 0
 Exclusive sequencer  a kept global atomic, behind   live work: each sequence ahead takes none
-and park queue       another CTA's sequence or a    up to ATOM_RETRY + 1 exclusive reads
-                     fill or write of its line      and writes, and a fill or write its
-                                                    response
+                     another CTA's sequence         up to ATOM_RETRY + 1 exclusive reads
+                                                    and writes
 Release engine       earlier finished CTAs          n + 2 cycles after the drain ends, n oc_drain_chk
                                                     being the CTA's warps in its fullest
                                                     sub-core
@@ -669,12 +681,12 @@ channel can therefore stay as busy as with one miss per MSHR.
 While every entry is held by a waiting request or by a new request that may
 still wait, the next global request waits in front of the lookup. One more
 request is taken behind it. If that request never waits in the queue (a
-shared pass, or a killed CTA's load or store) it enters the lookup ahead of
-the held one, and otherwise the L1 takes no further request until the held
-one enters.
+shared pass, or a killed CTA's load, store or exclusive read) it enters the
+lookup ahead of the held one, and otherwise the L1 takes no further request
+until the held one enters.
 Waiting entries can always be looked up again, so the queue never blocks
-itself. A killed CTA's loads and stores never wait in the queue and leave it
-at the kill (section 5.2).
+itself. A killed CTA's loads, stores and exclusive reads never wait in the
+queue and leave it at the kill (section 5.2).
 
 8.2 Outcomes
 ------------
@@ -697,6 +709,10 @@ to its line                        until the exclusive sequence ends with
 global atomic after a load miss,   the exclusive read waits until the fill is
 fill or write of its line          done or the write answered, then
                                    invalidates the line in the L1
+kept global atomic of a killed CTA the exclusive read is sent at once; the fill
+after a load miss, fill, write or  installs nothing, and live loads served by
+parked request of its line         it return the line from before or after
+                                   the atomic's write
 global atomic and another global   the second waits until the first has
 atomic                             finished; loads and stores to other lines
                                    go on
@@ -736,6 +752,8 @@ store of a killed CTA to a line    written at once on ID 0 unless an older
 with a fill pending                store waits; the fill installs nothing, and
                                    live loads served by it return the line
                                    from before or after the store
+store of a killed CTA behind an    written after the older store, in port
+older waiting store of another CTA order, and answered after it
 fill answered SLVERR or DECERR     installs nothing; every target faults its CTA
 write answered SLVERR or DECERR    faults the storing CTA and invalidates the
                                    line in the L1

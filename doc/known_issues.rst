@@ -225,11 +225,18 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                Reserving a load-table entry in each slice would cap live loads at 60
                                                where 64 reads must be in flight, and a separate kept entry needs a
                                                seventh load-table index bit in the L1 request, every MSHR target and
-                                               the L1 response, which is an interface change. Further waits on live
-                                               work remain, known by reasoning: a kept store or exclusive access in
-                                               the L1's kept register waits until the hold and pass registers are
-                                               empty, and later kept requests wait behind it on the live ready. No
-                                               directed case waits at the L1's hold register.
+                                               the L1 response, which is an interface change. Two waits on live work
+                                               remain in the L1, known by reasoning and by the test-l1 cases that
+                                               keep a store behind a parked live store. A kept store waits in the
+                                               L1's kept register until the live stores held in front of it have
+                                               entered m2, each of which waits for a park slot while the park queue
+                                               is full, and later kept requests wait behind it on the live ready. A
+                                               killed CTA's store waits in the park queue behind an older live
+                                               store that waits for a fill of its line or for write tracker room.
+                                               Both keep stores in port order, because the load-store unit matches
+                                               write responses to its stores in that order. Removing them needs
+                                               write responses that name their store, which is an interface
+                                               change of the L1 and the load-store unit.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
                                                in 136 s), and leaves out shared passes, kept atomics, the hold and

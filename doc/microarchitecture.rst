@@ -999,13 +999,14 @@ behind a live CTA's request for at most one cycle.
 A second ready, the kept ready, is also a flop. It is set with the request
 ready and while a one-entry kept register is empty, and the load-store unit
 offers a request on it alone only for a killed CTA. Such a request goes into
-the kept register. A load line or shared pass there enters m2 ahead of
-parked re-entries and of the hold and pass registers, so a full park queue, a
-full write tracker, live requests held in both registers or live entries
-woken in the park queue never delay it.
-A store or exclusive access there waits until the hold and pass registers
-are empty and holds the request ready low meanwhile, so that no younger
-write passes it and the write responses keep the order of the port.
+the kept register. A load line, shared pass or exclusive access there enters
+m2 ahead of parked re-entries and of the hold and pass registers, so a full
+park queue, a full write tracker, live requests held in both registers or
+live entries woken in the park queue never delay it. A store there waits
+until the live stores in the hold and pass registers have entered m2 and
+holds the request ready low meanwhile, so that no younger store passes it
+and the write responses keep the order of the port. It passes the other
+live requests held there.
 
 A load that misses while a write to its line is outstanding parks until the
 write response. A store to a line with an MSHR or a pending serve parks until
@@ -1150,8 +1151,8 @@ cycle after the MSHR frees and allocates it there.
 A new global request enters m2 only while a slot is sure to be free for it,
 counting the request already in m2. While the queue is full, new requests
 wait in the hold register and the request port, never in m2, so parked
-entries can always re-enter. Shared passes and a killed CTA's loads enter
-regardless. A killed CTA's store enters regardless only while no store is
+entries can always re-enter. Shared passes and a killed CTA's loads and
+exclusive reads enter regardless. A killed CTA's store enters regardless only while no store is
 parked or in m2, because it would otherwise park.
 
 6.2.2 Kill, probe reads and kept stores
@@ -1159,13 +1160,13 @@ parked or in m2, because it would otherwise park.
 
 The L1 applies the kill rule of the containment section with
 ``lc_l1_kill_l``, ``lc_l1_rec_l`` and ``oc_rec_kept`` on the request's
-sub-core, warp slot and sequence. A killed CTA's load never parks. Its store
-parks only when it comes from the port while an older store is parked, and
-then waits for that store like a live one. At the kill its parked loads, and
-its parked stores with no older store parked, leave the queue through m2,
-ahead of every live entry and in age order, and no new request enters m2
-until they have left. Each then takes the path of the following table. A killed CTA's
-parked atomic access stays in the queue and re-enters as a live one does.
+sub-core, warp slot and sequence. A killed CTA's load or exclusive access
+never parks. Its store parks only when it comes from the port while an older
+store is parked, and then waits for that store like a live one. At the kill
+its parked loads and exclusive reads, and its parked stores with no older
+store parked, leave the queue through m2, ahead of every live entry and in
+age order, and no new request enters m2 until they have left. Each then
+takes the path of the following table.
 
 ===============  =============================================================
 Request          Path at m2
@@ -1177,6 +1178,9 @@ other load       answered at once without data and without error, so the
 store            a hit updates the line, any other store is written to AXI
                  without updating the L1, and a pending fill of its line
                  installs nothing
+exclusive read   sent once the exclusive reader is free, past every fill,
+                 write and parked request of its line; a hit invalidates the
+                 line, and a pending fill of the line installs nothing
 ===============  =============================================================
 
 A probe read is one AXI line read on ``OC_AXI_ID_PROBE``. Its beats are
@@ -1202,22 +1206,25 @@ the oldest outstanding write response. Later
 stores of the killed CTA wait behind it in the same way, and its write
 responses return after those of the older stores.
 
-A store written past a fill marks every busy MSHR of its line not to install,
-and a serve read of its set in the same cycle installs nothing, because the
-mark lands a cycle later. The killed CTA's store may then be seen by a live
-CTA's earlier load of the line, which the interface leaves free across CTAs.
+A store or exclusive read sent past a fill marks every busy MSHR of its line
+not to install, and a serve read of its set in the same cycle installs
+nothing, because the mark lands a cycle later. The killed CTA's write may
+then be seen by a live CTA's earlier load of the line, which the interface
+leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
+own older requests of its line, whose results are discarded.
 
 ``oc_l1_park_chk`` asserts the following in every simulation: no parked
 request is lost or duplicated, a slot fills only when free and only while
 the queue is not full, a re-entering request is the one that parked and
 keeps its slot, a live entry re-enters only with no older entry of its line
 and a leaving entry only with no older leaving entry of its line, a store
-re-enters only with no older parked store, a killed CTA's load never parks
-and its store parks only from the port behind a parked store, a probe is
+re-enters only with no older parked store, a killed CTA's load or exclusive
+access never parks and its store parks only from the port behind a parked
+store, a probe is
 sent only for a kept load, every probe read returns exactly one response to
 its own target after its last beat with the read's error and zero data, and
-a killed CTA's parked loads, and its parked stores with no older store
-parked, leave within 24 cycles in which m2 moves. ``oc_l1_order_chk``
+a killed CTA's parked loads and exclusive reads, and its parked stores with
+no older store parked, leave within 24 cycles in which m2 moves. ``oc_l1_order_chk``
 asserts that every store taken by the port is written to AXI, answered by B
 and answered to the load-store unit in port order. ``make formal-l1``
 proves the park queue's properties with a two-entry queue, four lines over
@@ -1262,6 +1269,13 @@ killed loads beside           seven loads park on a set whose ways four live    
 re-entries                    fills reserve, and re-enter at each write response  after acceptance, beside
                               of a live CTA's stores to the set, while killed     371 re-entries
                               loads come between the stores
+kept store past held loads    every MSHR held at 600 cycles, the park queue full  kept store written 10
+                              and live loads in the hold and pass registers,      cycles after the kill
+                              when a killed CTA sends kept loads and a kept
+                              store
+kept exclusive read past a    every MSHR held at 600 cycles, one on line X with   answered 28 cycles after
+fill                          four targets and a fifth load of X parked, when a   the kill, with the fill
+                              killed CTA sends a kept exclusive read of X         still out
 ============================  ==================================================  ==========================
 
 7 Launch and containment

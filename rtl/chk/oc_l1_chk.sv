@@ -56,6 +56,9 @@ module oc_l1_chk
     input logic                           pass_admit,
     input logic                           m2_load_pass,
     input logic                           kept_admit,
+    input logic                           hold_store,
+    input logic                           pass_store,
+    input logic                           m2_atom_read,
     input logic                           pk_pick_valid,
     input logic                           pk_leaving,
     input logic                           kept_valid_q,
@@ -179,9 +182,14 @@ module oc_l1_chk
       pass_valid_q && lc_l1_kill_l[pass_cta] && pass_admit && !kept_go && m2_free
       |-> m2_load_hold || m2_load_pass);
 
+  // A kept store waits only for the live stores held ahead of it, and then
+  // enters as from the hold register.
+  a_kept_enters :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_go && m2_free |-> m2_load_kept);
+
   a_kept_writes_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m2_load_kept && !kept_flow |-> !hold_valid_q && !pass_valid_q);
+      m2_load_kept && !kept_flow |-> !hold_store && !pass_store);
 
   c_kept_alone :
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
@@ -301,10 +309,12 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m2_go && m2_plain_store && !pk_reentry |-> !pk_store_parked);
 
-  // A killed CTA's store written past a fill of its line leaves it not to install.
+  // A killed CTA's store or exclusive read sent past a fill of its line
+  // leaves it not to install.
   a_store_past_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m2_go && m2_store && m2_kill && (mshr_hit_m2 || m2_reserved) |-> m2_drop_fill);
+      m2_go && (m2_store || m2_atom_read) && m2_kill && (mshr_hit_m2 || m2_reserved)
+      |-> m2_drop_fill);
 
   // ==========================================================================
   // MSHR and serve queue: every target answered once

@@ -136,12 +136,12 @@ module oc_l1_park_chk
   a_full_no_fresh_park :
   assert property (@(posedge clk) disable iff (!rst_n) fresh_park |-> !(&mirror_valid_q));
 
-  // A killed CTA's loads never park, kept ones included, and its stores park
-  // only from the port behind an older parked store.
+  // A killed CTA's loads and exclusive accesses never park, kept ones
+  // included, and its stores park only from the port behind an older parked
+  // store.
   a_kept_no_park :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m2_park && m2_kill |-> (m2_req_q.kind inside {OC_L1_ATOM_READ, OC_L1_ATOM_WRITE})
-      || ((m2_req_q.kind == OC_L1_STORE) && !pk_reentry && pk_store_parked));
+      m2_park && m2_kill |-> (m2_req_q.kind == OC_L1_STORE) && !pk_reentry && pk_store_parked);
 
   a_probe_kept :
   assert property (@(posedge clk) disable iff (!rst_n) m2_go && m2_probe |-> m2_kept);

@@ -69,7 +69,7 @@ module oc_l1_lookup
   // A request either completes (ok), parks with what it waits for, or stays
   // in m2 for a resource that frees without other requests (m3, the store
   // buffer of a killed CTA's store, the exclusive reader, the probe queue).
-  // A killed CTA's loads never park. A kept load reads a hit or probes, and
+  // A killed CTA's loads and exclusive reads never park. A kept load reads a hit or probes, and
   // other loads of the CTA are answered without data. Every store parks
   // behind an older parked store, so stores reach AXI in port order. With no
   // older store parked, a killed CTA's store is written past any fill of its
@@ -157,9 +157,14 @@ module oc_l1_lookup
       // write of its line, and drops the line from the L1 as it leaves. A
       // cycle with a write-error invalidate leaves the tag port to it. A
       // retry of a sequence passes the requests parked on its line, which
-      // wait for the sequence to end.
+      // wait for the sequence to end. A killed CTA's exclusive read waits for
+      // none of its line's requests and marks a pending fill not to install.
       OC_L1_ATOM_READ: begin
-        if (pk_lk_order_m2 && !ex_lk_seq_hit_m2) begin
+        if (lc_lk_kill_m2) begin
+          lk_l1_ok_m2        = ex_lk_ready_m2 && !wr_lk_inv_a;
+          lk_l1_atom_read_m2 = ex_lk_ready_m2 && !wr_lk_inv_a;
+          lk_l1_drop_fill_m2 = ex_lk_ready_m2 && !wr_lk_inv_a && !lk_l1_hit_m2;
+        end else if (pk_lk_order_m2 && !ex_lk_seq_hit_m2) begin
           lk_l1_park_m2 = 1'b1;
           lk_l1_wait_m2 = WAIT_ORDER;
         end else if (mshr_lk_hit_m2 || lk_l1_reserved_m2 || wr_lk_pending_m2) begin

@@ -100,11 +100,11 @@ module oc_l1_park
     assign parked[i] = valid_q[i] && !in_m2_q[i];
     assign mshr_wait[i] = valid_q[i] && (wait_q[i] == WAIT_MSHR);
 
-    // A killed CTA's loads and stores leave by m2, which answers or sends
-    // them. A killed store leaves only once no older store is parked, so
-    // stores still reach AXI in port order.
+    // A killed CTA's loads, exclusive reads and stores leave by m2, which
+    // answers or sends them. A killed store leaves only once no older store
+    // is parked, so stores still reach AXI in port order.
     assign leaving[i] = valid_q[i] && lc_pk_kill_l[req_q[i].cta]
-                     && ((req_q[i].kind == OC_L1_LOAD)
+                     && ((req_q[i].kind inside {OC_L1_LOAD, OC_L1_ATOM_READ})
                          || ((req_q[i].kind == OC_L1_STORE) && store_first[i]));
   end
 

@@ -115,6 +115,8 @@ module oc_l1_port
   logic                   kept_flow;
   logic                   kept_block_q;
   logic                   kept_admit;
+  logic                   hold_store;
+  logic                   pass_store;
   logic                   kept_go;
   logic                   hold_go;
   logic                   pass_go;
@@ -134,12 +136,14 @@ module oc_l1_port
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
 
   // ---- kept register ----
-  // A store or exclusive access taken here holds the live ready low until it
-  // enters m2, so that no younger write passes it and the write responses
-  // keep the order of the port.
+  // A store taken here holds the live ready low until it enters m2, so that
+  // no younger store passes it and the write responses keep the order of the
+  // port. Every other kept request enters as a load line does.
   assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
   assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
-  assign kept_flow = flows(kept_req_q.kind);
+  assign kept_flow = kept_req_q.kind != OC_L1_STORE;
+  assign hold_store = hold_valid_q && (hold_req_q.kind == OC_L1_STORE);
+  assign pass_store = pass_valid_q && (pass_req_q.kind == OC_L1_STORE);
 
   assign m2_leave = m2_valid_q && (ctl_port_go_m2 || ctl_port_park_m2);
   assign m2_take = !m2_valid_q || m2_leave;
@@ -165,7 +169,7 @@ module oc_l1_port
                                  logic clear, logic [OC_CTA_SLOTS-1:0] kill);
     if (leaving) return 1'b0;
     if (kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE, OC_L1_ATOM_WRITE}) return 1'b1;
-    if (kill[cta] && (kind == OC_L1_LOAD)) return 1'b1;
+    if (kill[cta] && (kind inside {OC_L1_LOAD, OC_L1_ATOM_READ})) return 1'b1;
     if (kill[cta] && (kind == OC_L1_STORE)) return clear || room;
     return room;
   endfunction
@@ -179,7 +183,7 @@ module oc_l1_port
   assign hold_admit = admit(
       hold_req_q.kind, hold_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   );
-  assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_valid_q && !pass_valid_q && admit(
+  assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_store && !pass_store && admit(
       kept_req_q.kind, kept_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   ));
   assign pass_admit = admit(
@@ -233,7 +237,7 @@ module oc_l1_port
     end else begin
       if (kept_take_m1) begin
         kept_valid_q <= 1'b1;
-        kept_block_q <= !flows(lsu_l1_req_m1.kind);
+        kept_block_q <= lsu_l1_req_m1.kind == OC_L1_STORE;
       end else if (m2_load_kept) begin
         kept_valid_q <= 1'b0;
         kept_block_q <= 1'b0;

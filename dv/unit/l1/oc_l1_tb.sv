@@ -44,6 +44,8 @@ module oc_l1_tb;
   logic                                   lsu_l1_rsp_ready_m4;
   logic                                   l1_lsu_wr_rsp_valid_a;
   oc_l1_wr_rsp_t                          l1_lsu_wr_rsp_a;
+  logic                                   l1_lsu_atom_rsp_valid_a;
+  oc_l1_rsp_t                             l1_lsu_atom_rsp_a;
   logic                                   ic_l1_refill_valid_f1;
   oc_ic_refill_req_t                      ic_l1_refill_f1;
   logic                                   l1_ic_refill_ready_a;
@@ -99,69 +101,71 @@ module oc_l1_tb;
   oc_l1 #(
       .ARRAY_KB(ARRAY_KB)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .lsu_l1_req_valid_m1  (lsu_l1_req_valid_m1),
-      .lsu_l1_req_m1        (lsu_l1_req_m1),
-      .l1_lsu_req_ready_m1  (l1_lsu_req_ready_m1),
-      .l1_lsu_kept_ready_m1 (l1_lsu_kept_ready_m1),
-      .l1_lsu_rsp_valid_m4  (l1_lsu_rsp_valid_m4),
-      .l1_lsu_rsp_m4        (l1_lsu_rsp_m4),
-      .lsu_l1_rsp_ready_m4  (lsu_l1_rsp_ready_m4),
-      .l1_lsu_wr_rsp_valid_a(l1_lsu_wr_rsp_valid_a),
-      .l1_lsu_wr_rsp_a      (l1_lsu_wr_rsp_a),
-      .ic_l1_refill_valid_f1(ic_l1_refill_valid_f1),
-      .ic_l1_refill_f1      (ic_l1_refill_f1),
-      .l1_ic_refill_ready_a (l1_ic_refill_ready_a),
-      .l1_ic_beat_valid_a   (l1_ic_beat_valid_a),
-      .l1_ic_beat_a         (l1_ic_beat_a),
-      .lc_l1_zero_valid_l   (lc_l1_zero_valid_l),
-      .lc_l1_zero_row_l     (lc_l1_zero_row_l),
-      .l1_lc_zero_ready_m   (l1_lc_zero_ready_m),
-      .lc_l1_split_l        (lc_l1_split_l),
-      .lc_l1_inval_req_l    (lc_l1_inval_req_l),
-      .lc_l1_kill_l         (lc_l1_kill_l),
-      .lc_l1_rec_l          (lc_l1_rec_l),
-      .l1_lc_inval_done_m   (l1_lc_inval_done_m),
-      .l1_lc_idle_m         (l1_lc_idle_m),
-      .lc_l1_atom_retry_l   (8'd16),
-      .l1_lc_hit_m          (l1_lc_hit_m),
-      .l1_lc_miss_m         (l1_lc_miss_m),
-      .m_axi_awvalid        (m_axi_awvalid),
-      .m_axi_awready        (m_axi_awready),
-      .m_axi_awid           (m_axi_awid),
-      .m_axi_awaddr         (m_axi_awaddr),
-      .m_axi_awlen          (m_axi_awlen),
-      .m_axi_awsize         (m_axi_awsize),
-      .m_axi_awburst        (m_axi_awburst),
-      .m_axi_awlock         (m_axi_awlock),
-      .m_axi_awcache        (m_axi_awcache),
-      .m_axi_awprot         (m_axi_awprot),
-      .m_axi_wvalid         (m_axi_wvalid),
-      .m_axi_wready         (m_axi_wready),
-      .m_axi_wdata          (m_axi_wdata),
-      .m_axi_wstrb          (m_axi_wstrb),
-      .m_axi_wlast          (m_axi_wlast),
-      .m_axi_bvalid         (m_axi_bvalid),
-      .m_axi_bready         (m_axi_bready),
-      .m_axi_bid            (m_axi_bid),
-      .m_axi_bresp          (m_axi_bresp),
-      .m_axi_arvalid        (m_axi_arvalid),
-      .m_axi_arready        (m_axi_arready),
-      .m_axi_arid           (m_axi_arid),
-      .m_axi_araddr         (m_axi_araddr),
-      .m_axi_arlen          (m_axi_arlen),
-      .m_axi_arsize         (m_axi_arsize),
-      .m_axi_arburst        (m_axi_arburst),
-      .m_axi_arlock         (m_axi_arlock),
-      .m_axi_arcache        (m_axi_arcache),
-      .m_axi_arprot         (m_axi_arprot),
-      .m_axi_rvalid         (m_axi_rvalid),
-      .m_axi_rready         (m_axi_rready),
-      .m_axi_rid            (m_axi_rid),
-      .m_axi_rdata          (m_axi_rdata),
-      .m_axi_rresp          (m_axi_rresp),
-      .m_axi_rlast          (m_axi_rlast)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .lsu_l1_req_valid_m1    (lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1          (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1    (l1_lsu_req_ready_m1),
+      .l1_lsu_kept_ready_m1   (l1_lsu_kept_ready_m1),
+      .l1_lsu_rsp_valid_m4    (l1_lsu_rsp_valid_m4),
+      .l1_lsu_rsp_m4          (l1_lsu_rsp_m4),
+      .lsu_l1_rsp_ready_m4    (lsu_l1_rsp_ready_m4),
+      .l1_lsu_wr_rsp_valid_a  (l1_lsu_wr_rsp_valid_a),
+      .l1_lsu_wr_rsp_a        (l1_lsu_wr_rsp_a),
+      .l1_lsu_atom_rsp_valid_a(l1_lsu_atom_rsp_valid_a),
+      .l1_lsu_atom_rsp_a      (l1_lsu_atom_rsp_a),
+      .ic_l1_refill_valid_f1  (ic_l1_refill_valid_f1),
+      .ic_l1_refill_f1        (ic_l1_refill_f1),
+      .l1_ic_refill_ready_a   (l1_ic_refill_ready_a),
+      .l1_ic_beat_valid_a     (l1_ic_beat_valid_a),
+      .l1_ic_beat_a           (l1_ic_beat_a),
+      .lc_l1_zero_valid_l     (lc_l1_zero_valid_l),
+      .lc_l1_zero_row_l       (lc_l1_zero_row_l),
+      .l1_lc_zero_ready_m     (l1_lc_zero_ready_m),
+      .lc_l1_split_l          (lc_l1_split_l),
+      .lc_l1_inval_req_l      (lc_l1_inval_req_l),
+      .lc_l1_kill_l           (lc_l1_kill_l),
+      .lc_l1_rec_l            (lc_l1_rec_l),
+      .l1_lc_inval_done_m     (l1_lc_inval_done_m),
+      .l1_lc_idle_m           (l1_lc_idle_m),
+      .lc_l1_atom_retry_l     (8'd16),
+      .l1_lc_hit_m            (l1_lc_hit_m),
+      .l1_lc_miss_m           (l1_lc_miss_m),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_awlock           (m_axi_awlock),
+      .m_axi_awcache          (m_axi_awcache),
+      .m_axi_awprot           (m_axi_awprot),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arlock           (m_axi_arlock),
+      .m_axi_arcache          (m_axi_arcache),
+      .m_axi_arprot           (m_axi_arprot),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast)
   );
 
   // ==========================================================================
@@ -320,6 +324,9 @@ module oc_l1_tb;
   // Acceptance and answer cycles of every request, by ID
   longint            accepted_at       [int unsigned];
   longint            answered_at       [int unsigned];
+  // Exclusive reads by ID, with the cycles of their acceptance and answer
+  longint            atom_reads        [int unsigned];
+  longint            atom_answered_at  [int unsigned];
 
   // ---- instruction-cache refills ----
   bit                ic_busy           [IC_ENTRIES];
@@ -356,6 +363,19 @@ module oc_l1_tb;
       req.data[word*32+:32] = $urandom;
     end
     if (req.byte_en == '0) req.byte_en[3:0] = 4'hF;
+    return req;
+  endfunction
+
+  // Exclusive line read of a global atomic
+  function automatic oc_l1_req_t atom_read_req(longint unsigned line, oc_cta_t cta);
+    oc_l1_req_t req;
+    req         = '0;
+    req.kind    = OC_L1_ATOM_READ;
+    req.cta     = cta;
+    req.line    = OC_LINE_ADDR_W'(line);
+    req.ldt_idx = OC_LDT_W'($urandom);
+    req.lanes   = next_id;
+    next_id++;
     return req;
   endfunction
 
@@ -428,6 +448,7 @@ module oc_l1_tb;
         end
         expects[req.lanes] = e;
       end
+      OC_L1_ATOM_READ: atom_reads[req.lanes] = cycle;
       default: fail("unexpected request kind sent");
     endcase
   endfunction
@@ -533,6 +554,11 @@ module oc_l1_tb;
 
       // ---- responses ----
       if (l1_lsu_rsp_valid_m4 && lsu_l1_rsp_ready_m4) check_rsp(l1_lsu_rsp_m4);
+      if (l1_lsu_atom_rsp_valid_a) begin
+        if (!atom_reads.exists(l1_lsu_atom_rsp_a.lanes))
+          fail($sformatf("exclusive read answer for unknown request %0d", l1_lsu_atom_rsp_a.lanes));
+        atom_answered_at[l1_lsu_atom_rsp_a.lanes] = cycle;
+      end
       lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
       if (l1_lc_hit_m) n_hits++;
       if (l1_lc_miss_m) n_misses++;
@@ -1443,9 +1469,9 @@ module oc_l1_tb;
   // ---- killed CTA's requests while the live ready is low ----
   // CTA 1 holds every MSHR at 600 cycles of latency, fills the park queue
   // and waits in the hold and pass registers. Killed CTA 2 then sends a kept
-  // hit, a kept miss, a load that is not kept and a kept store. The loads
-  // must be taken on the kept ready and answered while every live fill is
-  // still out, and the store must wait for the live requests ahead of it.
+  // hit, a kept miss, a load that is not kept and a kept store. All four
+  // must be taken on the kept ready and finish while every live fill is still
+  // out, the store passing the live loads held ahead of it.
   task automatic kept_ready_alone(int unsigned split);
     int unsigned base = 17000 + split * 100;
     longint unsigned resident = longint'(base) * 64 + 300;
@@ -1500,10 +1526,51 @@ module oc_l1_tb;
       fail("kept ready alone: loads not taken on the kept ready");
     if (worst > 60) fail("kept ready alone: a killed CTA's load waited for live work");
     if (ar_out == 0) fail("kept ready alone: the live fills returned before the loads");
-    drain("kept ready alone");
+    while (!aw_at.exists(line_s) && cycle < kill_at + 3000) @(posedge clk);
+    waited = aw_at.exists(line_s) ? int'(aw_at[line_s] - kill_at) : 3000;
+    $display("split %0d: kept ready alone: kept store written %0d cycles after the kill", split,
+             waited);
     if (!aw_at.exists(line_s)) fail("kept ready alone: the kept store was not written");
+    else if (waited > 100) fail("kept ready alone: the kept store waited for live loads");
+    drain("kept ready alone");
     kill_set = '0;
     rec_set  = '0;
+    normal_memory();
+  endtask
+
+  // ---- kept exclusive read of a line that a live CTA fills ----
+  // CTA 1 holds every MSHR at 600 cycles of latency, one on line X with four
+  // targets, and a fifth load of X parks. Killed CTA 2's kept exclusive read
+  // of X must be sent at once, past the parked load and the fill.
+  task automatic kept_atom_past_fill(int unsigned split);
+    int unsigned base = 18000 + split * 100;
+    longint unsigned line_x = longint'(base) * 64;
+    int unsigned atom_id;
+    int waited;
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int k = 0; k < 4; k++) send_q.push_back(load_req(line_x, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(10);
+    lat_min = 20;
+    lat_max = 20;
+    rec_set[2] = record_at(10);
+    kill_cta(2);
+    kill_at = cycle;
+    send_q.push_back(with_seq(atom_read_req(line_x, 2), 5));
+    atom_id = send_q[$].lanes;
+    while (!atom_answered_at.exists(atom_id) && cycle < kill_at + 3000) @(posedge clk);
+    waited = atom_answered_at.exists(atom_id) ? int'(atom_answered_at[atom_id] - kill_at) : 3000;
+    $display(
+        "split %0d: kept exclusive read past a live fill answered %0d cycles after the kill, live fill outstanding: %0d",
+        split, waited, ar_out > 0);
+    if (waited > 100) fail("a kept exclusive read waited for a live fill of its line");
+    if (ar_out == 0) fail("kept exclusive read: the live fill returned before it");
+    drain("kept exclusive read past a fill");
+    kill_set = '0;
+    rec_set  = '0;
+    send_q.push_back(load_req(line_x, 1));
+    drain("load after the kept exclusive read");
     normal_memory();
   endtask
 
@@ -1626,6 +1693,7 @@ module oc_l1_tb;
       kept_store_tracker(1, 16);
       kept_ready_alone(1);
       killed_behind_reentry(1);
+      kept_atom_past_fill(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
