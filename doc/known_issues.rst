@@ -238,8 +238,8 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                write responses that name their store, which is an interface
                                                change of the L1 and the load-store unit.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
-      reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
-                                               in 136 s), and leaves out shared passes, kept atomics, the hold and
+      reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
+                                               in 244 s), and leaves out shared passes, kept atomics, the hold and
                                                pass registers and record replacement (L1 protocol models). It does
                                                not measure bounds in cycles.
 K43   The model and the design pop a warp's    The reference model pops the SIMT stack entry of a BAR when the warp

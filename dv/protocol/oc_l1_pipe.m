@@ -455,6 +455,7 @@ ruleset resp : resp_t do
     new_in_m2     : boolean;
     left          : boolean;
     leaving       : boolean;
+    kept_first    : boolean;
   begin
     q0            := queue;
     qc0           := queue_count;
@@ -965,10 +966,10 @@ ruleset resp : resp_t do
       endif;
     endfor;
 
-    -- ---- m2 input: kept entry, handed-off miss, woken entry, kept register, port ----
+    -- ---- m2 input: killed entry, kept register, handed-off miss, woken entry, port ----
     -- The port takes m2 only while a slot is free for it beyond those of the
     -- queue, so a request that must park always finds one. A kept request
-    -- never parks and needs no slot.
+    -- never parks and needs no slot, and it goes ahead of live re-entries.
     if m2_done then
       clear_m2();
       pick := QUEUE;
@@ -977,7 +978,8 @@ ruleset resp : resp_t do
           pick := i;
         endif;
       endfor;
-      if freed then
+      kept_first := pick = QUEUE & kport_valid & !leaving;
+      if freed & !kept_first then
         for i : qindex_t do
           if pick = QUEUE & i < qc0 & !q0[i].moving & q0[i].reason = W_MSHR
              & !older_in(q0, qc0, q0[i].req.line, i) then
@@ -986,7 +988,7 @@ ruleset resp : resp_t do
         endfor;
       endif;
       for i : qindex_t do
-        if pick = QUEUE & i < qc0 & !q0[i].moving & q0[i].awake
+        if pick = QUEUE & !kept_first & i < qc0 & !q0[i].moving & q0[i].awake
            & !older_in(q0, qc0, q0[i].req.line, i) then
           pick := i;
         endif;
@@ -1192,6 +1194,10 @@ cover "park queue full with a request at the port"
 
 cover "kept load taken while a live request waits at the port"
   kport_valid & port_valid;
+
+cover "kept load waiting beside a woken entry"
+  kport_valid & exists i : qindex_t do
+    i < queue_count & queue[i].awake & !queue[i].moving endexists;
 
 cover "parked entry re-enters behind a full queue"
   queue_count = QUEUE & port_valid & m2.valid & m2.queued;
