@@ -1197,14 +1197,16 @@ store, so with no older store parked it waits in m2 only for room in the
 two-entry store buffer and never for a live store's write response.
 
 A killed CTA's store behind an older parked store of a live CTA waits for
-that store. This is the one place where a killed CTA still waits on live
-work. In the worst case the older store waits for a fill of its line, so the
-killed store is written only after that fill's read latency, the serve of
-the line's targets, and the older store's own re-entry and write. An older
-store that parked for room in the write tracker holds the killed store until
-the oldest outstanding write response. Later
-stores of the killed CTA wait behind it in the same way, and its write
-responses return after those of the older stores.
+that store, because the load-store unit matches write responses to its
+stores in port order. In the worst case the older store waits for a fill of
+its line, so the killed store is written only after that fill's read
+latency, the serve of the line's targets, and the older store's own
+re-entry and write. An older store that parked for room in the write
+tracker holds the killed store until the oldest outstanding write response.
+Later stores of the killed CTA wait behind it in the same way, and its
+write responses return after those of the older stores. This wait, and a
+kept store's wait for the live stores held in front of it (section 6.2), are
+the places where a killed CTA still waits on live work in the L1.
 
 A store or exclusive read sent past a fill marks every busy MSHR of its line
 not to install, and a serve read of its set in the same cycle installs
