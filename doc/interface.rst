@@ -331,10 +331,9 @@ port and the write responses follow it.
 A killed CTA's global loads, stores and exclusive reads never wait in the
 L1's park queue (section 8.1). From the cycle after the kill reaches the L1,
 those of its loads, stores and exclusive reads that are parked leave the
-queue ahead of every other
-request, oldest first, and the L1 takes no new request until they have
-left. Each of them, and each one that reaches the L1 later, is treated as
-follows.
+queue ahead of every other request, oldest first, and the L1 takes no new
+request until they have left. Each of them, and each one that reaches the
+L1 later, is treated as follows.
 
 * A load that is not kept is answered without data and makes no access.
 * A kept load that hits is read and answered with the line's data, which
@@ -345,11 +344,11 @@ follows.
 * A store, kept or not, is written at once when no older store waits in the
   queue, and otherwise waits behind the oldest waiting store, whatever its
   CTA, because stores reach AXI in the order of the port, which is the order
-  in which the load-store unit matches their write responses. The last free entry of the 16
-  in the write tracker is kept for such stores, so a live store waits while
-  fewer than two entries are free. The store updates the line when the line is
-  valid in the L1. A fill of its line that has not yet been
-  installed, whether still reading or waiting to be served, is marked so
+  in which the load-store unit matches their write responses. The last free
+  entry of the 16 in the write tracker is kept for such stores, so a live
+  store waits while fewer than two entries are free. The store updates the
+  line when the line is valid in the L1. A fill of its line that has not yet
+  been installed, whether still reading or waiting to be served, is marked so
   that it installs nothing, and a serve that would install the line in the
   cycle of the store installs nothing either.
 * An exclusive read is sent as soon as the exclusive reader is free, past
@@ -365,9 +364,9 @@ because ordinary writes share ID 0. A live load served by a fill that a
 killed CTA's store or exclusive read marked receives the line's data from
 before or after that CTA's writes, because the writes and the fill's read are
 not ordered on AXI. A killed CTA's exclusive read is not ordered behind its
-own CTA's older requests of the line either, so the CTA's own store to the
-line may land after its atomic. Only the killed CTA's own memory sees this,
-and its results are discarded.
+own CTA's older requests of the line either, so the CTA's own older store to
+the line may reach memory after its atomic's write. This concerns only the
+killed CTA's own words.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -667,11 +666,11 @@ cases.
   their write responses return, in the order in which the L1 accepted them.
 
 Requests of live CTAs to one line are completed in the order in which the
-L1 accepted them, whatever their warps. A waiting request is looked up again, ahead of
-new requests of live CTAs, after an event that can end its wait: an MSHR is released,
-a line takes its last beat, a line is installed or released by the serve
-queue (which also releases its reserved way), a write response returns, or
-an exclusive sequence ends. It keeps its entry until it completes, so it
+L1 accepted them, whatever their warps. A waiting request is looked up again,
+ahead of new requests of live CTAs, after an event that can end its wait: an
+MSHR is released, a line takes its last beat, a line is installed or
+released by the serve queue (which also releases its reserved way), a write
+response returns, or an exclusive sequence ends. It keeps its entry until it completes, so it
 never needs a free entry to wait again and never falls behind a younger
 request of its line. Each released MSHR goes to the oldest miss that waits
 for one, which allocates it in the cycle after the release, so its read
