@@ -241,9 +241,20 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                the held live request, and is released 1,692 cycles after the kill (10
                                                cycles with 74 live lines). Neither CTA has an AXI response
                                                outstanding. No directed case waits at the L1's hold register.
+                                               Two waits on live work remain in the L1, known by reasoning and by the
+                                               test-l1 cases that keep a store behind a parked live store. A kept
+                                               store waits in the L1's kept register until the live stores held in
+                                               front of it have entered m2, each of which waits for a park slot while
+                                               the park queue is full, and later kept requests wait behind it on the
+                                               live ready. A killed CTA's store waits in the park queue behind an
+                                               older live store that waits for a fill of its line or for write
+                                               tracker room. Both keep stores in port order, because the load-store
+                                               unit matches write responses to its stores in that order. Removing
+                                               them needs write responses that name their store, which is an
+                                               interface change of the L1 and the load-store unit.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
-      reduced size.                            queue entries, one probe entry and the kept register (1,896,179 states
-                                               in 136 s), and leaves out shared passes, kept atomics, the hold and
+      reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
+                                               in 244 s), and leaves out shared passes, kept atomics, the hold and
                                                pass registers and record replacement (L1 protocol models). It does
                                                not measure bounds in cycles.
 K43   The model and the design pop a warp's    The reference model pops the SIMT stack entry of a BAR when the warp

@@ -999,12 +999,14 @@ behind a live CTA's request for at most one cycle.
 A second ready, the kept ready, is also a flop. It is set with the request
 ready and while a one-entry kept register is empty, and the load-store unit
 offers a request on it alone only for a killed CTA. Such a request goes into
-the kept register. A load line or shared pass there enters m2 after parked
-re-entries and ahead of the hold and pass registers, so a full park queue, a
-full write tracker or live requests held in both registers never delay it.
-A store or exclusive access there waits until the hold and pass registers
-are empty and holds the request ready low meanwhile, so that no younger
-write passes it and the write responses keep the order of the port.
+the kept register. A load line, shared pass or exclusive access there enters
+m2 ahead of parked re-entries and of the hold and pass registers, so a full
+park queue, a full write tracker, live requests held in both registers or
+live entries woken in the park queue never delay it. A store there waits
+until the live stores in the hold and pass registers have entered m2 and
+holds the request ready low meanwhile, so that no younger store passes it
+and the write responses keep the order of the port. It passes the other
+live requests held there.
 
 A load that misses while a write to its line is outstanding parks until the
 write response. A store to a line with an MSHR or a pending serve parks until
@@ -1125,7 +1127,10 @@ requests parked on the line. No load merges into an exclusive read.
 A new request whose line has a parked entry parks behind it, and the entry
 remembers every older entry of its line, so one line's entries re-enter in
 order while other lines and shared passes go on. Woken entries re-enter m2
-ahead of the hold register and the request port, the oldest first. The pick
+ahead of the hold register and the request port, the oldest first. Only a
+killed CTA's request in the kept, hold or pass register that m2 admits goes
+ahead of them, together with a live held request in front of a killed one
+in the pass register, so live wake events never delay a killed CTA. The pick
 is made both as if the entry in m2 stays and as if it completes, and the
 outcome of m2 selects between the two, so the next entry of a line follows
 its predecessor into m2 in the next cycle. A re-entering entry keeps its slot
@@ -1146,8 +1151,8 @@ cycle after the MSHR frees and allocates it there.
 A new global request enters m2 only while a slot is sure to be free for it,
 counting the request already in m2. While the queue is full, new requests
 wait in the hold register and the request port, never in m2, so parked
-entries can always re-enter. Shared passes and a killed CTA's loads enter
-regardless. A killed CTA's store enters regardless only while no store is
+entries can always re-enter. Shared passes and a killed CTA's loads and
+exclusive reads enter regardless. A killed CTA's store enters regardless only while no store is
 parked or in m2, because it would otherwise park.
 
 6.2.2 Kill, probe reads and kept stores
@@ -1155,13 +1160,13 @@ parked or in m2, because it would otherwise park.
 
 The L1 applies the kill rule of the containment section with
 ``lc_l1_kill_l``, ``lc_l1_rec_l`` and ``oc_rec_kept`` on the request's
-sub-core, warp slot and sequence. A killed CTA's load never parks. Its store
-parks only when it comes from the port while an older store is parked, and
-then waits for that store like a live one. At the kill its parked loads, and
-its parked stores with no older store parked, leave the queue through m2,
-ahead of every live entry and in age order, and no new request enters m2
-until they have left. Each then takes the path of the following table. A killed CTA's
-parked atomic access stays in the queue and re-enters as a live one does.
+sub-core, warp slot and sequence. A killed CTA's load or exclusive access
+never parks. Its store parks only when it comes from the port while an older
+store is parked, and then waits for that store like a live one. At the kill
+its parked loads and exclusive reads, and its parked stores with no older
+store parked, leave the queue through m2, ahead of every live entry and in
+age order, and no new request enters m2 until they have left. Each then
+takes the path of the following table.
 
 ===============  =============================================================
 Request          Path at m2
@@ -1173,6 +1178,9 @@ other load       answered at once without data and without error, so the
 store            a hit updates the line, any other store is written to AXI
                  without updating the L1, and a pending fill of its line
                  installs nothing
+exclusive read   sent once the exclusive reader is free, past every fill,
+                 write and parked request of its line; a hit invalidates the
+                 line, and a pending fill of the line installs nothing
 ===============  =============================================================
 
 A probe read is one AXI line read on ``OC_AXI_ID_PROBE``. Its beats are
@@ -1189,31 +1197,36 @@ store, so with no older store parked it waits in m2 only for room in the
 two-entry store buffer and never for a live store's write response.
 
 A killed CTA's store behind an older parked store of a live CTA waits for
-that store. This is the one place where a killed CTA still waits on live
-work. In the worst case the older store waits for a fill of its line, so the
-killed store is written only after that fill's read latency, the serve of
-the line's targets, and the older store's own re-entry and write. An older
-store that parked for room in the write tracker holds the killed store until
-the oldest outstanding write response. Later
-stores of the killed CTA wait behind it in the same way, and its write
-responses return after those of the older stores.
+that store, because the load-store unit matches write responses to its
+stores in port order. In the worst case the older store waits for a fill of
+its line, so the killed store is written only after that fill's read
+latency, the serve of the line's targets, and the older store's own
+re-entry and write. An older store that parked for room in the write
+tracker holds the killed store until the oldest outstanding write response.
+Later stores of the killed CTA wait behind it in the same way, and its
+write responses return after those of the older stores. This wait, and a
+kept store's wait for the live stores held in front of it (section 6.2), are
+the places where a killed CTA still waits on live work in the L1.
 
-A store written past a fill marks every busy MSHR of its line not to install,
-and a serve read of its set in the same cycle installs nothing, because the
-mark lands a cycle later. The killed CTA's store may then be seen by a live
-CTA's earlier load of the line, which the interface leaves free across CTAs.
+A store or exclusive read sent past a fill marks every busy MSHR of its line
+not to install, and a serve read of its set in the same cycle installs
+nothing, because the mark lands a cycle later. The killed CTA's write may
+then be seen by a live CTA's earlier load of the line, which the interface
+leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
+own older requests of its line, whose results are discarded.
 
 ``oc_l1_park_chk`` asserts the following in every simulation: no parked
 request is lost or duplicated, a slot fills only when free and only while
 the queue is not full, a re-entering request is the one that parked and
 keeps its slot, a live entry re-enters only with no older entry of its line
 and a leaving entry only with no older leaving entry of its line, a store
-re-enters only with no older parked store, a killed CTA's load never parks
-and its store parks only from the port behind a parked store, a probe is
+re-enters only with no older parked store, a killed CTA's load or exclusive
+access never parks and its store parks only from the port behind a parked
+store, a probe is
 sent only for a kept load, every probe read returns exactly one response to
 its own target after its last beat with the read's error and zero data, and
-a killed CTA's parked loads, and its parked stores with no older store
-parked, leave within 24 cycles in which m2 moves. ``oc_l1_order_chk``
+a killed CTA's parked loads and exclusive reads, and its parked stores with
+no older store parked, leave within 24 cycles in which m2 moves. ``oc_l1_order_chk``
 asserts that every store taken by the port is written to AXI, answered by B
 and answered to the load-store unit in port order. ``make formal-l1``
 proves the park queue's properties with a two-entry queue, four lines over
@@ -1254,6 +1267,17 @@ write tracker                 tracker, wait 1,000 cycles for their write        
 kept store behind a parked    as above with a 16th live store, which parks for    kept store written 4
 store                         tracker room                                        cycles after the parked
                                                                                   store, 950 after the kill
+killed loads beside           seven loads park on a set whose ways four live      answered at most 5 cycles
+re-entries                    fills reserve, and re-enter at each write response  after acceptance, beside
+                              of a live CTA's stores to the set, while killed     371 re-entries
+                              loads come between the stores
+kept store past held loads    every MSHR held at 600 cycles, the park queue full  kept store written 10
+                              and live loads in the hold and pass registers,      cycles after the kill
+                              when a killed CTA sends kept loads and a kept
+                              store
+kept exclusive read past a    every MSHR held at 600 cycles, one on line X with   answered 28 cycles after
+fill                          four targets and a fifth load of X parked, when a   the kill, with the fill
+                              killed CTA sends a kept exclusive read of X         still out
 ============================  ==================================================  ==========================
 
 7 Launch and containment

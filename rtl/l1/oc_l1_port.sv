@@ -115,6 +115,12 @@ module oc_l1_port
   logic                   kept_flow;
   logic                   kept_block_q;
   logic                   kept_admit;
+  logic                   hold_store;
+  logic                   pass_store;
+  logic                   kept_go;
+  logic                   hold_go;
+  logic                   pass_go;
+  logic                   killed_first;
 
   assign set_m1 = set_of(lsu_l1_req_m1.line, lc_l1_split_l);
 
@@ -130,12 +136,14 @@ module oc_l1_port
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
 
   // ---- kept register ----
-  // A store or exclusive access taken here holds the live ready low until it
-  // enters m2, so that no younger write passes it and the write responses
-  // keep the order of the port.
+  // A store taken here holds the live ready low until it enters m2, so that
+  // no younger store passes it and the write responses keep the order of the
+  // port. Every other kept request enters as a load line does.
   assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
   assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
-  assign kept_flow = flows(kept_req_q.kind);
+  assign kept_flow = kept_req_q.kind != OC_L1_STORE;
+  assign hold_store = hold_valid_q && (hold_req_q.kind == OC_L1_STORE);
+  assign pass_store = pass_valid_q && (pass_req_q.kind == OC_L1_STORE);
 
   assign m2_leave = m2_valid_q && (ctl_port_go_m2 || ctl_port_park_m2);
   assign m2_take = !m2_valid_q || m2_leave;
@@ -161,7 +169,7 @@ module oc_l1_port
                                  logic clear, logic [OC_CTA_SLOTS-1:0] kill);
     if (leaving) return 1'b0;
     if (kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE, OC_L1_ATOM_WRITE}) return 1'b1;
-    if (kill[cta] && (kind == OC_L1_LOAD)) return 1'b1;
+    if (kill[cta] && (kind inside {OC_L1_LOAD, OC_L1_ATOM_READ})) return 1'b1;
     if (kill[cta] && (kind == OC_L1_STORE)) return clear || room;
     return room;
   endfunction
@@ -172,21 +180,32 @@ module oc_l1_port
   assign m2_fresh_global = m2_valid_q && !pk_port_reentry_m2
                         && !(m2_req_q.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE});
   assign pk_room = 32'(pk_port_count_m) + 32'(m2_fresh_global) < PARK_ENTRIES;
-  assign m2_load_park = m2_take && pk_port_pick_valid_m1;
   assign hold_admit = admit(
       hold_req_q.kind, hold_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   );
-  assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_valid_q && !pass_valid_q && admit(
+  assign kept_admit = kept_flow ? !pk_port_leaving_m : (!hold_store && !pass_store && admit(
       kept_req_q.kind, kept_req_q.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
   ));
-  assign m2_load_kept = m2_take && !pk_port_pick_valid_m1 && kept_valid_q && kept_admit;
-  assign m2_load_hold = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && hold_valid_q
-                     && hold_admit;
   assign pass_admit = admit(
       pass_req_q.kind, pass_req_q.cta, 1'b0, pk_port_leaving_m, hold_store_clear, lc_l1_kill_l
   ) && !((pass_req_q.kind == OC_L1_ATOM_WRITE) && (pass_req_q.line == hold_req_q.line));
-  assign m2_load_pass = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !m2_load_hold
-                     && pass_valid_q && pass_admit;
+
+  // ---- killed requests ahead of re-entries ----
+  // A killed CTA's request in the kept, hold or pass register that m2 admits
+  // goes ahead of the parked re-entries, so live wake events never delay it.
+  // A live held request ahead of a killed one in the pass register goes too.
+  assign kept_go = kept_valid_q && kept_admit;
+  assign hold_go = hold_valid_q && hold_admit;
+  assign pass_go = pass_valid_q && pass_admit && !hold_go;
+  assign killed_first = kept_go
+                     || (hold_go && (lc_l1_kill_l[hold_req_q.cta]
+                                     || (pass_valid_q && lc_l1_kill_l[pass_req_q.cta])))
+                     || (pass_go && lc_l1_kill_l[pass_req_q.cta]);
+
+  assign m2_load_park = m2_take && pk_port_pick_valid_m1 && !killed_first;
+  assign m2_load_kept = m2_take && !m2_load_park && kept_go;
+  assign m2_load_hold = m2_take && !m2_load_park && !m2_load_kept && hold_go;
+  assign m2_load_pass = m2_take && !m2_load_park && !m2_load_kept && !m2_load_hold && pass_go;
   assign m2_load_port = m2_take && !pk_port_pick_valid_m1 && !m2_load_kept && !hold_valid_q
                      && req_take_m1 && admit(
       lsu_l1_req_m1.kind, lsu_l1_req_m1.cta, pk_room, pk_port_leaving_m, store_clear, lc_l1_kill_l
@@ -218,7 +237,7 @@ module oc_l1_port
     end else begin
       if (kept_take_m1) begin
         kept_valid_q <= 1'b1;
-        kept_block_q <= !flows(lsu_l1_req_m1.kind);
+        kept_block_q <= lsu_l1_req_m1.kind == OC_L1_STORE;
       end else if (m2_load_kept) begin
         kept_valid_q <= 1'b0;
         kept_block_q <= 1'b0;
