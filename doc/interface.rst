@@ -464,9 +464,10 @@ L1 park queue,       a store of the CTA behind an   live work: the older store's
 behind a store       older waiting live store       and serve, or the oldest outstanding
                                                     write response when it waits for
                                                     write tracker room
-Return credit at the a kept global load or fill     live work: until a live load of its  none
-sub-core port        that finds no live credit, in  sub-core returns, one live read
-                     the full configuration         latency
+Return credit at the a load, fill or atomic of the  killed CTAs' work only: live loads   oc_lsu_kept_chk,
+sub-core port        CTA while every credit of its  hold at most the live credits, so    oc_lsu_return_chk
+                     sub-core is held               the 4 credits kept for killed work
+                                                    are held by killed CTAs
 L1 hold register     re-entries of parked requests  live work: one cycle in which m2     none
                      of other CTAs                  moves for every re-entry picked
                                                     ahead of it
@@ -740,9 +741,10 @@ write answered SLVERR or DECERR    faults the storing CTA and invalidates the
 loads of several sub-cores while   the other sub-cores' loads return as before;
 one sub-core takes no returns      that sub-core's loads wait at its port once
                                    its return credits are in use
-dropped load, fill or atomic of a  is taken on a credit kept for killed
-killed CTA at a port whose return  instructions and returns without data
-credits are all held by live loads
+load, fill or atomic of a killed   is taken on a credit kept for killed
+CTA at a port whose return credits instructions; a dropped one returns without
+are all held by live loads         data, and a kept one takes a kept load-table
+                                   entry
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
 kill with the CTA's memory         every instruction that the L1 has not

@@ -614,21 +614,20 @@ off the stream, on a path that no live instruction uses.
   its data is discarded. Its responses return through the load table like
   any killed CTA's load.
 
-A kept shared load or atomic takes a return credit from those kept for
-killed work, as a dropped instruction does. A kept global load or fill also
-needs a load-table entry, so it may take those credits only as long as the
-sub-core's credits in use stay within its slice. In the pnr configuration
-the slice (64 entries) holds every live and killed-work credit (36), so a
-kept global load never waits at its port for a live load. In the full
-configuration the slice holds exactly the 16 live credits, because the 64
-misses in flight with one-line loads need every entry of the table, so a kept
-global load or fill still waits at its port until a live load of its sub-core
-returns. The kept engine then finds an entry in the cycle in which it wants
-one. A kept credit cannot be added at full size within the present
-interface. An entry set aside in every slice would leave 60 entries for live
-loads, and the vadd case (make top-vadd) requires 64 reads in flight with
-one-line loads. An entry outside the 64 needs a seventh bit in the load-table
-index, which the L1 request, every MSHR target and the L1 response carry.
+A kept load, fill or atomic takes a return credit from those kept for
+killed work, as a dropped instruction does (section 6.1.1). A kept global
+load, fill or atomic also needs a load-table entry. Above the 64 entries of
+live loads, each sub-core has LSU_LDT_KEPT_SC (4) kept entries, one per
+credit kept for killed work, at indices 64 to 79 of the seven-bit load-table
+index. The L1 carries the index unchanged from request to response, and a
+kept load never merges into an MSHR. A kept instruction takes the lowest
+free kept entry of its sub-core, and a free entry of its slice only when all
+four are busy. Live loads never take a kept entry and hold at most the live
+credits, so the sub-core always has an entry for every credit, the kept
+engine finds one in the cycle in which it wants one, and all 64 entries
+remain for the 64 misses in flight of the vadd case (make top-vadd). A kept
+entry has no row in the return buffer, because its CTA is killed and its
+return carries no data.
 
 With the L1 taking requests and the load-return path with room, a kept
 instruction is therefore bounded as follows, in cycles.
@@ -685,12 +684,10 @@ in both configurations).
 
 The following kept instructions still keep their place or wait for live
 work: a global store, spill or atomic, whose writes or exclusive sequence must
-follow the stream, a global access that was in the coalescer or a later stage when the kill
-arrived, and, in the full configuration, a global load or fill without a
-return credit. A global store or spill also needs a store credit, which only the
-write tracker returns, so it can wait at the coalescer for the write
-responses of live stores of its sub-core. A kept global atomic takes a live
-return credit at its port. A global store or atomic counts the drain from its
+follow the stream, and a global access that was in the coalescer or a later
+stage when the kill arrived. A global store or spill also needs a store
+credit, which only the write tracker returns, so it can wait at the coalescer
+for the write responses of live stores of its sub-core. A global store or atomic counts the drain from its
 own AXI responses once it reaches the L1. A killed CTA's request in the port
 register goes on the kept ready, and so does a kept load line from the stage
 before it, but any other request in an earlier stage waits while the port
@@ -762,13 +759,12 @@ sub-core. It waits only while an aborted shared atomic or a global atomic
 result takes the return stage, or in a cycle in which a load fault meets a
 write-response fault.
 
-An instruction of a killed CTA that the unit will drop (every one except an
-older instruction of the recorded warp, section 6.1) makes no access and
-needs no load-table entry. At the port it may take one of LSU_KILL_CREDITS
-further credits, which live instructions never use, so it never waits for a
-credit that a live load holds. A kept shared access that is checked off the
-stream takes the same credits, and a kept global load or fill takes them
-only within the size of its slice (section 6.1). A load whose CTA is killed by the time its
+A load, fill or atomic of a killed CTA may take one of LSU_KILL_CREDITS
+further credits at its port, which live instructions never use, so it never
+waits for a credit that a live load holds. One that the unit will drop
+(every one except an older instruction of the recorded warp, section 6.1)
+makes no access and needs no load-table entry, and a kept one that needs an
+entry takes a kept entry (section 6.1). A load whose CTA is killed by the time its
 return is picked returns without data, because write-back would drop the
 data, and it does not read the buffer.
 
@@ -781,10 +777,12 @@ return credits per sub-core     64 divided by the sub-cores, at most 32 (16 in
                                 the full configuration, 32 in the pnr
                                 configuration)
 killed-instruction credits      LSU_KILL_CREDITS, 4 per sub-core
+kept load-table entries         LSU_LDT_KEPT_SC, 4 per sub-core, without a
+                                buffer row
 ready-order queue               one per sub-core, as deep as all its credits,
                                 one group per cycle
 return buffer                   64 rows of 32 lanes by 32 bits, one per
-                                load-table entry, behind the RAM wrapper
+                                live load-table entry, behind the RAM wrapper
 completion flags                one per load-table entry
 empty-return queue              one per sub-core, as deep as all its credits
 return queue                    one per sub-core, 2 entries
@@ -837,11 +835,11 @@ The unit test (make test-lsu) measures a killed atomic and a killed load that
 arrive at a port whose credits are all held by live loads in 300-cycle misses.
 Each is taken within two cycles of the kill and returns eight cycles after it
 is taken. A global load of the recorded warp that is older than the recorded
-fault then arrives at the same port. In the full configuration it is taken 1
-cycle after the first live load returns (306 to 309 cycles after the kill),
-and in the pnr configuration, which runs the same case with 32 live loads, 3
-cycles after the kill, with its line in the L1 before any live load is
-answered (seeds 1 to 3). In the kill order case, a load of a killed CTA
+fault then arrives at the same port. It takes a credit kept for killed work
+and a kept entry, so it is taken 3 cycles after the kill, with its line in
+the L1 before any live load is answered, in the full configuration and in
+the pnr configuration, which runs the same case with 32 live loads (seeds 1
+to 3). In the kill order case, a load of a killed CTA
 completes behind a held port, and a load of a second CTA, accepted after the
 first kill into a lower load-table row, completes before the second CTA is
 killed. When the port opens, the first CTA's load returns first (seeds 1 to

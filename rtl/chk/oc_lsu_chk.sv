@@ -29,7 +29,7 @@ module oc_lsu_chk
     input oc_l1_rsp_t                             l1_lsu_rsp_m4,
     input logic                                   lsu_l1_rsp_ready_m4,
     input logic                                   l1_lsu_wr_rsp_valid_a,
-    input logic              [OC_LDT_ENTRIES-1:0] ldt_busy_q,
+    input logic              [   LSU_LDT_ALL-1:0] ldt_busy_q,
     input logic                                   wt_head_valid_a,
     input logic              [  NUM_SUBCORES-1:0] wt_done_lost_a,
     input logic                                   agu_co_valid_m2,

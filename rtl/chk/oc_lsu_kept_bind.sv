@@ -10,6 +10,8 @@ bind oc_lsu oc_lsu_kept_chk #(
     .lc_all_kill_l       (kill_q),
     .rec_l               (rec_q),
     .sc_lsu_req_valid_c  (arb_req_valid_c),
+    .port_valid_c        (sc_lsu_req_valid_c),
+    .ret_arb_kill_ok_m0  (ret_arb_kill_ok_m0),
     .sc_lsu_req_c        (sc_lsu_req_c),
     .lsu_sc_req_ready_m0 (lsu_sc_req_ready_m0),
     .arb_agu_valid_m1    (arb_agu_valid_m1),

@@ -19,6 +19,8 @@ module oc_lsu_kept_chk
     input logic        [OC_CTA_SLOTS-1:0] lc_all_kill_l,
     input oc_rec_t     [OC_CTA_SLOTS-1:0] rec_l,
     input logic        [NUM_SUBCORES-1:0] sc_lsu_req_valid_c,
+    input logic        [NUM_SUBCORES-1:0] port_valid_c,
+    input logic        [NUM_SUBCORES-1:0] ret_arb_kill_ok_m0,
     input oc_lsu_req_t [NUM_SUBCORES-1:0] sc_lsu_req_c,
     input logic        [NUM_SUBCORES-1:0] lsu_sc_req_ready_m0,
     input logic                           arb_agu_valid_m1,
@@ -137,10 +139,23 @@ module oc_lsu_kept_chk
   assert property (@(posedge clk) disable iff (!rst_n) step_wait_q <= WAIT_W'(STEP_BOUND));
 
   // ---- load-table entry ----
-  // Every kept load holds a credit that its slice has an entry for, so it
-  // takes one in the first cycle in which it wants one.
+  // Every kept load holds a credit, and its sub-core has a live or kept
+  // entry for every credit, so it takes one in the first cycle in which it
+  // wants one.
   a_kept_entry :
   assert property (@(posedge clk) disable iff (!rst_n) kp_ldt_want |-> kp_ldt_alloc);
+
+  // ---- return credits at the ports ----
+  // A killed CTA's load, fill or atomic waits for a credit only while every
+  // credit of its sub-core is held. Live loads hold at most the live ones
+  // (oc_lsu_return_chk), so it never waits for live work.
+  for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_port_credit
+    a_kill_credit_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid_c[sc] && lc_all_kill_l[sc_lsu_req_c[sc].cta] &&
+        (sc_lsu_req_c[sc].op inside {OC_MEM_LOAD, OC_MEM_FILL, OC_MEM_ATOM}) |->
+        sc_lsu_req_valid_c[sc] || !ret_arb_kill_ok_m0[sc]);
+  end
 
   // ---- nothing kept enters the coalescer after the kill ----
   a_kept_off_stream :

@@ -33,17 +33,17 @@ module oc_lsu_return_chk
     input logic          [  NUM_SUBCORES-1:0]                kill_go_m6,
     input logic          [  NUM_SUBCORES-1:0]                empty_go_m6,
     input logic          [  NUM_SUBCORES-1:0]                empty_valid,
-    input logic          [OC_LDT_ENTRIES-1:0]                seen_q,
+    input logic          [   LSU_LDT_ALL-1:0]                seen_q,
     input logic          [  NUM_SUBCORES-1:0]                go_m6,
     input logic          [  NUM_SUBCORES-1:0]                read_req_m6,
     input logic          [  NUM_SUBCORES-1:0]                read_grant_m6,
     input logic          [  NUM_SUBCORES-1:0]                valid_m7_q,
     input logic                                              read_m6,
     input logic          [      OC_LDT_W-1:0]                read_idx_m6,
-    input logic          [OC_LDT_ENTRIES-1:0]                done_q,
-    input logic          [OC_LDT_ENTRIES-1:0]                dead_m6,
-    input logic          [OC_LDT_ENTRIES-1:0]                done_set_m5,
-    input logic          [OC_LDT_ENTRIES-1:0]                ret_ldt_free_m6,
+    input logic          [   LSU_LDT_ALL-1:0]                done_q,
+    input logic          [   LSU_LDT_ALL-1:0]                dead_m6,
+    input logic          [   LSU_LDT_ALL-1:0]                done_set_m5,
+    input logic          [   LSU_LDT_ALL-1:0]                ret_ldt_free_m6,
     input logic                                              valid_m5_q,
     input logic                                              fault_m5,
     input logic                                              advance_m5,
@@ -68,6 +68,10 @@ module oc_lsu_return_chk
   // on are counted.
   localparam int unsigned RETURN_WAIT_MAX = CREDITS + LSU_KILL_CREDITS + 2;
 
+  // Kept entries of the sub-cores that are built
+  localparam int unsigned KEPT_SC = LSU_LDT_KEPT_SC;
+  localparam int unsigned ENTRIES = OC_LDT_ENTRIES + NUM_SUBCORES * KEPT_SC;
+
   // ---- counted cycles per sub-core ----
   logic [NUM_SUBCORES-1:0]             tick_on;
   logic [NUM_SUBCORES-1:0][TICK_W-1:0] tick_q;
@@ -82,12 +86,15 @@ module oc_lsu_return_chk
   end
 
   // ---- completed loads of killed CTAs, from the first cycle they can go ----
-  logic [OC_LDT_ENTRIES-1:0]             dead_seen_q;
-  logic [OC_LDT_ENTRIES-1:0][TICK_W-1:0] dead_start_q;
-  logic [OC_LDT_ENTRIES-1:0][TICK_W-1:0] dead_start;
+  logic [ENTRIES-1:0]             dead_seen_q;
+  logic [ENTRIES-1:0][TICK_W-1:0] dead_start_q;
+  logic [ENTRIES-1:0][TICK_W-1:0] dead_start;
 
-  for (genvar entry = 0; entry < OC_LDT_ENTRIES; entry++) begin : g_dead
-    assign dead_start[entry] = dead_seen_q[entry] ? dead_start_q[entry] : tick_q[entry/SLICE];
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_dead
+    localparam int unsigned SC = (entry < OC_LDT_ENTRIES) ? entry / SLICE :
+        (entry - OC_LDT_ENTRIES) / KEPT_SC;
+
+    assign dead_start[entry] = dead_seen_q[entry] ? dead_start_q[entry] : tick_q[SC];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -107,7 +114,7 @@ module oc_lsu_return_chk
   // ---- a lane is merged once per load ----
   a_lane_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_m5 |-> (have_q[idx_m5_q] & write_lanes_m5) == '0);
+      write_m5 |-> (have_q[idx_m5_q[LSU_LDT_LIVE_W-1:0]] & write_lanes_m5) == '0);
 
   // ---- each load completes once and returns once ----
   a_done_once :
@@ -127,11 +134,26 @@ module oc_lsu_return_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant_m6));
 
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_sc
+    localparam int unsigned KEPT_FIRST = OC_LDT_ENTRIES + sc * KEPT_SC;
+
     logic [CREDIT_W+1:0] queued;
+    logic [SLICE+KEPT_SC-1:0] sc_dead;
+    logic [SLICE+KEPT_SC-1:0] sc_seen;
+    logic [SLICE+KEPT_SC-1:0] sc_done;
+
+    assign sc_dead = {dead_m6[KEPT_FIRST+:KEPT_SC], dead_m6[sc*SLICE+:SLICE]};
+    assign sc_seen = {seen_q[KEPT_FIRST+:KEPT_SC], seen_q[sc*SLICE+:SLICE]};
+    assign sc_done = {done_q[KEPT_FIRST+:KEPT_SC], done_q[sc*SLICE+:SLICE]};
 
     assign queued = (CREDIT_W + 2)'(empty_count[sc]) + (CREDIT_W + 2)'($countones(
-        done_q[sc*SLICE+:SLICE]
+        sc_done
     )) + (CREDIT_W + 2)'(valid_m7_q[sc]) + (CREDIT_W + 2)'(out_count[sc]);
+
+    // ---- a kept entry completes only for a killed CTA ----
+    // It has no buffer row, so it must leave through the ready order.
+    a_kept_dead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_q[KEPT_FIRST+:KEPT_SC] == dead_m6[KEPT_FIRST+:KEPT_SC]);
 
     // ---- credits: no overflow, no underflow ----
     a_credit_range :
@@ -144,6 +166,10 @@ module oc_lsu_return_chk
     a_credit_live_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
         ret_arb_credit_ok_m0[sc] |-> held_q[sc] < CREDIT_W'(CREDITS));
+
+    a_credit_kill_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ret_arb_kill_ok_m0[sc] |-> held_q[sc] == CREDIT_W'(HELD_MAX));
 
     a_credit_live_share :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,15 +197,14 @@ module oc_lsu_return_chk
     // head group always has a return to give.
     a_kill_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
-        room_m6[sc] && ((dead_m6[sc*SLICE+:SLICE] & seen_q[sc*SLICE+:SLICE]) != '0) |->
+        room_m6[sc] && ((sc_dead & sc_seen) != '0) |->
         kill_go_m6[sc] || empty_go_m6[sc]);
 
     a_empty_order :
     assert property (@(posedge clk) disable iff (!rst_n) empty_go_m6[sc] |-> empty_valid[sc]);
 
     a_kill_stays :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (seen_q[sc*SLICE+:SLICE] & ~dead_m6[sc*SLICE+:SLICE]) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) (sc_seen & ~sc_dead) == '0);
 
     a_kill_no_read :
     assert property (@(posedge clk) disable iff (!rst_n) kill_go_m6[sc] |-> !read_grant_m6[sc]);
@@ -213,6 +238,10 @@ module oc_lsu_return_chk
       for (int entry = 0; entry < SLICE; entry++) begin
         if (kill_go_m6[sc] && ret_ldt_free_m6[sc*SLICE+entry])
           pick_start = dead_start[sc*SLICE+entry];
+      end
+      for (int entry = 0; entry < KEPT_SC; entry++) begin
+        if (kill_go_m6[sc] && ret_ldt_free_m6[KEPT_FIRST+entry])
+          pick_start = dead_start[KEPT_FIRST+entry];
       end
     end
 

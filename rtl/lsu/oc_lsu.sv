@@ -89,7 +89,7 @@ module oc_lsu
   oc_lsu_wofs_t                           ldt_ret_wofs_m5;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic              [OC_LDT_ENTRIES-1:0] ldt_busy_q;
+  logic              [   LSU_LDT_ALL-1:0] ldt_busy_q;
   logic                                   wt_head_valid_a;
   logic              [  NUM_SUBCORES-1:0] wt_done_lost_a;
   // verilator lint_on UNUSEDSIGNAL
@@ -104,8 +104,8 @@ module oc_lsu
   oc_wslot_t         [  NUM_SUBCORES-1:0] ret_ev_wslot_m7;
   logic              [  NUM_SUBCORES-1:0] ev_ret_pop_m7;
 
-  logic              [OC_LDT_ENTRIES-1:0] ret_ldt_free_m6;
-  oc_lsu_ldt_info_t  [OC_LDT_ENTRIES-1:0] ldt_ret_info_q;
+  logic              [   LSU_LDT_ALL-1:0] ret_ldt_free_m6;
+  oc_lsu_ldt_info_t  [   LSU_LDT_ALL-1:0] ldt_ret_info_q;
   logic                                   ret_co_valid_m5;
   logic              [      OC_LDT_W-1:0] ret_co_idx_m5;
   oc_warp_data_t                          ret_co_old_m5;
@@ -133,7 +133,6 @@ module oc_lsu
   logic              [  NUM_SUBCORES-1:0] arb_ret_credit_take_m0;
   logic              [  NUM_SUBCORES-1:0] ret_arb_credit_ok_m0;
   logic              [  NUM_SUBCORES-1:0] ret_arb_kill_ok_m0;
-  logic              [  NUM_SUBCORES-1:0] ret_arb_kept_ok_m0;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic                                   at_busy;
@@ -190,6 +189,7 @@ module oc_lsu
   oc_lane_mask_t                          kp_ldt_mask;
   oc_lsu_wofs_t                           kp_ldt_wofs;
   logic                                   ldt_alloc_m2;
+  logic                                   ldt_kept_m2;
   oc_lsu_ldt_info_t                       ldt_info_m2;
   oc_lane_mask_t                          ldt_mask_m2;
   oc_lsu_wofs_t                           ldt_wofs_m2;
@@ -228,13 +228,11 @@ module oc_lsu
       .NUM_SUBCORES(NUM_SUBCORES)
   ) u_gate (
       .kill_q                (kill_q),
-      .rec_q                 (rec_q),
       .sc_lsu_req_valid_c    (sc_lsu_req_valid_c),
       .sc_lsu_req_c          (sc_lsu_req_c),
       .lsu_sc_req_ready_m0   (lsu_sc_req_ready_m0),
       .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
       .ret_arb_kill_ok_m0    (ret_arb_kill_ok_m0),
-      .ret_arb_kept_ok_m0    (ret_arb_kept_ok_m0),
       .arb_req_valid_c       (arb_req_valid_c),
       .arb_ret_credit_take_m0(arb_ret_credit_take_m0)
   );
@@ -501,6 +499,7 @@ module oc_lsu
   // ==========================================================================
 
   oc_lsu_ldtport u_ldtport (
+      .lc_all_kill_l        (kill_q),
       .ldt_co_free_m2       (ldt_co_free_m2),
       .ldt_co_free_gate_m2  (ldt_co_free_gate_m2),
       .co_ldt_alloc_m2      (co_ldt_alloc_m2),
@@ -511,6 +510,7 @@ module oc_lsu
       .kp_ldt_mask          (kp_ldt_mask),
       .kp_ldt_wofs          (kp_ldt_wofs),
       .ldt_alloc_m2         (ldt_alloc_m2),
+      .ldt_kept_m2          (ldt_kept_m2),
       .ldt_info_m2          (ldt_info_m2),
       .ldt_mask_m2          (ldt_mask_m2),
       .ldt_wofs_m2          (ldt_wofs_m2),
@@ -536,6 +536,7 @@ module oc_lsu
       .ldt_co_free_m2      (ldt_co_free_m2),
       .ldt_co_free_idx_m2  (ldt_co_free_idx_m2),
       .co_ldt_alloc_m2     (ldt_alloc_m2),
+      .co_ldt_kept_m2      (ldt_kept_m2),
       .co_ldt_info_m2      (ldt_info_m2),
       .co_ldt_mask_m2      (ldt_mask_m2),
       .co_ldt_wofs_m2      (ldt_wofs_m2),
@@ -595,7 +596,6 @@ module oc_lsu
       .arb_ret_credit_take_m0(arb_ret_credit_take_m0),
       .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
       .ret_arb_kill_ok_m0    (ret_arb_kill_ok_m0),
-      .ret_arb_kept_ok_m0    (ret_arb_kept_ok_m0),
       .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
       .lsu_sc_ld_rsp_m7      (lsu_sc_ld_rsp_m7),
       .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),

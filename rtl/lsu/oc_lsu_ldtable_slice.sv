@@ -6,7 +6,8 @@ module oc_lsu_ldtable_slice
   import oc_pkg::*;
   import oc_lsu_pkg::*;
 #(
-    parameter int unsigned FIRST = 0  // first entry of the slice
+    parameter int unsigned FIRST   = 0,                     // first entry of the slice
+    parameter int unsigned ENTRIES = LSU_LDT_SLICE_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,19 +30,19 @@ module oc_lsu_ldtable_slice
     output logic                            decerr_m4,
 
     // entry state
-    output oc_lsu_ldt_info_t [LSU_LDT_SLICE_ENTRIES-1:0] info_q,
-    output oc_lane_mask_t    [LSU_LDT_SLICE_ENTRIES-1:0] remain_q
+    output oc_lsu_ldt_info_t [ENTRIES-1:0] info_q,
+    output oc_lane_mask_t    [ENTRIES-1:0] remain_q
 );
 
-  localparam int unsigned ENTRIES = LSU_LDT_SLICE_ENTRIES;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
-  oc_lane_mask_t [        ENTRIES-1:0] err_lanes_q;
-  logic          [        ENTRIES-1:0] decerr_q;
+  oc_lane_mask_t [ENTRIES-1:0] err_lanes_q;
+  logic          [ENTRIES-1:0] decerr_q;
 
-  logic          [LSU_LDT_SLICE_W-1:0] ret_entry_m4;
+  logic          [ENTRY_W-1:0] ret_entry_m4;
 
   // ---- response lookup ----
-  assign ret_entry_m4 = ret_ldt_idx_m4[LSU_LDT_SLICE_W-1:0];
+  assign ret_entry_m4 = ret_ldt_idx_m4[ENTRY_W-1:0];
   assign info_m4      = info_q[ret_entry_m4];
   assign remain_m4    = remain_q[ret_entry_m4];
   assign err_lanes_m4 = err_lanes_q[ret_entry_m4];

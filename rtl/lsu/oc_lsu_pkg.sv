@@ -407,5 +407,23 @@ package oc_lsu_pkg;
   localparam int unsigned LSU_LDT_SLICES = 4;
   localparam int unsigned LSU_LDT_SLICE_ENTRIES = OC_LDT_ENTRIES / LSU_LDT_SLICES;
   localparam int unsigned LSU_LDT_SLICE_W = $clog2(LSU_LDT_SLICE_ENTRIES);
+  localparam int unsigned LSU_LDT_LIVE_W = $clog2(OC_LDT_ENTRIES);  // row of the return buffer
+
+  // Kept entries, one per killed-instruction credit of each sub-core, above
+  // the entries that live loads use
+  localparam int unsigned LSU_LDT_KEPT_SC = LSU_KILL_CREDITS;
+  localparam int unsigned LSU_LDT_KEPT_SC_W = $clog2(LSU_LDT_KEPT_SC);
+  localparam int unsigned LSU_LDT_KEPT = OC_MAX_SUBCORES * LSU_LDT_KEPT_SC;
+  localparam int unsigned LSU_LDT_ALL = OC_LDT_ENTRIES + LSU_LDT_KEPT;
+
+  // First kept entry of a sub-core
+  function automatic logic [OC_LDT_W-1:0] oc_lsu_kept_base(oc_sc_t sc);
+    return OC_LDT_W'(OC_LDT_ENTRIES) + OC_LDT_W'(sc) * OC_LDT_W'(LSU_LDT_KEPT_SC);
+  endfunction
+
+  // Entry of the live part of the table
+  function automatic logic oc_lsu_ldt_live(logic [OC_LDT_W-1:0] idx);
+    return idx < OC_LDT_W'(OC_LDT_ENTRIES);
+  endfunction
 
 endpackage

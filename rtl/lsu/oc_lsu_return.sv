@@ -25,10 +25,10 @@ module oc_lsu_return
     input  oc_lane_mask_t                          ldt_ret_err_lanes_m4,
     input  logic                                   ldt_ret_decerr_m4,
     input  oc_lsu_wofs_t                           ldt_ret_wofs_m5,
-    output logic              [OC_LDT_ENTRIES-1:0] ret_ldt_free_m6,
+    output logic              [   LSU_LDT_ALL-1:0] ret_ldt_free_m6,
     // Only the CTA, tag and stack flag of a completed load are read here.
     // verilator lint_off UNUSEDSIGNAL
-    input  oc_lsu_ldt_info_t  [OC_LDT_ENTRIES-1:0] ldt_ret_info_q,
+    input  oc_lsu_ldt_info_t  [   LSU_LDT_ALL-1:0] ldt_ret_info_q,
     // verilator lint_on UNUSEDSIGNAL
     // kill level of every CTA slot
     input  logic              [  OC_CTA_SLOTS-1:0] lc_all_kill_l,
@@ -60,7 +60,6 @@ module oc_lsu_return
     input  logic              [  NUM_SUBCORES-1:0] arb_ret_credit_take_m0,
     output logic              [  NUM_SUBCORES-1:0] ret_arb_credit_ok_m0,
     output logic              [  NUM_SUBCORES-1:0] ret_arb_kill_ok_m0,
-    output logic              [  NUM_SUBCORES-1:0] ret_arb_kept_ok_m0,
     // sub-core returns
     output logic              [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_valid_m7,
     output oc_ld_rsp_t        [  NUM_SUBCORES-1:0] lsu_sc_ld_rsp_m7,
@@ -139,7 +138,6 @@ module oc_lsu_return
       .arb_ret_credit_take_m0(arb_ret_credit_take_m0),
       .ret_arb_credit_ok_m0  (ret_arb_credit_ok_m0),
       .ret_arb_kill_ok_m0    (ret_arb_kill_ok_m0),
-      .ret_arb_kept_ok_m0    (ret_arb_kept_ok_m0),
       .lsu_sc_ld_rsp_valid_m7(lsu_sc_ld_rsp_valid_m7),
       .lsu_sc_ld_rsp_m7      (rsp_head_m7),
       .sc_lsu_ld_rsp_ready_w (sc_lsu_ld_rsp_ready_w),
@@ -198,7 +196,7 @@ module oc_lsu_return
         .write_m5       (write_m5),
         .idx_m5_q       (idx_m5_q),
         .lane_mask_m5   (lane_mask_m5[part*LANES+:LANES]),
-        .ret_ldt_free_m6(ret_ldt_free_m6),
+        .ret_ldt_free_m6(ret_ldt_free_m6[OC_LDT_ENTRIES-1:0]),
         .have_q         (part_have_q),
         .pick_idx_m6    (pick_idx_m6),
         .pick_have_m6   (part_pick_have_m6),

@@ -29,10 +29,10 @@ module oc_lsu_return_ctrl
     input  logic                                                  ldt_ret_last_m4,
     input  oc_lane_mask_t                                         ldt_ret_err_lanes_m4,
     input  logic                                                  ldt_ret_decerr_m4,
-    output logic              [OC_LDT_ENTRIES-1:0]                ret_ldt_free_m6,
+    output logic              [   LSU_LDT_ALL-1:0]                ret_ldt_free_m6,
     // Only the CTA, tag and stack flag of a completed load are read here.
     // verilator lint_off UNUSEDSIGNAL
-    input  oc_lsu_ldt_info_t  [OC_LDT_ENTRIES-1:0]                ldt_ret_info_q,
+    input  oc_lsu_ldt_info_t  [   LSU_LDT_ALL-1:0]                ldt_ret_info_q,
     // verilator lint_on UNUSEDSIGNAL
     // kill level of every CTA slot
     input  logic              [  OC_CTA_SLOTS-1:0]                lc_all_kill_l,
@@ -65,7 +65,6 @@ module oc_lsu_return_ctrl
     input  logic              [  NUM_SUBCORES-1:0]                arb_ret_credit_take_m0,
     output logic              [  NUM_SUBCORES-1:0]                ret_arb_credit_ok_m0,
     output logic              [  NUM_SUBCORES-1:0]                ret_arb_kill_ok_m0,
-    output logic              [  NUM_SUBCORES-1:0]                ret_arb_kept_ok_m0,
     // sub-core returns
     output logic              [  NUM_SUBCORES-1:0]                lsu_sc_ld_rsp_valid_m7,
     output oc_lsu_ret_head_t  [  NUM_SUBCORES-1:0]                lsu_sc_ld_rsp_m7,
@@ -213,19 +212,23 @@ module oc_lsu_return_ctrl
   // on live credits keeps the return path's share of the drain bound short.
   localparam int unsigned CREDITS = oc_lsu_live_credits(SLICE);
   localparam int unsigned HELD_MAX = CREDITS + LSU_KILL_CREDITS;
-  localparam int unsigned KEPT_MAX = (HELD_MAX < SLICE) ? HELD_MAX : SLICE;
   localparam int unsigned CREDIT_W = $clog2(HELD_MAX + 1);
+
+  // A sub-core picks among its slice and its kept entries.
+  localparam int unsigned KEPT_SC = LSU_LDT_KEPT_SC;
+  localparam int unsigned PICK = SLICE + KEPT_SC;
 
   typedef struct packed {
     logic       to_stack;
     oc_wb_tag_t tag;
   } empty_t;
 
-  logic [OC_LDT_ENTRIES-1:0] done_q;
-  logic [OC_LDT_ENTRIES-1:0] done_set_m5;
+  logic [LSU_LDT_ALL-1:0] done_q;
+  logic [LSU_LDT_ALL-1:0] done_set_m5;
 
-  assign write_m5    = advance_m5 && (lane_mask_m5 != '0);
-  assign done_set_m5 = (advance_m5 && last_m5_q) ? (OC_LDT_ENTRIES'(1) << idx_m5_q) : '0;
+  // A kept entry has no buffer row. Its CTA is killed, so it returns no data.
+  assign write_m5    = advance_m5 && (lane_mask_m5 != '0) && oc_lsu_ldt_live(idx_m5_q);
+  assign done_set_m5 = (advance_m5 && last_m5_q) ? (LSU_LDT_ALL'(1) << idx_m5_q) : '0;
 
   // The buffer and its written lanes are in the slices. A row is freed only
   // after its last line, so a free and a merge never name one entry in a
@@ -238,10 +241,10 @@ module oc_lsu_return_ctrl
   // ---- completed loads of killed CTAs ----
   // Their data would be dropped by write-back, so they return without it and
   // never wait for the buffer read port.
-  logic [OC_LDT_ENTRIES-1:0] dead_m6;
+  logic [LSU_LDT_ALL-1:0] dead_m6;
 
   always_comb begin
-    for (int entry = 0; entry < OC_LDT_ENTRIES; entry++) begin
+    for (int entry = 0; entry < LSU_LDT_ALL; entry++) begin
       dead_m6[entry] = done_q[entry] && lc_all_kill_l[ldt_ret_info_q[entry].id.cta];
     end
   end
@@ -303,15 +306,15 @@ module oc_lsu_return_ctrl
   // in the order in which they became ready, and otherwise a completed load
   // whose row it must read. Only the last kind goes through the round robin
   // of the read port.
-  logic             [NUM_SUBCORES-1:0]            read_req_m6;
-  logic             [NUM_SUBCORES-1:0]            read_grant_m6;
-  logic             [NUM_SUBCORES-1:0]            room_m6;
-  logic             [NUM_SUBCORES-1:0]            empty_go_m6;
-  logic             [NUM_SUBCORES-1:0]            kill_go_m6;
-  logic             [NUM_SUBCORES-1:0]            go_m6;
-  logic             [NUM_SUBCORES-1:0][SLICE-1:0] pick_m6;
-  logic             [NUM_SUBCORES-1:0]            valid_m7_q;
-  oc_lsu_ret_head_t [NUM_SUBCORES-1:0]            rsp_m7_q;
+  logic             [NUM_SUBCORES-1:0]           read_req_m6;
+  logic             [NUM_SUBCORES-1:0]           read_grant_m6;
+  logic             [NUM_SUBCORES-1:0]           room_m6;
+  logic             [NUM_SUBCORES-1:0]           empty_go_m6;
+  logic             [NUM_SUBCORES-1:0]           kill_go_m6;
+  logic             [NUM_SUBCORES-1:0]           go_m6;
+  logic             [NUM_SUBCORES-1:0][PICK-1:0] pick_m6;
+  logic             [NUM_SUBCORES-1:0]           valid_m7_q;
+  oc_lsu_ret_head_t [NUM_SUBCORES-1:0]           rsp_m7_q;
 
   // ---- order in which killed CTAs' loads and empty returns became ready ----
   // Every cycle in which loads of a killed CTA complete, or become a killed
@@ -321,12 +324,12 @@ module oc_lsu_return_ctrl
   // head group leaves the group, and an empty return follows the loads of
   // its group. Every group holds a credit, so the queue never fills.
   typedef struct packed {
-    logic [SLICE-1:0] loads;
-    logic             empty;
+    logic [PICK-1:0] loads;
+    logic            empty;
   } group_t;
 
-  logic [OC_LDT_ENTRIES-1:0] seen_q;
-  logic [OC_LDT_ENTRIES-1:0] fresh_m6;
+  logic [LSU_LDT_ALL-1:0] seen_q;
+  logic [LSU_LDT_ALL-1:0] fresh_m6;
 
   assign fresh_m6 = dead_m6 & ~seen_q;
 
@@ -336,19 +339,23 @@ module oc_lsu_return_ctrl
   end
 
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_pick
-    logic   [   SLICE-1:0] dead_slice;
+    localparam int unsigned KEPT_FIRST = OC_LDT_ENTRIES + sc * KEPT_SC;
+
+    logic   [    PICK-1:0] dead_slice;
     logic   [   SLICE-1:0] live_slice;
-    logic   [   SLICE-1:0] kill_first;
+    logic   [    PICK-1:0] kill_first;
     logic   [   SLICE-1:0] live_grant;
     logic   [ SLICE_W-1:0] slice_idx;
+    logic   [OC_LDT_W-1:0] kept_idx;
+    logic                  pick_kept;
     logic   [ OUT_CNT_W:0] used;
     group_t                group_in;
     logic                  group_push;
     logic                  head_valid;
     group_t                head;
     logic                  head_pop;
-    logic   [   SLICE-1:0] head_taken_q;
-    logic   [   SLICE-1:0] head_left;
+    logic   [    PICK-1:0] head_taken_q;
+    logic   [    PICK-1:0] head_left;
     // Read by the bound checker only.
     // verilator lint_off UNUSEDSIGNAL
     logic                  group_ready;
@@ -361,10 +368,11 @@ module oc_lsu_return_ctrl
                   (OUT_CNT_W + 1)'(out_pop[sc]);
     assign room_m6[sc] = used < (OUT_CNT_W + 1)'(LSU_RET_DEPTH);
 
-    assign dead_slice = dead_m6[sc*SLICE+:SLICE];
-    assign live_slice = done_q[sc*SLICE+:SLICE] & ~dead_slice;
+    // A kept entry belongs to a killed CTA until it is picked.
+    assign dead_slice = {dead_m6[KEPT_FIRST+:KEPT_SC], dead_m6[sc*SLICE+:SLICE]};
+    assign live_slice = done_q[sc*SLICE+:SLICE] & ~dead_m6[sc*SLICE+:SLICE];
 
-    assign group_in.loads = fresh_m6[sc*SLICE+:SLICE];
+    assign group_in.loads = {fresh_m6[KEPT_FIRST+:KEPT_SC], fresh_m6[sc*SLICE+:SLICE]};
     assign group_in.empty = empty_push[sc];
     assign group_push = (group_in.loads != '0) || group_in.empty;
 
@@ -385,7 +393,7 @@ module oc_lsu_return_ctrl
 
     // A load that left the killed set without a pick (its CTA released) is
     // skipped, so a group never waits for it.
-    assign head_left = head.loads & ~head_taken_q & dead_slice & {SLICE{head_valid}};
+    assign head_left = head.loads & ~head_taken_q & dead_slice & {PICK{head_valid}};
     assign kill_first = head_left & (~head_left + 1'b1);
 
     assign kill_go_m6[sc] = room_m6[sc] && (head_left != '0);
@@ -414,17 +422,28 @@ module oc_lsu_return_ctrl
         .grant  (live_grant)
     );
 
-    assign pick_m6[sc] = kill_go_m6[sc] ? kill_first : read_grant_m6[sc] ? live_grant : '0;
+    assign pick_m6[sc] = kill_go_m6[sc] ? kill_first :
+                         read_grant_m6[sc] ? {{KEPT_SC{1'b0}}, live_grant} : '0;
 
     always_comb begin
       slice_idx = '0;
+      kept_idx  = OC_LDT_W'(KEPT_FIRST);
       for (int entry = 0; entry < SLICE; entry++) begin
         slice_idx |= pick_m6[sc][entry] ? SLICE_W'(entry) : '0;
       end
+      for (int entry = 0; entry < KEPT_SC; entry++) begin
+        kept_idx |= pick_m6[sc][SLICE+entry] ? OC_LDT_W'(entry) : '0;
+      end
     end
 
-    assign pick_idx_m6[sc] = OC_LDT_W'(sc * SLICE) | OC_LDT_W'(slice_idx);
-    assign ret_ldt_free_m6[sc*SLICE+:SLICE] = pick_m6[sc];
+    assign pick_kept = pick_m6[sc][PICK-1:SLICE] != '0;
+    assign pick_idx_m6[sc] = pick_kept ? kept_idx : (OC_LDT_W'(sc * SLICE) | OC_LDT_W'(slice_idx));
+    assign ret_ldt_free_m6[sc*SLICE+:SLICE] = pick_m6[sc][SLICE-1:0];
+    assign ret_ldt_free_m6[KEPT_FIRST+:KEPT_SC] = pick_m6[sc][PICK-1:SLICE];
+  end
+
+  if (NUM_SUBCORES < OC_MAX_SUBCORES) begin : g_kept_unused
+    assign ret_ldt_free_m6[LSU_LDT_ALL-1:OC_LDT_ENTRIES+NUM_SUBCORES*KEPT_SC] = '0;
   end
 
   if (NUM_SUBCORES > 1) begin : g_read_arb
@@ -500,8 +519,7 @@ module oc_lsu_return_ctrl
   // one of the first CREDITS, so the live loads of a sub-core never fill
   // more than its slice of the load table. A killed one carries no data and
   // may also use the LSU_KILL_CREDITS above them, which live work never
-  // holds, so it never waits at its port for a live load. A kept global load
-  // needs an entry, so it may use them only up to the size of the slice.
+  // holds, so it never waits at its port for a live load.
   logic [NUM_SUBCORES-1:0][CREDIT_W-1:0] held_q;
   logic [NUM_SUBCORES-1:0]               credit_give;
 
@@ -509,7 +527,6 @@ module oc_lsu_return_ctrl
     assign credit_give[sc] = lsu_sc_ld_rsp_valid_m7[sc] && sc_lsu_ld_rsp_ready_w[sc];
     assign ret_arb_credit_ok_m0[sc] = held_q[sc] < CREDIT_W'(CREDITS);
     assign ret_arb_kill_ok_m0[sc] = held_q[sc] < CREDIT_W'(HELD_MAX);
-    assign ret_arb_kept_ok_m0[sc] = held_q[sc] < CREDIT_W'(KEPT_MAX);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) held_q[sc] <= '0;

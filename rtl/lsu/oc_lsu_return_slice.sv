@@ -31,12 +31,18 @@ module oc_lsu_return_slice
     // lanes held per load-table entry
     input  logic [OC_LDT_ENTRIES-1:0]                          ret_ldt_free_m6,
     output logic [OC_LDT_ENTRIES-1:0][LSU_RET_SLICE_LANES-1:0] have_q,
+    // A kept entry has no row, and its lanes are never read.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [  NUM_SUBCORES-1:0][           OC_LDT_W-1:0] pick_idx_m6,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [  NUM_SUBCORES-1:0][LSU_RET_SLICE_LANES-1:0] pick_have_m6,
 
     // m6: buffer read, m7: return data queues
     input  logic                                                            read_m6,
+    // Only live entries are read.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [    OC_LDT_W-1:0]                                         read_idx_m6,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [NUM_SUBCORES-1:0]                                         data_m7_q,
     input  logic [NUM_SUBCORES-1:0]                                         out_push,
     input  logic [NUM_SUBCORES-1:0]                                         out_pop,
@@ -83,10 +89,10 @@ module oc_lsu_return_slice
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (read_m6),
-      .rd_addr(read_idx_m6),
+      .rd_addr(read_idx_m6[LSU_LDT_LIVE_W-1:0]),
       .rd_data(read_data_m7),
       .wr_en  (write_m5),
-      .wr_addr(idx_m5_q),
+      .wr_addr(idx_m5_q[LSU_LDT_LIVE_W-1:0]),
       .wr_data(lane_data_m5),
       .wr_mask(write_mask_m5)
   );
@@ -105,7 +111,7 @@ module oc_lsu_return_slice
   end
 
   for (genvar sc = 0; sc < NUM_SUBCORES; sc++) begin : g_pick
-    assign pick_have_m6[sc] = have_q[pick_idx_m6[sc]];
+    assign pick_have_m6[sc] = have_q[pick_idx_m6[sc][LSU_LDT_LIVE_W-1:0]];
   end
 
   // ==========================================================================

@@ -664,8 +664,8 @@ package oc_pkg;
   localparam int unsigned OC_ARRAY_ROW_W = 10;  // rows per bank, full configuration 1024
   localparam int unsigned OC_MSHRS = 64;
   localparam int unsigned OC_MSHR_W = 6;
-  localparam int unsigned OC_LDT_ENTRIES = 64;  // load-table entries, one per miss in flight
-  localparam int unsigned OC_LDT_W = 6;
+  localparam int unsigned OC_LDT_ENTRIES = 64;  // load-table entries of live loads, one per miss
+  localparam int unsigned OC_LDT_W = 7;  // kept entries of killed CTAs from OC_LDT_ENTRIES up
 
   typedef enum logic [2:0] {
     OC_L1_LOAD       = 3'd0,  // global line load

@@ -2737,18 +2737,14 @@ module oc_lsu_tb
   // to the port. Each must be taken on the credits kept for killed work and
   // return within the bound, long before the live loads are answered. A
   // global load of the recorded warp that is older than the recorded fault
-  // follows them. Where the slice has an entry for every credit (the pnr
-  // configuration) its line must reach the L1 within the same time. In the
-  // full configuration it waits for a live credit and must be taken within
-  // the bound of the first live return.
+  // follows them. It takes a credit and a load-table entry kept for killed
+  // work, so its line must reach the L1 before any live load returns.
   task automatic kill_no_credit_phase();
     localparam int unsigned CREDITS = oc_lsu_pkg::oc_lsu_live_credits(
         OC_LDT_ENTRIES / NUM_SUBCORES
     );
     localparam int ACCEPT_BOUND = 4;
     localparam int RETURN_BOUND = 8;
-    localparam bit KEPT_ROOM = OC_LDT_ENTRIES / NUM_SUBCORES >=
-        CREDITS + oc_lsu_pkg::LSU_KILL_CREDITS;
     int dead_ids[2];
     int live_ids[$];
     int kept_id;
@@ -2817,41 +2813,13 @@ module oc_lsu_tb
       if (last_return_cycle.exists(live_ids[i]))
         fail("kill without credit: a live load returned before the killed instructions");
     end
-    if (KEPT_ROOM) begin
-      if (!recs.exists(kept_id) || (recs[kept_id].lines.num() != 0))
-        fail("kill without credit: the kept load's line waited for a live credit");
-      else
-        $display(
-            "kill without credit: kept load taken %0d cycles after the kill, line sent",
-            accept_cycle[kept_id] - kill_at
-        );
-    end else begin
-      longint first_return;
-      waited = 0;
-      while (!accept_cycle.exists(
-          kept_id
-      ) && waited < 600) begin
-        @(posedge clk);
-        waited++;
-      end
-      first_return = -1;
-      foreach (live_ids[i]) begin
-        if (last_return_cycle.exists(
-                live_ids[i]
-            ) && (first_return < 0 || last_return_cycle[live_ids[i]] < first_return))
-          first_return = last_return_cycle[live_ids[i]];
-      end
-      if (!accept_cycle.exists(
-              kept_id
-          ) || first_return < 0 || accept_cycle[kept_id] - first_return > longint'(ACCEPT_BOUND))
-        fail("kill without credit: the kept load was not taken with the first live credit");
-      else
-        $display(
-            "kill without credit: kept load taken %0d cycles after the kill, %0d after the first live return",
-            accept_cycle[kept_id] - kill_at,
-            accept_cycle[kept_id] - first_return
-        );
-    end
+    if (!accept_cycle.exists(kept_id) || !recs.exists(kept_id) || (recs[kept_id].lines.num() != 0))
+      fail("kill without credit: the kept load's line waited for a live credit");
+    else
+      $display(
+          "kill without credit: kept load taken %0d cycles after the kill, line sent",
+          accept_cycle[kept_id] - kill_at
+      );
 
     min_delay = 1;
     wait_drain("kill without credit");
