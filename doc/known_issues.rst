@@ -202,9 +202,9 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                with other timing, so the original failure was not seen again and the
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
-K30   A kept load in the full configuration    The L1 parks a request that it cannot complete in an eight-entry park
-      can wait for a live return credit past   queue, a kept load that misses sends a probe read on ID 65, and a
-      the 64-cycle bound.                      killed CTA's store is written at once and marks a pending fill of its
+K30   A kept instruction can wait for live     The L1 parks a request that it cannot complete in an eight-entry park
+      work past the 64-cycle bound.            queue, a kept load that misses sends a probe read on ID 65, and a
+                                               killed CTA's store is written at once and marks a pending fill of its
                                                line not to install (microarchitecture specification, section 6.2,
                                                interface specification, sections 5.2 and 8). The L1 now has a second
                                                ready for a killed CTA's request and a one-entry kept register behind
@@ -218,14 +218,13 @@ K30   A kept load in the full configuration    The L1 parks a request that it ca
                                                cycles (517 before), kept_port_closed and kept_port_closed_pnr in 18
                                                (229 and 288 before), rand_long_inference_4016 in 58 (79) and
                                                rand_long_inference_1020 in 34 (76), and no passing case drains in
-                                               more than 58 cycles. fault_drain_mshr_full still fails. Its kept load
-                                               hit waits at its sub-core port for a live return credit, and is
-                                               released 113 cycles after the kill. The pnr configuration keeps a
-                                               return credit for killed work, but the full configuration does not.
-                                               Reserving a load-table entry in each slice would cap live loads at 60
-                                               where 64 reads must be in flight, and a separate kept entry needs a
-                                               seventh load-table index bit in the L1 request, every MSHR target and
-                                               the L1 response, which is an interface change. Further waits on live
+                                               more than 58 cycles. A killed CTA's load, fill or atomic takes a
+                                               return credit kept for killed work, and a kept one that needs a
+                                               load-table entry takes one of the four kept entries of its sub-core
+                                               above the 64 live ones, so fault_drain_mshr_full drains in 17 cycles
+                                               (113 before). A kept global atomic still waits in order behind the
+                                               global atomics ahead of it in the exclusive sequencer, which can be
+                                               live CTAs'. Further waits on live
                                                work remain, known by reasoning: a kept store or exclusive access in
                                                the L1's kept register waits until the hold and pass registers are
                                                empty, and later kept requests wait behind it on the live ready. No
