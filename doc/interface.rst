@@ -443,8 +443,13 @@ register, store line CTA whose line an atomic of    lane on the line has its res
 Load table and       a completed load of the CTA or 22 counted cycles (38 in the pnr     oc_lsu_return_chk
 return credits       an empty return, its turn at   configuration)
                      the return port
-Store credit at the  a kept global store or spill   live work: until a live store of its none
-sub-core port        that finds no store credit     sub-core has its write response
+Store credit at the  a kept global store or spill   killed CTAs' work only: live stores  oc_lsu_wrtrack_chk
+sub-core port        while every store credit of    hold at most 16 credits, so the 4
+                     its sub-core is held           credits kept for killed work are
+                                                    held by killed CTAs' stores
+Exclusive sequencer  a kept global atomic: the      live work: until the global atomics  none
+                     sequence and the waiting       ahead of it have their last lane
+                     global atomics ahead of it     results
 L1 request port      a request of the CTA in the    live work: until the L1 takes the    none
                      load-store unit's port         live request
                      register's stage or earlier,

@@ -222,9 +222,11 @@ K30   A kept instruction can wait for live     The L1 parks a request that it ca
                                                return credit kept for killed work, and a kept one that needs a
                                                load-table entry takes one of the four kept entries of its sub-core
                                                above the 64 live ones, so fault_drain_mshr_full drains in 17 cycles
-                                               (113 before). A kept global atomic still waits in order behind the
-                                               global atomics ahead of it in the exclusive sequencer, which can be
-                                               live CTAs'. Further waits on live
+                                               (113 before). A kept global store or spill takes one of four store
+                                               credits kept for killed work when the live ones are held. A kept
+                                               global atomic still waits in order behind the global atomics ahead of
+                                               it in the exclusive sequencer, which can be live CTAs'. Further waits
+                                               on live
                                                work remain, known by reasoning: a kept store or exclusive access in
                                                the L1's kept register waits until the hold and pass registers are
                                                empty, and later kept requests wait behind it on the live ready. No

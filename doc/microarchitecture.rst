@@ -686,8 +686,17 @@ The following kept instructions still keep their place or wait for live
 work: a global store, spill or atomic, whose writes or exclusive sequence must
 follow the stream, and a global access that was in the coalescer or a later
 stage when the kill arrived. A global store or spill also needs a store
-credit, which only the write tracker returns, so it can wait at the coalescer
-for the write responses of live stores of its sub-core. A global store or atomic counts the drain from its
+credit, which the write tracker returns after the store's last write
+response. A live store takes one of the LSU_STORE_CREDITS (16) of its
+sub-core, and a kept one may also take one of LSU_STORE_KILL_CREDITS (4)
+further credits, which live stores never hold, so it never waits at the
+coalescer for the write responses of live stores. In the unit test (make
+test-lsu), 16 live stores hold every live store credit of one port with
+write responses 400 cycles late, and a store of the recorded warp that is
+older than the recorded fault then reaches the L1 7 cycles after the kill,
+before any live write response (seeds 1 to 3, both configurations). A kept global atomic waits
+in order behind the global atomics ahead of it in the exclusive sequencer,
+which can belong to live CTAs (section 6.1.2). A global store or atomic counts the drain from its
 own AXI responses once it reaches the L1. A killed CTA's request in the port
 register goes on the kept ready, and so does a kept load line from the stage
 before it, but any other request in an earlier stage waits while the port

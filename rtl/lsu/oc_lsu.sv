@@ -613,7 +613,9 @@ module oc_lsu
   ) u_wrtrack (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .co_wt_sc_m2          (agu_co_m2.id.sc),
+      .lc_all_kill_l        (kill_q),
+      .lc_all_rec_l         (rec_q),
+      .co_wt_id_m2          (agu_co_m2.id),
       .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
       .co_wt_credit_take_m2 (co_wt_credit_take_m2),
       .wt_l1q_ready_m4      (wt_l1q_ready_m4),

@@ -15,6 +15,7 @@ package oc_lsu_pkg;
   localparam int unsigned LSU_NUM_WIN = OC_NUM_GWIN + 1;  // global windows and the stack
   localparam int unsigned LSU_WIN_W = 3;
   localparam int unsigned LSU_STORE_CREDITS = 16;  // global stores per sub-core in flight
+  localparam int unsigned LSU_STORE_KILL_CREDITS = 4;  // store credits above them, kept stores only
   localparam int unsigned LSU_WRTRACK_DEPTH = 60;  // store lines awaiting a response
   localparam int unsigned LSU_RET_DEPTH = 2;  // load returns queued per sub-core
   localparam int unsigned LSU_KILL_CREDITS = 4;  // return credits above the live ones, killed only

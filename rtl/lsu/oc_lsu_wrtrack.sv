@@ -10,8 +10,14 @@ module oc_lsu_wrtrack
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
+    // kill level and records of every CTA slot
+    input  logic          [OC_CTA_SLOTS-1:0] lc_all_kill_l,
+    input  oc_rec_t       [OC_CTA_SLOTS-1:0] lc_all_rec_l,
     // store credits
-    input  oc_sc_t                           co_wt_sc_m2,
+    // The PC is not needed.
+    // verilator lint_off UNUSEDSIGNAL
+    input  oc_lsu_id_t                       co_wt_id_m2,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                             wt_co_credit_ok_m2,
     input  logic                             co_wt_credit_take_m2,
     // store lines
@@ -35,7 +41,8 @@ module oc_lsu_wrtrack
     output logic          [NUM_SUBCORES-1:0] wt_done_lost_a
 );
 
-  localparam int unsigned CREDIT_W = $clog2(LSU_STORE_CREDITS + 1);
+  localparam int unsigned CREDITS_MAX = LSU_STORE_CREDITS + LSU_STORE_KILL_CREDITS;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS_MAX + 1);
 
   // ==========================================================================
   // Store lines in order
@@ -91,13 +98,23 @@ module oc_lsu_wrtrack
 
   // A credit is taken when a global store enters the coalescer and returned
   // when its store-done event leaves, so the queue never overflows although
-  // write responses cannot be held.
+  // write responses cannot be held. A live store needs one of the first
+  // LSU_STORE_CREDITS. A kept store of a killed CTA may also take one of the
+  // LSU_STORE_KILL_CREDITS above them, which live stores never hold, so it
+  // never waits for the write responses of live stores.
   logic [NUM_SUBCORES-1:0][CREDIT_W-1:0] credit_q;
+  logic                                  kept_m2;
+  logic [    CREDIT_W-1:0]               credit_limit_m2;
+
+  assign kept_m2 = lc_all_kill_l[co_wt_id_m2.cta] && !oc_lsu_id_dead(
+      lc_all_kill_l, lc_all_rec_l, co_wt_id_m2
+  );
+  assign credit_limit_m2 = kept_m2 ? CREDIT_W'(CREDITS_MAX) : CREDIT_W'(LSU_STORE_CREDITS);
 
   always_comb begin
     wt_co_credit_ok_m2 = 1'b0;
     for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
-      wt_co_credit_ok_m2 |= (co_wt_sc_m2 == oc_sc_t'(sc)) && (credit_q[sc] != CREDIT_W'(LSU_STORE_CREDITS));
+      wt_co_credit_ok_m2 |= (co_wt_id_m2.sc == oc_sc_t'(sc)) && (credit_q[sc] < credit_limit_m2);
     end
   end
 
@@ -109,7 +126,7 @@ module oc_lsu_wrtrack
     logic push;
     logic push_ready;
 
-    assign take = co_wt_credit_take_m2 && (co_wt_sc_m2 == oc_sc_t'(sc));
+    assign take = co_wt_credit_take_m2 && (co_wt_id_m2.sc == oc_sc_t'(sc));
     assign give = ev_wt_pop_a[sc];
     assign push = l1_lsu_wr_rsp_valid_a && head_a.last && (head_a.id.sc == oc_sc_t'(sc));
 
@@ -120,7 +137,7 @@ module oc_lsu_wrtrack
 
     oc_fifo #(
         .T    (oc_wslot_t),
-        .DEPTH(LSU_STORE_CREDITS)
+        .DEPTH(CREDITS_MAX)
     ) u_done_fifo (
         .clk      (clk),
         .rst_n    (rst_n),

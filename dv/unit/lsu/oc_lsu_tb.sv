@@ -2829,6 +2829,101 @@ module oc_lsu_tb
     max_delay = 30;
   endtask
 
+  // Live stores of CTA 0 hold every store credit of port 0 while their write
+  // responses are late. A global store of the recorded warp of killed CTA 2,
+  // older than the recorded fault, then arrives at the same port. It takes a
+  // store credit kept for killed work, so its line must reach the L1 before
+  // any live store has its write response.
+  task automatic kill_store_credit_phase();
+    localparam int CREDITS = int'(oc_lsu_pkg::LSU_STORE_CREDITS);
+    localparam int WRITE_DELAY = 400;
+    localparam int SEND_BOUND = 40;
+    oc_lsu_req_t req;
+    int kept_id;
+    int waited;
+    int live_done;
+    longint kill_at;
+    stim_on     = 1'b0;
+    p_l1_ready  = 100;
+    p_sc_ready  = 100;
+    p_err       = 0;
+    write_delay = WRITE_DELAY;
+
+    // ---- live stores on every store credit of port 0 ----
+    for (int i = 0; i < CREDITS; i++) begin
+      req       = '0;
+      req.op    = OC_MEM_STORE;
+      req.space = OC_SPACE_G0;
+      req.cta   = 0;
+      req.wslot = 3;
+      req.seq   = seq_q[0][3]++;
+      req.mask  = '1;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        req.addr[lane] = 32'(128 * i + 4 * lane);
+        req.data[lane] = $urandom;
+      end
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+      req.tag.wslot = 3;
+      directed_q.push_back(req);
+    end
+    waited = 0;
+    while (int'(u_dut.u_wrtrack.credit_q[0]) < CREDITS && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (int'(u_dut.u_wrtrack.credit_q[0]) != CREDITS)
+      fail($sformatf(
+           "kill store credit: %0d live stores hold credits, expected %0d",
+           int'(u_dut.u_wrtrack.credit_q[0]),
+           CREDITS
+           ));
+    live_done = exp_store_done[0][3];
+
+    // ---- kill, then the kept store ----
+    req       = '0;
+    req.op    = OC_MEM_STORE;
+    req.space = OC_SPACE_G0;
+    req.cta   = 2;
+    req.wslot = 7;
+    req.seq   = seq_q[0][7]++;
+    req.mask  = '1;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(8192 + 4 * lane);
+      req.data[lane] = $urandom;
+    end
+    kept_id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(kept_id);
+    req.tag.wslot = 7;
+    lc_all_rec_l[2].warp   <= OC_WARP_W'({2'd0, 4'd7});
+    lc_all_rec_l[2].seq    <= req.seq + 8'd1;
+    lc_all_rec_l[2].by_seq <= 1'b1;
+    lc_all_kill_l[2]       <= 1'b1;
+    @(posedge clk);
+    kill_at = cycle;
+    directed_q.push_back(req);
+    waited = 0;
+    while (!(recs.exists(
+        kept_id
+    ) && recs[kept_id].lines.num() == 0) && waited < SEND_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!recs.exists(kept_id) || recs[kept_id].lines.num() != 0)
+      fail("kill store credit: the kept store waited for the write responses of live stores");
+    else if (exp_store_done[0][3] != live_done)
+      fail("kill store credit: a live store had its write response first");
+    else
+      $display(
+          "kill store credit: kept store line sent %0d cycles after the kill", cycle - kill_at
+      );
+
+    write_delay = 0;
+    wait_drain("kill store credit");
+    lc_all_kill_l          <= '0;
+    lc_all_rec_l[2].by_seq <= 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
   // Two killed CTAs' loads wait behind a held return port. The load of CTA 2
   // completes after CTA 2 is killed, in a higher load-table row than a load
   // of CTA 1 that was accepted after that kill and completes first. CTA 1 is
@@ -3251,6 +3346,7 @@ module oc_lsu_tb
     if (NUM_SUBCORES == 1) begin
       kill_backlog_phase();
       kill_no_credit_phase();
+      kill_store_credit_phase();
       directed_kill_kept_alone();
       directed_kill_kept_stream();
       p_excl_fail = 20;
@@ -3359,6 +3455,7 @@ module oc_lsu_tb
 
     // ---- killed work on a port whose credits are all held ----
     kill_no_credit_phase();
+    kill_store_credit_phase();
 
     // ---- killed CTAs' returns in the order they became ready ----
     kill_order_phase();
