@@ -470,8 +470,13 @@ register, store line CTA whose line an atomic of    lane on the line has its res
 Load table and       a completed load of the CTA or 22 counted cycles (38 in the pnr     oc_lsu_return_chk
 return credits       an empty return, its turn at   configuration)
                      the return port
-Store credit at the  a kept global store or spill   live work: until a live store of its none
-sub-core port        that finds no store credit     sub-core has its write response
+Store credit at the  a kept global store or spill   killed CTAs' work only: live stores  oc_lsu_wrtrack_chk
+sub-core port        while every store credit of    hold at most 16 credits, so the 4
+                     its sub-core is held           credits kept for killed work are
+                                                    held by killed CTAs' stores
+Exclusive sequencer  a kept global atomic: the      live work: until the global atomics  none
+                     sequence and the waiting       ahead of it have their last lane
+                     global atomics ahead of it     results
 L1 request port      a request of the CTA in the    live work: until the L1 takes the    none
                      load-store unit's port         live request
                      register's stage or earlier,
@@ -491,9 +496,10 @@ L1 park queue,       a store of the CTA behind an   live work: the older store's
 behind a store       older waiting live store       and serve, or the oldest outstanding
                                                     write response when it waits for
                                                     write tracker room
-Return credit at the a kept global load or fill     live work: until a live load of its  none
-sub-core port        that finds no live credit, in  sub-core returns, one live read
-                     the full configuration         latency
+Return credit at the a load, fill or atomic of the  killed CTAs' work only: live loads   oc_lsu_kept_chk,
+sub-core port        CTA while every credit of its  hold at most the live credits, so    oc_lsu_return_chk
+                     sub-core is held               the 4 credits kept for killed work
+                                                    are held by killed CTAs
 L1 hold and pass     a request that m2 admits:      enters m2 in the first cycle in      oc_l1_chk
 registers            killed entries leaving the     which m2 moves, no killed entry
                      park queue, the kept register  leaves the park queue and the kept
@@ -790,9 +796,10 @@ write answered SLVERR or DECERR    faults the storing CTA and invalidates the
 loads of several sub-cores while   the other sub-cores' loads return as before;
 one sub-core takes no returns      that sub-core's loads wait at its port once
                                    its return credits are in use
-dropped load, fill or atomic of a  is taken on a credit kept for killed
-killed CTA at a port whose return  instructions and returns without data
-credits are all held by live loads
+load, fill or atomic of a killed   is taken on a credit kept for killed
+CTA at a port whose return credits instructions; a dropped one returns without
+are all held by live loads         data, and a kept one takes a kept load-table
+                                   entry
 kill with responses in flight      responses are accepted and used; the killed
                                    CTA's results are discarded with its slots
 kill with the CTA's memory         every instruction that the L1 has not

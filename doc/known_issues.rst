@@ -201,57 +201,28 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                with other timing, so the original failure was not seen again and the
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
-K30   A kept load in the full configuration    The L1 parks a request that it cannot complete in an eight-entry park
-      can wait for a live return credit past   queue, a kept load that misses sends a probe read on ID 65, and a
-      the 64-cycle bound.                      killed CTA's store is written at once and marks a pending fill of its
-                                               line not to install (microarchitecture specification, section 6.2,
-                                               interface specification, sections 5.2 and 8). The L1 now has a second
-                                               ready for a killed CTA's request and a one-entry kept register behind
-                                               it, so the load-store unit offers such a request while live requests
-                                               fill the park queue and the hold and pass registers. A kept load line
-                                               waiting in m4 passes a live request held in m5. The L1 response queue
-                                               holds three entries, so hits are answered one per cycle. The places
-                                               where a killed CTA's instruction can still wait on live work are
-                                               listed in section 5.2.1 of the interface specification. In the make
-                                               test run of the merged tree, fault_drain_store_wait drains in 18
-                                               cycles (517 before), kept_port_closed and kept_port_closed_pnr in 18
-                                               (229 and 288 before), rand_long_inference_4016 in 58 (79) and
-                                               rand_long_inference_1020 in 34 (76), and no passing case drains in
-                                               more than 58 cycles. fault_drain_mshr_full still fails. Its kept load
-                                               hit waits at its sub-core port for a live return credit, and is
-                                               released 113 cycles after the kill. kept_credit_wait and
-                                               kept_credit_wait_inference fail for the same reason: a one-warp CTA's
-                                               kept load hit waits at sub-core 0's port while a live CTA's 64 loads,
-                                               answered after 1,000 cycles, hold all 16 live return credits of every
-                                               sub-core, and the CTA is released 945 cycles after its kill with
-                                               nothing outstanding. The pnr configuration keeps a return credit for
-                                               killed work, but the full configuration does not. Reserving a
-                                               load-table entry in each slice would cap live loads at 60 where 64
-                                               reads must be in flight, and a separate kept entry needs a seventh
-                                               load-table index bit in the L1 request, every MSHR target and the L1
-                                               response, which is an interface change. Further waits on live work
-                                               fail kept_register_store_hit and kill_port_live_hold, with 74 and 75
-                                               live line misses at 2,000 cycles that take every MSHR, fill the park
-                                               queue and the L1's hold and pass registers and, with the 75th, the
-                                               load-store unit's port register. In the first, a one-warp CTA's kept
-                                               hit waits on the kept ready behind another killed CTA's kept store in
-                                               the L1's kept register and is released 714 cycles after its kill (15
-                                               cycles without the store). In the second, a CTA killed through
-                                               KILL_TAG has a load line in the stage before the port register, behind
-                                               the held live request, and is released 1,692 cycles after the kill (10
-                                               cycles with 74 live lines). Neither CTA has an AXI response
-                                               outstanding. No directed case waits at the L1's hold register.
-                                               Two waits on live work remain in the L1, known by reasoning and by the
-                                               test-l1 cases that keep a store behind a parked live store. A kept
-                                               store waits in the L1's kept register until the live stores held in
-                                               front of it have entered m2, each of which waits for a park slot while
-                                               the park queue is full, and later kept requests wait behind it on the
-                                               live ready. A killed CTA's store waits in the park queue behind an
-                                               older live store that waits for a fill of its line or for write
-                                               tracker room. Both keep stores in port order, because the load-store
-                                               unit matches write responses to its stores in that order. Removing
-                                               them needs write responses that name their store, which is an
-                                               interface change of the L1 and the load-store unit.
+K30   A kept instruction can wait for live     A killed CTA's request has its own ready at the L1 port, a one-entry
+      work past the 64-cycle bound.            kept register, a return credit and four load-table entries per
+                                               sub-core above the 64 live ones, and store credits kept for killed
+                                               work, and the L1 takes its requests in the kept, hold and pass
+                                               registers and its exclusive reads ahead of parked live re-entries
+                                               (interface specification, sections 5.2 and 5.2.1).
+                                               fault_drain_mshr_full drains in 17 cycles, and kept_credit_wait and
+                                               kept_register_store_hit pass. Three places still wait on live work and
+                                               are named in section 5.2.1. A kept global atomic waits in order behind
+                                               the global atomics ahead of it in the exclusive sequencer, which can
+                                               be live CTAs'. A kept store waits in the L1's kept register until the
+                                               live stores held in front of it have entered m2, and a killed CTA's
+                                               store waits in the park queue behind an older live store that waits
+                                               for a fill of its line or for write tracker room. Both keep stores in
+                                               port order, because the load-store unit matches write responses to its
+                                               stores in that order, and removing them needs write responses that
+                                               name their store. A killed store or atomic that waits there is sent to
+                                               AXI later, so the drain checker, which counts from the CTA's own last
+                                               response, does not see the wait. kill_port_live_hold fails: a CTA
+                                               killed through KILL_TAG has a load line in the stage before the
+                                               load-store unit's port register, behind a live request that the live
+                                               ready holds, and is released 1,692 cycles after the kill.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
                                                in 244 s), and leaves out shared passes, kept atomics, the hold and
