@@ -257,6 +257,13 @@ recorded fault is not dropped, because its fault can still replace the
 record. It is checked against its window, and a global access also makes
 its AXI accesses, so that a bus error on them is reported.
 
+Once a memory instruction fails its window check (MISALIGNED, ADDR_RANGE or
+PERMISSION), the load-store unit drops every later memory instruction of its
+warp as the kill will drop it, without waiting for that kill. None of them
+reaches the L1 or shared memory, however long the kill takes to arrive. The
+fault is reported and recorded as usual, and the warp's older instructions,
+kept ones included, run on.
+
 A dropped instruction never waits for a live CTA's instruction. Wherever it
 waits before the L1, in a load-store collector unit, at the load-store
 unit's port or in its request stream, it leaves within a few cycles, even

@@ -480,6 +480,19 @@ the permission. A failing instruction performs no access and reports a fault
 with the failing lanes. The instruction still produces its completion events,
 so the scoreboard and the counters drain.
 
+The fault reaches the containment unit, and its kill comes back, only
+several cycles after the check (m2), when the warp's next memory instruction
+may already be in the coalescer. The AGU therefore notes the failure for the
+warp where it finds it, one note per warp slot holding the CTA and the oldest
+failed sequence number. A later instruction of that warp that reaches the AGU
+register is dropped there as a killed one is, and one that the kept register
+hands to the kept engine enters it without lanes, so the engine retires it
+without access. A failure found by the kept engine's own check is noted in
+the same way. A note ends when the kill of its CTA ends at the release, or
+when the CTA slot is admitted again. ``oc_lsu_kill_chk`` asserts that no
+request of a later instruction reaches the L1 once an instruction of its warp
+has failed its check.
+
 Global accesses are coalesced into one request per 128-byte line, one line per
 cycle, with the window base added once per line. A load table holds every load
 in flight with its lanes' word offsets, and each load's data returns to the
@@ -596,7 +609,9 @@ off the stream, on a path that no live instruction uses.
 * The kept register borrows the AGU's m1 stage in a cycle in which the kept
   engine (``oc_lsu_kept``) is free, and the main register then waits one
   cycle. A kept instruction in the AGU register moves to the engine instead
-  of the coalescer, ahead of the kept register.
+  of the coalescer, ahead of the kept register. A later instruction of the
+  same warp waits in the AGU register while an older one is in the kept
+  register or the engine, until that one's check is done and noted.
 * The engine checks it with a second copy of the window checks
   (``oc_lsu_check``). A check fault goes to the fault port, where it has the
   lowest priority, together with the instruction's retirement through the

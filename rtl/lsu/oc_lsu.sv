@@ -198,9 +198,9 @@ module oc_lsu
   logic                                   kp_l1q_req_valid;
   oc_l1_req_t                             kp_l1q_req;
   logic                                   l1q_kp_req_ready;
+  logic                                   kp_busy;
   // Read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                   kp_busy;
   logic                                   kp_step;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -277,33 +277,38 @@ module oc_lsu
   );
 
   oc_lsu_agu #(
-      .ARRAY_KB(ARRAY_KB)
+      .NUM_SUBCORES(NUM_SUBCORES),
+      .ARRAY_KB    (ARRAY_KB)
   ) u_agu (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lc_all_kill_l   (kill_q),
-      .lc_all_rec_l    (rec_q),
-      .arb_agu_valid_m1(arb_agu_valid_m1),
-      .arb_agu_m1      (arb_agu_m1),
-      .agu_arb_ready_m1(agu_arb_ready_m1),
-      .agu_cfg_cta_m1  (agu_cfg_cta_m1),
-      .agu_cfg_space_m1(agu_cfg_space_m1),
-      .cfg_agu_win_m1  (cfg_agu_win_m1),
-      .agu_co_valid_m2 (agu_co_valid_m2),
-      .agu_co_m2       (agu_co_m2),
-      .co_agu_ready_m2 (co_agu_ready_m2),
-      .agu_dr_valid_m2 (agu_dr_valid_m2),
-      .agu_dr_m2       (agu_dr_m2),
-      .agu_dr_stall_m2 (agu_dr_stall_m2),
-      .dr_agu_fire_m2  (dr_agu_fire_m2),
-      .arb_kp_valid_m1 (arb_kp_valid_m1),
-      .arb_kp_m1       (arb_kp_m1),
-      .agu_kp_ready_m1 (agu_kp_ready_m1),
-      .agu_side_m2     (agu_side_m2),
-      .kp_agu_free     (kp_agu_free),
-      .agu_kp_load     (agu_kp_load),
-      .agu_kp_acc      (agu_kp_acc),
-      .agu_kp_win      (agu_kp_win)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lc_all_kill_l         (kill_q),
+      .lc_all_rec_l          (rec_q),
+      .lc_all_cta_cfg_valid_l(lc_all_cta_cfg_valid_l),
+      .lc_all_cta_cfg_slot_l (lc_all_cta_cfg_slot_l),
+      .arb_agu_valid_m1      (arb_agu_valid_m1),
+      .arb_agu_m1            (arb_agu_m1),
+      .agu_arb_ready_m1      (agu_arb_ready_m1),
+      .agu_cfg_cta_m1        (agu_cfg_cta_m1),
+      .agu_cfg_space_m1      (agu_cfg_space_m1),
+      .cfg_agu_win_m1        (cfg_agu_win_m1),
+      .agu_co_valid_m2       (agu_co_valid_m2),
+      .agu_co_m2             (agu_co_m2),
+      .co_agu_ready_m2       (co_agu_ready_m2),
+      .agu_dr_valid_m2       (agu_dr_valid_m2),
+      .agu_dr_m2             (agu_dr_m2),
+      .agu_dr_stall_m2       (agu_dr_stall_m2),
+      .dr_agu_fire_m2        (dr_agu_fire_m2),
+      .arb_kp_valid_m1       (arb_kp_valid_m1),
+      .arb_kp_m1             (arb_kp_m1),
+      .agu_kp_ready_m1       (agu_kp_ready_m1),
+      .agu_side_m2           (agu_side_m2),
+      .kp_agu_free           (kp_agu_free),
+      .agu_kp_load           (agu_kp_load),
+      .agu_kp_acc            (agu_kp_acc),
+      .agu_kp_win            (agu_kp_win),
+      .kp_agu_busy           (kp_busy),
+      .kp_agu_fault          (kp_fault)
   );
 
   // ==========================================================================

@@ -188,6 +188,32 @@ module oc_lsu_tb
   instr_c l1_order[$];  // access instructions in acceptance order
   instr_c gatom_q[$];  // global atomics in acceptance order, head in sequence
   int next_id = 1;
+  int l1_reqs_of_cta[NUM_CTAS];  // every request the L1 took, by CTA
+
+  // Oldest failed check of each warp slot, with its CTA. Every later
+  // instruction of that CTA's warp is dropped before the L1, as the kill
+  // that follows the fault would drop it, until the CTA slot is released or
+  // admitted again. A warp slot holds one CTA at a time in an SM, so a
+  // failure of another CTA in the slot replaces the entry, as in the unit.
+  bit check_failed[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  int check_failed_cta[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+  oc_seq_t check_failed_seq[NUM_SUBCORES][OC_MAX_WARP_SLOTS];
+
+  function automatic bit after_failed_check(int sc, int cta, int wslot, oc_seq_t seq);
+    oc_seq_t distance;
+    if (!check_failed[sc][wslot] || check_failed_cta[sc][wslot] != cta) return 1'b0;
+    distance = seq - check_failed_seq[sc][wslot];
+    return (distance != 0) && !distance[OC_SEQ_W-1];
+  endfunction
+
+  // One CTA, or every CTA for -1
+  function automatic void clear_failed_checks(int cta);
+    for (int sc = 0; sc < NUM_SUBCORES; sc++) begin
+      for (int w = 0; w < OC_MAX_WARP_SLOTS; w++) begin
+        if (cta < 0 || cta == check_failed_cta[sc][w]) check_failed[sc][w] = 1'b0;
+      end
+    end
+  endfunction
 
   // expected faults
   oc_fault_t exp_faults[$];
@@ -289,8 +315,13 @@ module oc_lsu_tb
     r.returns = need_read;
     r.store = req.op inside {OC_MEM_STORE, OC_MEM_SPILL};
 
-    // An instruction that the kill drops makes no access and raises no fault.
-    if (drop_ids.exists(r.id)) begin
+    // An instruction that the kill drops makes no access and raises no fault,
+    // nor does one behind a failed check of its warp.
+    if (drop_ids.exists(
+            r.id
+        ) || after_failed_check(
+            sc, int'(req.cta), int'(req.wslot), req.seq
+        )) begin
       r.killed = 1'b1;
       r.path   = 0;
       may_enter[sc][req.wslot]++;
@@ -345,6 +376,9 @@ module oc_lsu_tb
       f.cause = r.cause;
       f.lanes = r.fault_lanes;
       exp_faults.push_back(f);
+      check_failed[sc][req.wslot]     = 1'b1;
+      check_failed_cta[sc][req.wslot] = int'(req.cta);
+      check_failed_seq[sc][req.wslot] = req.seq;
     end
 
     // ---- path and effect ----
@@ -485,6 +519,13 @@ module oc_lsu_tb
     req       = '0;
     req.cta   = oc_cta_t'($urandom_range(0, NUM_CTAS - 1));
     req.wslot = oc_wslot_t'($urandom_range(0, max_wslot));
+    // A warp behind a failed check issues no more in a real SM, so another
+    // warp is picked where one is free.
+    for (int tries = 0; tries < 8; tries++) begin
+      if (!after_failed_check(sc, int'(req.cta), int'(req.wslot), seq_q[sc][req.wslot])) break;
+      req.cta   = oc_cta_t'($urandom_range(0, NUM_CTAS - 1));
+      req.wslot = oc_wslot_t'($urandom_range(0, max_wslot));
+    end
     req.epoch = oc_epoch_t'($urandom);
     req.seq   = seq_q[sc][req.wslot]++;
     req.pc    = oc_pc_t'($urandom);
@@ -1093,6 +1134,7 @@ module oc_lsu_tb
         else n_kept_alone++;
       end
       if (lsu_l1_req_valid_m1 && (l1_lsu_req_ready_m1 || l1_lsu_kept_ready_m1)) begin
+        if (int'(lsu_l1_req_m1.cta) < NUM_CTAS) l1_reqs_of_cta[lsu_l1_req_m1.cta]++;
         l1_accept(lsu_l1_req_m1);
         l1_at = cycle;
         if (first_req_cycle < 0) first_req_cycle = cycle;
@@ -1274,6 +1316,7 @@ module oc_lsu_tb
       @(posedge clk);
     end
     lc_all_cta_cfg_valid_l <= 1'b0;
+    clear_failed_checks(-1);
     @(posedge clk);
   endtask
 
@@ -1506,8 +1549,9 @@ module oc_lsu_tb
     req.tag.wslot = 6;
     directed_q.push_back(req);
 
-    // killed CTA 2, warp 6: older and in its window, so it still makes its access
-    req.seq = 8'd4;
+    // killed CTA 2, warp 6: older than the checked load and in its window, so
+    // it still makes its access
+    req.seq = 8'd2;
     for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] = 32'(2048 + 4 * lane);
     older_id = next_id++;
     {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(older_id);
@@ -2041,6 +2085,133 @@ module oc_lsu_tb
     lc_all_kill_l          <= '0;
     lc_all_rec_l[2].by_seq <= 1'b0;
     decerr_ids.delete();
+    @(posedge clk);
+  endtask
+
+  // A load of warp 12 of CTA 1 fails its check, with a global store and a
+  // load before it and one instruction of every kind after it, back to back
+  // on one port. No kill arrives, as if the kill were late without bound.
+  // The older store is written, the load faults, and none of the later
+  // instructions reaches the L1. With kept set, the CTA is killed first with
+  // a record younger than all of them, so every one is kept: two older kept
+  // loads still send their lines, and the later ones are dropped all the
+  // same.
+  task automatic directed_check_fault(string name, oc_cause_e cause, bit kept);
+    const int CTA = 1;
+    const int WSLOT = 12;
+    oc_lsu_req_t req;
+    int requests_before;
+    int requests;
+    bit fault_due;
+    oc_seq_t first_seq;
+
+    p_l1_ready      = 100;
+    p_kept_alone    = 0;
+    requests_before = l1_reqs_of_cta[CTA];
+    first_seq       = seq_q[0][WSLOT];
+    if (kept) begin
+      lc_all_rec_l[CTA].warp   <= OC_WARP_W'({2'd0, 4'(WSLOT)});
+      lc_all_rec_l[CTA].seq    <= first_seq + 8'd40;
+      lc_all_rec_l[CTA].by_seq <= 1'b1;
+      lc_all_kill_l[CTA]       <= 1'b1;
+      repeat (3) @(posedge clk);
+    end
+
+    for (int step = 0; step < 12; step++) begin
+      req       = '0;
+      req.cta   = oc_cta_t'(CTA);
+      req.wslot = oc_wslot_t'(WSLOT);
+      req.mask  = '1;
+      req.seq   = seq_q[0][WSLOT]++;
+      req.pc    = oc_pc_t'(16'h0100 + step);
+      req.atom  = OC_ATOM_ADD;
+      for (int lane = 0; lane < OC_LANES; lane++) begin
+        req.addr[lane] = 32'(4 * lane);
+        req.data[lane] = 32'hC4EC_0000 + 32'(step * 64 + lane);
+      end
+      unique case (step)
+        // A kept load passes an older kept store of its warp, so the kept
+        // case starts with a load.
+        0: begin
+          req.op    = kept ? OC_MEM_LOAD : OC_MEM_STORE;
+          req.space = OC_SPACE_G0;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += kept ? 32'd3072 : 32'd0;
+        end
+        1: begin
+          req.op    = OC_MEM_LOAD;
+          req.space = OC_SPACE_G0;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += 32'd2048;
+        end
+        2: begin
+          // the failing load
+          req.op    = OC_MEM_LOAD;
+          req.space = (cause == OC_CAUSE_PERMISSION) ? OC_SPACE_G2 : OC_SPACE_G1;
+          for (int lane = 0; lane < OC_LANES; lane++) begin
+            if (cause == OC_CAUSE_MISALIGNED) req.addr[lane] += 32'd2;
+            if (cause == OC_CAUSE_ADDR_RANGE) req.addr[lane] += 32'd4096;
+          end
+        end
+        3, 4: begin
+          req.op    = OC_MEM_STORE;
+          req.space = OC_SPACE_G0;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += 32'(128 * (step - 2));
+        end
+        5: begin
+          req.op    = OC_MEM_LOAD;
+          req.space = OC_SPACE_G0;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += 32'd512;
+        end
+        6: begin
+          req.op    = OC_MEM_STORE;
+          req.space = OC_SPACE_SHARED;
+        end
+        7: begin
+          req.op    = OC_MEM_LOAD;
+          req.space = OC_SPACE_SHARED;
+        end
+        8: begin
+          req.op    = OC_MEM_ATOM;
+          req.space = OC_SPACE_G0;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += 32'd1024;
+        end
+        9: begin
+          req.op    = OC_MEM_ATOM;
+          req.space = OC_SPACE_SHARED;
+          for (int lane = 0; lane < OC_LANES; lane++) req.addr[lane] += 32'd256;
+        end
+        10: begin
+          req.op    = OC_MEM_SPILL;
+          req.space = OC_SPACE_LOCAL;
+        end
+        default: begin
+          req.op    = OC_MEM_FILL;
+          req.space = OC_SPACE_LOCAL;
+        end
+      endcase
+      {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(next_id++);
+      req.tag.wslot = oc_wslot_t'(WSLOT);
+      directed_q.push_back(req);
+    end
+
+    while (directed_q.size() != 0 || sc_lsu_req_valid_c[0]) @(posedge clk);
+    wait_drain(name);
+    repeat (10) @(posedge clk);
+    requests  = l1_reqs_of_cta[CTA] - requests_before;
+    fault_due = 1'b0;
+    foreach (exp_faults[i]) if (exp_faults[i].cta == CTA) fault_due = 1'b1;
+    if (fault_due) fail($sformatf("%s: the failed check was not reported", name));
+    else if (requests != 2)
+      fail($sformatf("%s: %0d requests reached the L1, expected the 2 older lines", name, requests
+           ));
+    else $display("directed %s: the 2 older lines reached the L1, no later request", name);
+
+    if (kept) begin
+      lc_all_kill_l[CTA]       <= 1'b0;
+      lc_all_rec_l[CTA].by_seq <= 1'b0;
+      @(posedge clk);
+    end else begin
+      program_ctas();
+    end
     @(posedge clk);
   endtask
 
@@ -3144,6 +3315,7 @@ module oc_lsu_tb
       end
       loads_open[sc] = 0;
     end
+    clear_failed_checks(-1);
     gmem_ref.delete();
     foreach (gmem_l1[addr]) gmem_ref[addr] = gmem_l1[addr];
     smem_ref = smem_l1;
@@ -3285,6 +3457,9 @@ module oc_lsu_tb
       kill_no_credit_phase();
       directed_kill_kept_alone();
       directed_kill_kept_stream();
+      directed_check_fault("later instructions after a misaligned load", OC_CAUSE_MISALIGNED, 1'b0);
+      directed_check_fault("later kept instructions after a misaligned kept load",
+                           OC_CAUSE_MISALIGNED, 1'b1);
       p_excl_fail = 20;
       mode        = "random";
       p_issue     = 50;
@@ -3339,6 +3514,13 @@ module oc_lsu_tb
     directed_kill_older_held("older decerr load held", 1'b1);
     directed_kill_port("killed shared load at the port", OC_MEM_LOAD, OC_SPACE_SHARED, 128);
     directed_kill_port("killed shared store at the port", OC_MEM_STORE, OC_SPACE_SHARED, 128);
+    directed_check_fault("later instructions after a misaligned load", OC_CAUSE_MISALIGNED, 1'b0);
+    directed_check_fault("later instructions after an out-of-window load", OC_CAUSE_ADDR_RANGE,
+                         1'b0);
+    directed_check_fault("later instructions after a load without permission", OC_CAUSE_PERMISSION,
+                         1'b0);
+    directed_check_fault("later kept instructions after a misaligned kept load",
+                         OC_CAUSE_MISALIGNED, 1'b1);
 
     // ---- global atomics: exclusive sequences ----
     directed_gatom("global atomic add one word", OC_ATOM_ADD, 0, 1024, 0, 1, 1, 0);
@@ -3463,6 +3645,15 @@ module oc_lsu_tb
     run_phase("after reset", count / 2);
 
     finish_run(seed);
+  end
+
+  // ---- a kill that ends releases the CTA slot ----
+  logic [OC_CTA_SLOTS-1:0] kill_seen = '0;
+  always @(posedge clk) begin
+    for (int cta = 0; cta < NUM_CTAS; cta++) begin
+      if (kill_seen[cta] && !lc_all_kill_l[cta]) clear_failed_checks(cta);
+    end
+    kill_seen <= lc_all_kill_l;
   end
 
   // ---- store credits used, for the summary ----
