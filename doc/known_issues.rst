@@ -233,16 +233,6 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
-K44   A global store right behind a load that  check_store_misaligned, check_store_range and check_store_perm, each
-      fails its window check is written.       also with the suffixes _inference and _pnr: one warp stores a row of
-                                               G0, makes a load from G1 that faults with MISALIGNED, ADDR_RANGE or
-                                               PERMISSION, and then stores the rows at G0 + 128 and G0 + 256. The
-                                               completion, the record (the load at PC 0x40, all 32 lanes) and the
-                                               older row match the model, but the row at G0 + 128 is written by all
-                                               32 lanes, so 32 of the 1,088 compared words differ. The row at G0 +
-                                               256 keeps its words. A failing instruction performs no access and a
-                                               warp's memory instructions take effect in program order (Instruction
-                                               Set, section 5), so the store after the load must not be written.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -419,4 +409,11 @@ K45   A CTA killed during admission was        A kill now cuts the CTA's registe
                                                kill_admission_inference and kill_admission_pnr are released 10 cycles
                                                after the kill, and the launch checker bounds the release of a CTA
                                                killed in admission by 64 cycles (make test-launch, make test).
+K44   A global store right behind a load that  The load-store unit now notes a failed check per warp slot when the
+      failed its window check was written.     AGU finds it and drops the warp's later memory instructions in the
+                                               AGU stage, before the kill arrives. check_store_misaligned,
+                                               check_store_range and check_store_perm pass in all three
+                                               configurations, make test-lsu has a directed case for the three causes
+                                               and a kept variant, and the load-store checker asserts that no request
+                                               of the warp reaches the L1 after the failed check.
 ===== ======================================== ======================================================================
