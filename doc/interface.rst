@@ -651,7 +651,11 @@ instruction refills.
 
 A global atomic is performed line by line. Each line is read with an
 exclusive 4-beat read, the lanes on the line are applied, and the words that
-its lanes address are written with an exclusive write. A write answered OKAY instead of
+its lanes address are written with an exclusive write. The exclusive read
+invalidates the line in the L1, and so does the exclusive write, which also
+marks a fill of the line that has not yet been installed so that it installs
+nothing. No copy of the line read before the exclusive write therefore stays
+in the L1 after it. A write answered OKAY instead of
 EXOKAY is retried from the read, up to ATOM_RETRY times for each line. The instruction
 faults with ATOMIC and every executing lane when an exclusive read is answered
 OKAY (a slave without an exclusive monitor), or when the write still fails
@@ -691,7 +695,10 @@ cases.
   the exclusive read to the final EXOKAY or the fault, or to the kill of its
   CTA while none of its accesses is on AXI. No load merges into an exclusive
   read, and a retried exclusive read or the exclusive write passes the
-  requests that wait on the line.
+  requests that wait on the line. The sequence of a killed CTA's kept atomic
+  therefore ends once its exclusive read is answered, and a live load can
+  then fill the line before the exclusive write, which drops that copy
+  (section 7).
 * An older request to the same line is waiting.
 * A store finds an older store waiting. Stores therefore reach AXI, and
   their write responses return, in the order in which the L1 accepted them.
@@ -743,6 +750,10 @@ kept global atomic of a killed CTA the exclusive read is sent at once; the fill
 after a load miss, fill, write or  installs nothing, and live loads served by
 parked request of its line         it return the line from before or after
                                    the atomic's write
+live load between the exclusive    misses and returns the line from before the
+read and write of a killed CTA's   write. The write invalidates the line or
+kept atomic                        marks its pending fill to install nothing,
+                                   so later loads return the written words
 global atomic and another global   the second waits until the first has
 atomic                             finished; loads and stores to other lines
                                    go on

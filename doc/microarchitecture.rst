@@ -906,7 +906,11 @@ its line, invalidates the line if it is held, and is sent on the read channel
 with ID 64 and ``arlock`` set. Its four beats are gathered into one line and
 returned on a port of their own. The exclusive write goes through the store
 buffer with ID 64 and ``awlock`` set, and its response returns on its own
-port, because it may pass the responses of ordinary writes. The exclusive
+port, because it may pass the responses of ordinary writes. At m2 it
+invalidates its line if it is held and marks a pending fill of the line not
+to install, as a killed CTA's store does. A killed CTA's sequence stops
+holding the line once its exclusive read is answered, so a live load can fill
+the line from before the write in between. The exclusive
 read takes the read channel ahead of the MSHRs unless a miss read is already
 waiting on it.
 
@@ -1208,8 +1212,8 @@ write responses return after those of the older stores. This wait, and a
 kept store's wait for the live stores held in front of it (section 6.2), are
 the places where a killed CTA still waits on live work in the L1.
 
-A store or exclusive read sent past a fill marks every busy MSHR of its line
-not to install, and a serve read of its set in the same cycle installs
+A killed CTA's store or exclusive read, or any exclusive write, sent past a
+fill marks every busy MSHR of its line not to install, and a serve read of its set in the same cycle installs
 nothing, because the mark lands a cycle later. The killed CTA's write may
 then be seen by a live CTA's earlier load of the line, which the interface
 leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
@@ -1278,6 +1282,12 @@ kept store past held loads    every MSHR held at 600 cycles, the park queue full
 kept exclusive read past a    every MSHR held at 600 cycles, one on line X with   answered 28 cycles after
 fill                          four targets and a fifth load of X parked, when a   the kill, with the fill
                               killed CTA sends a kept exclusive read of X         still out
+exclusive write after a live  a live load of line X between an atomic's           the later load returns the
+load                          exclusive read and its exclusive write, which is    written words in all
+                              answered EXOKAY, then a live load of X. Run for a   three
+                              live atomic, for a kept atomic of a killed CTA
+                              with the load's fill installed before the write,
+                              and with the fill still out
 ============================  ==================================================  ==========================
 
 7 Launch and containment

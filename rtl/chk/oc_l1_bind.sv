@@ -2,7 +2,9 @@
 // oc_l1_bind.sv : binds the checker to the L1
 // ============================================================================
 
-bind oc_l1 oc_l1_chk u_l1_chk (
+bind oc_l1 oc_l1_chk #(
+    .SET_W(SET_W)
+) u_l1_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .lsu_l1_req_valid_m1 (lsu_l1_req_valid_m1),
@@ -66,6 +68,13 @@ bind oc_l1 oc_l1_chk u_l1_chk (
     .pk_reentry          (pk_reentry),
     .pk_store_parked     (pk_store_parked),
     .m2_drop_fill        (m2_drop_fill),
+    .m2_atom_write       (m2_atom_write),
+    .m2_hit              (m2_hit),
+    .m2_hit_way          (m2_hit_way),
+    .m2_set              (m2_set_q),
+    .tag_inv             (tag_inv_a),
+    .tag_inv_set         (tag_inv_set_a),
+    .tag_inv_way         (tag_inv_way_a),
     .mshr_line_eq        (u_fill.u_mshr.line_eq),
     .mshr_hit_m2         (mshr_hit_m2),
     .mshr_full_m2        (mshr_full_m2),

@@ -6,6 +6,7 @@ module oc_l1_chk
   import oc_pkg::*;
 #(
     parameter  int unsigned TARGETS = 4,
+    parameter  int unsigned SET_W   = 8,
     localparam int unsigned SLOT_W  = $clog2(TARGETS),
     localparam int unsigned COUNT_W = $clog2(TARGETS + 1),
     localparam int unsigned BEAT_W  = $clog2(OC_AXI_BEATS),
@@ -77,6 +78,13 @@ module oc_l1_chk
     input logic                           pk_reentry,
     input logic                           pk_store_parked,
     input logic                           m2_drop_fill,
+    input logic                           m2_atom_write,
+    input logic                           m2_hit,
+    input logic       [              1:0] m2_hit_way,
+    input logic       [        SET_W-1:0] m2_set,
+    input logic                           tag_inv,
+    input logic       [        SET_W-1:0] tag_inv_set,
+    input logic       [              1:0] tag_inv_way,
     input logic       [     OC_MSHRS-1:0] mshr_line_eq,
     input logic                           mshr_hit_m2,
     input logic                           mshr_full_m2,
@@ -309,12 +317,18 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m2_go && m2_plain_store && !pk_reentry |-> !pk_store_parked);
 
-  // A killed CTA's store or exclusive read sent past a fill of its line
-  // leaves it not to install.
+  // A killed CTA's store or exclusive read, or any exclusive write, sent
+  // past a fill of its line leaves it not to install.
   a_store_past_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m2_go && (m2_store || m2_atom_read) && m2_kill && (mshr_hit_m2 || m2_reserved)
-      |-> m2_drop_fill);
+      m2_go && ((m2_store || m2_atom_read) && m2_kill || m2_atom_write)
+      && (mshr_hit_m2 || m2_reserved) |-> m2_drop_fill);
+
+  // ---- exclusive write leaves no line of its own in the L1 ----
+  a_excl_write_inv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m2_go && m2_atom_write && m2_hit
+      |-> tag_inv && (tag_inv_set == m2_set) && (tag_inv_way == m2_hit_way));
 
   // ==========================================================================
   // MSHR and serve queue: every target answered once

@@ -116,7 +116,7 @@ module oc_l1_ctl
   // ---- tag updates ----
   // A store written past a fill in the cycle that the serve installs its line
   // stops the install, as the MSHR's mark comes a cycle late.
-  assign atom_inv = m2_go && lk_ctl_atom_read_m2 && lk_ctl_hit_m2;
+  assign atom_inv = m2_go && (lk_ctl_atom_read_m2 || lk_ctl_atom_write_m2) && lk_ctl_hit_m2;
   assign ctl_tag_alloc_m2 = m2_go && lk_ctl_alloc_m2;
   assign ctl_tag_touch_m2 = m2_go && lk_ctl_hit_m2 && (lk_ctl_access_m2 != ACC_NONE);
   assign ctl_tag_way_m2 = lk_ctl_alloc_m2 ? tag_ctl_victim_m2 : lk_ctl_hit_way_m2;

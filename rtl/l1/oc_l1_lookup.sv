@@ -174,11 +174,15 @@ module oc_l1_lookup
           lk_l1_atom_read_m2 = 1'b1;
         end
       end
+      // The exclusive write drops a hit line and marks a fill of its line not
+      // to install, as the sequence of a killed CTA stops holding the line
+      // at the read's answer and a live load may fill it in between.
       OC_L1_ATOM_WRITE: begin
-        if (wr_lk_excl_ready_m2) begin
+        if (wr_lk_excl_ready_m2 && !(lk_l1_hit_m2 && wr_lk_inv_a)) begin
           lk_l1_ok_m2         = 1'b1;
           lk_l1_store_m2      = 1'b1;
           lk_l1_atom_write_m2 = 1'b1;
+          lk_l1_drop_fill_m2  = !lk_l1_hit_m2 && (mshr_lk_hit_m2 || lk_l1_reserved_m2);
         end
       end
       default: begin

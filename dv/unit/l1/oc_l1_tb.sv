@@ -46,6 +46,8 @@ module oc_l1_tb;
   oc_l1_wr_rsp_t                          l1_lsu_wr_rsp_a;
   logic                                   l1_lsu_atom_rsp_valid_a;
   oc_l1_rsp_t                             l1_lsu_atom_rsp_a;
+  logic                                   l1_lsu_atom_wr_rsp_valid_a;
+  oc_l1_wr_rsp_t                          l1_lsu_atom_wr_rsp_a;
   logic                                   ic_l1_refill_valid_f1;
   oc_ic_refill_req_t                      ic_l1_refill_f1;
   logic                                   l1_ic_refill_ready_a;
@@ -114,6 +116,8 @@ module oc_l1_tb;
       .l1_lsu_wr_rsp_a        (l1_lsu_wr_rsp_a),
       .l1_lsu_atom_rsp_valid_a(l1_lsu_atom_rsp_valid_a),
       .l1_lsu_atom_rsp_a      (l1_lsu_atom_rsp_a),
+      .l1_lsu_atom_wr_rsp_valid_a(l1_lsu_atom_wr_rsp_valid_a),
+      .l1_lsu_atom_wr_rsp_a   (l1_lsu_atom_wr_rsp_a),
       .ic_l1_refill_valid_f1  (ic_l1_refill_valid_f1),
       .ic_l1_refill_f1        (ic_l1_refill_f1),
       .l1_ic_refill_ready_a   (l1_ic_refill_ready_a),
@@ -191,6 +195,11 @@ module oc_l1_tb;
   int p_berr = 0;
   int lat_min = 2;
   int lat_max = 40;
+  // An exclusive monitor answers exclusive reads and writes EXOKAY. A
+  // snapshot read takes its data when its address is accepted, so it can
+  // return a line from before a write that completes while it is out.
+  bit excl_monitor = 1'b0;
+  bit read_snapshot = 1'b0;
 
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
@@ -248,6 +257,8 @@ module oc_l1_tb;
     int              beat;
     longint          due;
     bit [1:0]        resp;
+    bit              snap;
+    bit [31:0]       words[WORDS];
   } read_t;
 
   typedef struct {
@@ -261,6 +272,7 @@ module oc_l1_tb;
     bit [1:0] resp;
     longint unsigned line;
     longint store;
+    bit excl;
   } bresp_t;
 
   read_t           reads            [  $];
@@ -270,6 +282,7 @@ module oc_l1_tb;
   int              r_stall = 0;
   int              r_beats = 0;
   longint unsigned aw_lines         [  $];
+  bit              aw_excl          [  $];
   longint          aw_at            [longint unsigned];
   write_t          w_bursts         [  $];
   write_t          w_cur;
@@ -327,6 +340,9 @@ module oc_l1_tb;
   // Exclusive reads by ID, with the cycles of their acceptance and answer
   longint            atom_reads        [int unsigned];
   longint            atom_answered_at  [int unsigned];
+  // Exclusive writes accepted and their responses, oldest first
+  int                n_atom_writes = 0;
+  oc_l1_wr_rsp_t     atom_wr_rsps      [         $];
 
   // ---- instruction-cache refills ----
   bit                ic_busy           [IC_ENTRIES];
@@ -376,6 +392,20 @@ module oc_l1_tb;
     req.ldt_idx = OC_LDT_W'($urandom);
     req.lanes   = next_id;
     next_id++;
+    return req;
+  endfunction
+
+  // Exclusive write of a global atomic, on the words its lanes address
+  function automatic oc_l1_req_t atom_write_req(longint unsigned line, oc_cta_t cta);
+    oc_l1_req_t req;
+    req      = '0;
+    req.kind = OC_L1_ATOM_WRITE;
+    req.cta  = cta;
+    req.line = OC_LINE_ADDR_W'(line);
+    for (int word = 0; word < WORDS; word += 3) begin
+      req.byte_en[word*4+:4] = 4'hF;
+      req.data[word*32+:32]  = $urandom;
+    end
     return req;
   endfunction
 
@@ -449,6 +479,17 @@ module oc_l1_tb;
         expects[req.lanes] = e;
       end
       OC_L1_ATOM_READ: atom_reads[req.lanes] = cycle;
+      // The reference takes the write at once, as the cases that send one
+      // expect it to be answered EXOKAY.
+      OC_L1_ATOM_WRITE: begin
+        for (int word = 0; word < WORDS; word++) begin
+          if (req.byte_en[word*4+:4] == 4'hF) begin
+            ref_mem[(line<<5)+word] = req.data[word*32+:32];
+            ref_writer.delete((line << 5) + word);
+          end
+        end
+        n_atom_writes++;
+      end
       default: fail("unexpected request kind sent");
     endcase
   endfunction
@@ -559,6 +600,7 @@ module oc_l1_tb;
           fail($sformatf("exclusive read answer for unknown request %0d", l1_lsu_atom_rsp_a.lanes));
         atom_answered_at[l1_lsu_atom_rsp_a.lanes] = cycle;
       end
+      if (l1_lsu_atom_wr_rsp_valid_a) atom_wr_rsps.push_back(l1_lsu_atom_wr_rsp_a);
       lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
       if (l1_lc_hit_m) n_hits++;
       if (l1_lc_miss_m) n_misses++;
@@ -592,6 +634,9 @@ module oc_l1_tb;
         rd.beat = 0;
         rd.due  = cycle + $urandom_range(lat_min, lat_max);
         rd.resp = OC_AXI_OKAY;
+        rd.snap = read_snapshot;
+        for (int word = 0; word < WORDS; word++) rd.words[word] = mem_read((rd.line << 5) + word);
+        if (excl_monitor && m_axi_arid == OC_AXI_ID_EXCL) rd.resp = OC_AXI_EXOKAY;
         if (m_axi_araddr[6:0] != 0) fail("AR address not line aligned");
         if (m_axi_arlen != 8'd3 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01)
           fail("AR burst is not four INCR beats of 32 bytes");
@@ -647,10 +692,13 @@ module oc_l1_tb;
           m_axi_rid   <= rd.id;
           m_axi_rlast <= (rd.beat == OC_AXI_BEATS - 1);
           // Error beats carry junk, so a fill that installs them shows up in the data.
-          m_axi_rresp <= (rd.beat == 1) ? rd.resp : OC_AXI_OKAY;
+          if (rd.resp == OC_AXI_EXOKAY) m_axi_rresp <= OC_AXI_EXOKAY;
+          else m_axi_rresp <= (rd.beat == 1) ? rd.resp : OC_AXI_OKAY;
           for (int word = 0; word < 8; word++) begin
-            m_axi_rdata[word*32+:32] <= (rd.resp != OC_AXI_OKAY) ? $urandom :
-                mem_read((rd.line << 5) + rd.beat * 8 + word);
+            if (rd.resp != OC_AXI_OKAY && rd.resp != OC_AXI_EXOKAY)
+              m_axi_rdata[word*32+:32] <= $urandom;
+            else if (rd.snap) m_axi_rdata[word*32+:32] <= rd.words[rd.beat*8+word];
+            else m_axi_rdata[word*32+:32] <= mem_read((rd.line << 5) + rd.beat * 8 + word);
           end
         end
       end else begin
@@ -659,7 +707,9 @@ module oc_l1_tb;
 
       // ---- AW and W ----
       if (m_axi_awvalid && m_axi_awready) begin
-        if (m_axi_awid != 0) fail("write with an ID other than 0");
+        if (m_axi_awid != 0 && !(m_axi_awid == OC_AXI_ID_EXCL && m_axi_awlock))
+          fail("write with an ID other than 0 that is not exclusive");
+        aw_excl.push_back(m_axi_awid == OC_AXI_ID_EXCL);
         if (m_axi_awlen != 8'd3 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01)
           fail("AW burst is not four INCR beats of 32 bytes");
         aw_lines.push_back(longint'(m_axi_awaddr) >> 7);
@@ -680,16 +730,20 @@ module oc_l1_tb;
         automatic write_t w = w_bursts.pop_front();
         automatic bresp_t b;
         b.line = aw_lines.pop_front();
+        b.excl = aw_excl.pop_front();
         b.due = cycle + $urandom_range(lat_min, lat_max);
         b.resp = (write_error_lines.exists(b.line) || chance(p_berr)) ?
             (chance(50) ? OC_AXI_SLVERR : OC_AXI_DECERR) : OC_AXI_OKAY;
         if (bresps.size() > 0 && b.due < bresps[$].due) b.due = bresps[$].due;
-        if (store_by_line.exists(b.line) && store_by_line[b.line].size() > 0) begin
+        if (b.excl) begin
+          b.store = 0;
+          b.resp  = excl_monitor ? OC_AXI_EXOKAY : OC_AXI_OKAY;
+        end else if (store_by_line.exists(b.line) && store_by_line[b.line].size() > 0) begin
           b.store = store_by_line[b.line].pop_front();
         end else begin
           fail($sformatf("write to line %h with no store outstanding", b.line));
         end
-        if (b.resp == OC_AXI_OKAY) begin
+        if (b.resp == OC_AXI_OKAY || b.resp == OC_AXI_EXOKAY) begin
           for (int word = 0; word < WORDS; word++) begin
             if (w.strb[word] == 4'hF) mem[(b.line<<5)+word] = w.words[word];
             else if (w.strb[word] != 4'h0) fail("partial word strobe");
@@ -704,20 +758,20 @@ module oc_l1_tb;
       // either value.
       if (m_axi_bvalid && m_axi_bready) begin
         automatic bresp_t b = bresps.pop_front();
-        if (b.resp != OC_AXI_OKAY) begin
+        if (b.resp != OC_AXI_OKAY && !b.excl) begin
           for (int word = 0; word < WORDS; word++) begin
             automatic longint unsigned a = (b.line << 5) + word;
             if (ref_writer.exists(a) && ref_writer[a] == b.store) ref_mem[a] = mem_read(a);
           end
           mark_line(b.line, 1'b0, 1'b1);
         end
-        store_result[b.store] = b;
+        if (!b.excl) store_result[b.store] = b;
       end
       if (!m_axi_bvalid || m_axi_bready) begin
         automatic bit drive_b = bresps.size() > 0 && bresps[0].due <= cycle && chance(p_bvalid);
         m_axi_bvalid <= drive_b;
         if (drive_b) begin
-          m_axi_bid   <= '0;
+          m_axi_bid   <= bresps[0].excl ? OC_AXI_ID_EXCL : '0;
           m_axi_bresp <= bresps[0].resp;
         end
       end
@@ -1032,6 +1086,7 @@ module oc_l1_tb;
     foreach (id_busy[i]) id_busy[i] = 1'b0;
     ar_out = 0;
     aw_lines.delete();
+    aw_excl.delete();
     w_bursts.delete();
     w_beat = 0;
     bresps.delete();
@@ -1619,6 +1674,84 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- exclusive write after a live load of its line ----
+  // An atomic's exclusive read of X is answered, a live load of CTA 1 to X
+  // follows, and then the exclusive write, answered EXOKAY. A later live
+  // load of X must return the written words. A live atomic of CTA 1 holds
+  // the load until the EXOKAY. A kept atomic of killed CTA 2 holds nothing
+  // after its read's answer, so the load misses and reads the line from
+  // before the write, and its fill is either installed before the write or,
+  // with pending set, still out when the write passes it.
+  task automatic atom_write_gap(int unsigned split, bit kept, bit pending);
+    int unsigned base = 19000 + split * 100;
+    longint unsigned line_x = longint'(base) * 64 + 4 * longint'(kept) + 2 * longint'(pending);
+    oc_cta_t atom_cta = kept ? oc_cta_t'(2) : oc_cta_t'(1);
+    int unsigned atom_id;
+    int unsigned gap_id;
+    int writes;
+    bit fill_out;
+    slow_memory(20);
+    excl_monitor = 1'b1;
+    send_q.push_back(load_req(line_x, 1));
+    drain("line for the exclusive sequence");
+    if (kept) begin
+      rec_set[2] = record_at(10);
+      kill_cta(2);
+    end
+    send_q.push_back(with_seq(atom_read_req(line_x, atom_cta), 5));
+    atom_id = send_q[$].lanes;
+    while (!atom_answered_at.exists(atom_id)) @(posedge clk);
+    wait_cycles(4);
+
+    // live load in the gap
+    if (pending) begin
+      read_snapshot = 1'b1;
+      lat_min = 300;
+      lat_max = 300;
+    end
+    send_q.push_back(load_req(line_x, 1));
+    gap_id = send_q[$].lanes;
+    while (send_q.size() > 0) @(posedge clk);
+    if (pending) begin
+      do begin
+        @(posedge clk);
+        fill_out = 1'b0;
+        foreach (reads[i]) if (reads[i].line == line_x && !reads[i].id[7]) fill_out = 1'b1;
+      end while (!fill_out && !answered_at.exists(gap_id));
+      lat_min = 20;
+      lat_max = 20;
+    end else if (kept) begin
+      while (!answered_at.exists(gap_id)) @(posedge clk);
+    end else begin
+      wait_cycles(40);
+      if (answered_at.exists(gap_id)) fail("live load answered inside its line's exclusive sequence");
+    end
+
+    // exclusive write
+    writes = atom_wr_rsps.size();
+    send_q.push_back(with_seq(atom_write_req(line_x, atom_cta), 5));
+    while (send_q.size() > 0) @(posedge clk);
+    if (expects.exists(gap_id) && !kept) begin
+      for (int word = 0; word < WORDS; word++)
+        expects[gap_id].words[word] = ref_read((line_x << 5) + word);
+    end
+    while (atom_wr_rsps.size() == writes) @(posedge clk);
+    if (!atom_wr_rsps[$].exokay) fail("exclusive write not answered EXOKAY");
+    if (pending && ar_out == 0) fail("the live fill returned before the exclusive write's answer");
+    drain("exclusive write after a live load");
+    read_snapshot = 1'b0;
+    send_q.push_back(load_req(line_x, 1));
+    drain("live load after the exclusive write");
+    $display(
+        "split %0d: %s atomic, live load between its exclusive read and write %s, then a live load of the line: %0d errors so far",
+        split, kept ? "kept" : "live", kept ? (pending ? "with its fill out" : "installed") : "held",
+        errors);
+    kill_set = '0;
+    rec_set = '0;
+    excl_monitor = 1'b0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1694,6 +1827,9 @@ module oc_l1_tb;
       kept_ready_alone(1);
       killed_behind_reentry(1);
       kept_atom_past_fill(1);
+      atom_write_gap(1, 1'b0, 1'b0);
+      atom_write_gap(1, 1'b1, 1'b0);
+      atom_write_gap(1, 1'b1, 1'b1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
