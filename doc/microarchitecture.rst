@@ -1213,10 +1213,10 @@ kept store's wait for the live stores held in front of it (section 6.2), are
 the places where a killed CTA still waits on live work in the L1.
 
 A killed CTA's store or exclusive read, or any exclusive write, sent past a
-fill marks every busy MSHR of its line not to install, and a serve read of its set in the same cycle installs
-nothing, because the mark lands a cycle later. The killed CTA's write may
-then be seen by a live CTA's earlier load of the line, which the interface
-leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
+fill marks every busy MSHR of its line not to install, and a serve read of
+its set in the same cycle installs nothing, because the mark lands a cycle
+later. The killed CTA's write may then be seen by a live CTA's earlier load
+of the line, which the interface leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
 own older requests of its line, whose results are discarded.
 
 ``oc_l1_park_chk`` asserts the following in every simulation: no parked
