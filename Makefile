@@ -87,7 +87,6 @@ test:
 # reference model alone, so it writes no coverage file.
 COVERAGE_TESTS ?= $(filter-out test-model,$(UNIT_TESTS)) $(TOP_TESTS)
 coverage:
-	@rm -f $(COVERAGE_DIR)/status
 	$(PYTHON) dv/tools/coverage.py --dir $(COVERAGE_DIR) --goal 90 \
 	  --scope $(RTL_COMPUTE) $(RTL_INFERENCE) --exclusions dv/coverage/exclusions.txt \
 	  --known dv/known_failures.txt $(COVERAGE_TESTS)

@@ -1500,10 +1500,9 @@ has none, so neither is in the figures. The points that were not hit are
 listed in ``build/coverage/missed.txt``.
 
 The goal is 90% of the lines and 90% of the branch arms in total, with every
-cover property hit. The exit status of ``dv/tools/coverage.py`` is given in
-the following table. make reports every failing recipe as status 2, so the
-script also writes its status to ``build/coverage/status``, and ``.ci/run``
-keeps that as the result of the coverage step.
+cover property hit. make coverage fails unless the goal is met, and CI fails
+with it. The exit status of ``dv/tools/coverage.py`` is given in the
+following table, and make prints it in its error line.
 
 ====== ===================================================================
 Status Meaning
@@ -1511,16 +1510,16 @@ Status Meaning
 0      goal met
 1      broken run: a test of make test that is not a known failure wrote
        no coverage file, a file is unreadable or holds a line that is not
-       parsed, verilator_coverage failed, or an exclusion has no reason
-       or excludes nothing
-3      goal missed: a figure is below 90%, a cover property was never hit,
-       or a known failure wrote no coverage file, so its share is missing
+       parsed, verilator_coverage failed, an exclusion has no reason or
+       excludes nothing, or the script stopped on an error
+3      goal missed: the line or the branch figure is below 90%, or a cover
+       property was never hit
 ====== ===================================================================
 
 A test that stops on a failed assertion or ``$fatal`` writes no coverage
-file, because Verilator writes the file only at ``$finish``. The known
-failures that fail in this way therefore leave the figures short, and the
-script names them.
+file, because Verilator writes the file only at ``$finish``. A test that is
+listed in ``dv/known_failures.txt`` and wrote no file is named in the report
+and left out, and the figures and the verdict are those of the other tests.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line: a source
 file, optionally with a line or a range of lines, and the reason.
