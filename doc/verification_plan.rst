@@ -22,7 +22,13 @@ monitor that can be switched off, SLVERR or DECERR by address range, and
 exclusive writes failed on purpose (the first N to a given line are answered
 OKAY). A descriptor driver inserts random gaps, the completion monitor drops
 ``tready`` at random or holds it low over a window, and a cycle watchdog fails
-a test that hangs. Error records are read through APB while the test runs, at
+a test that hangs. Every top-level case, the seeds of make long included,
+starts from random initial state. ``dv/tb/oc_run_case.py`` runs the testbench
+with ``+verilator+rand+reset+2``, so every flop without a reset and every RAM
+row starts at a random value, and with a Verilator seed of its own
+(``+verilator+seed``), the CRC-32 of the case name modulo 2^31-1, plus one.
+The seed depends only on the name, so a case starts from the same values in
+every run. A case file that sets either option keeps its own value. Error records are read through APB while the test runs, at
 a set pace, so a slow reader can keep the record queue full. A run file can
 also place host actions between descriptors (wait for the earlier CTAs, write
 memory, invalidate the caches), write BAR_WATCHDOG, STARVE_BOUND and
@@ -70,7 +76,8 @@ mutants         the rows of ``dv/mutants/mutants.tsv``, each applied to a copy
                 and run against its unit test (Mutant Testing, section 3)
 coverage        the line and branch coverage of the shipped RTL and the hit
                 count of every cover property, from the files that make test
-                leaves, against a goal of 90% (section 9)
+                leaves. It fails when a figure is below 90% or a cover
+                property was never hit (section 9)
 =============== ================================================================
 
 ``make long`` runs the mixed-tenant cases listed in

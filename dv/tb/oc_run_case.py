@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import zlib
 
 DRAIN_LIMIT = 64
 DRAIN_LINE = re.compile(r"drain max (\d+) cycles")
@@ -147,6 +148,17 @@ def check_forced(forced, case_dir):
     return ["%d forced exclusive failures left unused" % left] if left else []
 
 
+# Every case starts from random initial values, drawn from a seed of its own
+# that follows from its name. A case file that sets either option keeps it.
+def initial_state(case, plusargs):
+    options = []
+    if not any(p.startswith("+verilator+rand+reset+") for p in plusargs):
+        options.append("+verilator+rand+reset+2")
+    if not any(p.startswith("+verilator+seed+") for p in plusargs):
+        options.append("+verilator+seed+%d" % (zlib.crc32(case.encode()) % 0x7fffffff + 1))
+    return options
+
+
 def simulate(command):
     drains = []
     forced = []
@@ -188,6 +200,7 @@ def main():
         if os.path.exists(os.path.join(case_dir, name)):
             plusargs.append("+%s=%s" % (plusarg, os.path.join(case_dir, name)))
     plusargs += read_lines(os.path.join(case_dir, "plusargs.txt"))
+    plusargs += initial_state(args.case, plusargs)
     if args.coverage:
         os.makedirs(os.path.dirname(args.coverage), exist_ok=True)
         if os.path.exists(args.coverage):

@@ -93,6 +93,14 @@ make mutants   # 30 one-line RTL faults, each against its unit test
 make mutants-equiv  # eqy proof that the waived mutant is equivalent
 ```
 
+Every top-level case of make test and make long starts from random initial
+state (`+verilator+rand+reset+2`), with a Verilator seed of its own that
+follows from the case name, so each run of a case starts from the same
+values. make coverage fails, and CI with it, when the line or branch
+coverage of the shipped RTL is below 90% or a cover property of the checkers
+was never hit. A listed known failure that stops on an assertion writes no
+coverage file, and the figures are those of the other tests.
+
 Other targets: `make long` (the mixed-tenant cases that simulate for more
 than ten minutes, and random kernels on 70 seeds in each of the three
 configurations with faults of every cause, timed kills and stressed AXI
