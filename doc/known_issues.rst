@@ -241,14 +241,15 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
 K46   A killed CTA's drain took 65 cycles in   The case runs from random initial state with Verilator seed
-      rand_long_inference_4016.                1039580441, which also sets its AXI timing. CTA slot 2 was released 65
-                                               cycles after its kill at cycle 5828, with no AXI response outstanding,
-                                               and oc_drain_chk stopped the run on a_drain_bound. The killed CTA's
-                                               last load reached the L1 at cycle 5880, 52 cycles after the kill, and
-                                               its data returned at 5889. The run fails in the same way with the same
-                                               seed and all initial values at 0, so the AXI timing of the seed causes
-                                               it and the initial values do not. The wait has not been traced, and it
-                                               may be the wait of a kept load on live work of K30.
+      rand_long_inference_4016.                1039580441, which also sets the descriptor driver's random gaps. CTA
+                                               slot 2 was released 65 cycles after its kill at cycle 5828, with no
+                                               AXI response outstanding, and oc_drain_chk stopped the run on
+                                               a_drain_bound. The killed CTA's last load reached the L1 at cycle
+                                               5880, 52 cycles after the kill, and its data returned at 5889. The run
+                                               fails in the same way with the same seed and all initial values at 0,
+                                               so the timing that the seed draws causes it and the initial values do
+                                               not. The wait has not been traced, and it may be the wait of a kept
+                                               load on live work of K30.
 ===== ======================================== ======================================================================
 
 2 Closed issues

@@ -28,7 +28,10 @@ with ``+verilator+rand+reset+2``, so every flop without a reset and every RAM
 row starts at a random value, and with a Verilator seed of its own
 (``+verilator+seed``), the CRC-32 of the case name modulo 2^31-1, plus one.
 The seed depends only on the name, so a case starts from the same values in
-every run. A case file that sets either option keeps its own value. Error records are read through APB while the test runs, at
+every run. A case file that sets either option keeps its own value. The
+Verilator seed also seeds the random generator of the testbench's initial
+process, which ``+seed`` does not reseed, so the random gaps of the
+descriptor driver change with it as well. Error records are read through APB while the test runs, at
 a set pace, so a slow reader can keep the record queue full. A run file can
 also place host actions between descriptors (wait for the earlier CTAs, write
 memory, invalidate the caches), write BAR_WATCHDOG, STARVE_BOUND and
