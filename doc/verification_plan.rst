@@ -22,7 +22,16 @@ monitor that can be switched off, SLVERR or DECERR by address range, and
 exclusive writes failed on purpose (the first N to a given line are answered
 OKAY). A descriptor driver inserts random gaps, the completion monitor drops
 ``tready`` at random or holds it low over a window, and a cycle watchdog fails
-a test that hangs. Error records are read through APB while the test runs, at
+a test that hangs. Every top-level case, the seeds of make long included,
+starts from random initial state. ``dv/tb/oc_run_case.py`` runs the testbench
+with ``+verilator+rand+reset+2``, so every flop without a reset and every RAM
+row starts at a random value, and with a Verilator seed of its own
+(``+verilator+seed``), the CRC-32 of the case name modulo 2^31-1, plus one.
+The seed depends only on the name, so a case starts from the same values in
+every run. A case file that sets either option keeps its own value. The
+Verilator seed also seeds the random generator of the testbench's initial
+process, which ``+seed`` does not reseed, so the random gaps of the
+descriptor driver change with it as well. Error records are read through APB while the test runs, at
 a set pace, so a slow reader can keep the record queue full. A run file can
 also place host actions between descriptors (wait for the earlier CTAs, write
 memory, invalidate the caches), write BAR_WATCHDOG, STARVE_BOUND and
@@ -70,7 +79,8 @@ mutants         the rows of ``dv/mutants/mutants.tsv``, each applied to a copy
                 and run against its unit test (Mutant Testing, section 3)
 coverage        the line and branch coverage of the shipped RTL and the hit
                 count of every cover property, from the files that make test
-                leaves, against a goal of 90% (section 9)
+                leaves. It fails when a figure is below 90% or a cover
+                property was never hit (section 9)
 =============== ================================================================
 
 ``make long`` runs the mixed-tenant cases listed in
@@ -1510,10 +1520,9 @@ has none, so neither is in the figures. The points that were not hit are
 listed in ``build/coverage/missed.txt``.
 
 The goal is 90% of the lines and 90% of the branch arms in total, with every
-cover property hit. The exit status of ``dv/tools/coverage.py`` is given in
-the following table. make reports every failing recipe as status 2, so the
-script also writes its status to ``build/coverage/status``, and ``.ci/run``
-keeps that as the result of the coverage step.
+cover property hit. make coverage fails unless the goal is met, and CI fails
+with it. The exit status of ``dv/tools/coverage.py`` is given in the
+following table, and make prints it in its error line.
 
 ====== ===================================================================
 Status Meaning
@@ -1521,16 +1530,16 @@ Status Meaning
 0      goal met
 1      broken run: a test of make test that is not a known failure wrote
        no coverage file, a file is unreadable or holds a line that is not
-       parsed, verilator_coverage failed, or an exclusion has no reason
-       or excludes nothing
-3      goal missed: a figure is below 90%, a cover property was never hit,
-       or a known failure wrote no coverage file, so its share is missing
+       parsed, verilator_coverage failed, an exclusion has no reason or
+       excludes nothing, or the script stopped on an error
+3      goal missed: the line or the branch figure is below 90%, or a cover
+       property was never hit
 ====== ===================================================================
 
 A test that stops on a failed assertion or ``$fatal`` writes no coverage
-file, because Verilator writes the file only at ``$finish``. The known
-failures that fail in this way therefore leave the figures short, and the
-script names them.
+file, because Verilator writes the file only at ``$finish``. A test that is
+listed in ``dv/known_failures.txt`` and wrote no file is named in the report
+and left out, and the figures and the verdict are those of the other tests.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line: a source
 file, optionally with a line or a range of lines, and the reason.
