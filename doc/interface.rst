@@ -483,7 +483,9 @@ sub-core port        while every store credit of    hold at most 16 credits, so 
                                                     held by killed CTAs' stores
 Exclusive sequencer  a kept global atomic: the      live work: until the global atomics  none
                      sequence and the waiting       ahead of it have their last lane
-                     global atomics ahead of it     results
+                     global atomics ahead of it     results, each sequence taking up to
+                                                    ATOM_RETRY + 1 exclusive reads and
+                                                    writes
 L1 request port      a request of the CTA in the    live work: until the L1 takes the    none
                      load-store unit's port         live request
                      register's stage or earlier,
@@ -525,9 +527,6 @@ Probe FIFO           its probe read                 its own AXI response        
 Write tracker        its write response, which      its own AXI response, which can      oc_drain_chk
                      returns after the older writes follow live writes' responses
                      on ID 0
-Exclusive sequencer  a kept global atomic, behind   live work: each sequence ahead takes none
-                     another CTA's sequence         up to ATOM_RETRY + 1 exclusive reads
-                                                    and writes
 Release engine       earlier finished CTAs          n + 2 cycles after the drain ends, n oc_drain_chk
                                                     being the CTA's warps in its fullest
                                                     sub-core

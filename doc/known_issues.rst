@@ -207,22 +207,25 @@ K30   A kept instruction can wait for live     A killed CTA's request has its ow
                                                work, and the L1 takes its requests in the kept, hold and pass
                                                registers and its exclusive reads ahead of parked live re-entries
                                                (interface specification, sections 5.2 and 5.2.1).
-                                               fault_drain_mshr_full drains in 17 cycles, and kept_credit_wait and
-                                               kept_register_store_hit pass. Three places still wait on live work and
-                                               are named in section 5.2.1. A kept global atomic waits in order behind
-                                               the global atomics ahead of it in the exclusive sequencer, which can
-                                               be live CTAs'. A kept store waits in the L1's kept register until the
-                                               live stores held in front of it have entered m2, and a killed CTA's
-                                               store waits in the park queue behind an older live store that waits
-                                               for a fill of its line or for write tracker room. Both keep stores in
-                                               port order, because the load-store unit matches write responses to its
-                                               stores in that order, and removing them needs write responses that
-                                               name their store. A killed store or atomic that waits there is sent to
-                                               AXI later, so the drain checker, which counts from the CTA's own last
-                                               response, does not see the wait. kill_port_live_hold fails: a CTA
-                                               killed through KILL_TAG has a load line in the stage before the
-                                               load-store unit's port register, behind a live request that the live
-                                               ready holds, and is released 1,692 cycles after the kill.
+                                               fault_drain_mshr_full drains in 17 cycles (113 without the kept
+                                               entries), and kept_credit_wait and kept_register_store_hit pass. Five
+                                               places still wait on live work and are named in section 5.2.1. A
+                                               killed CTA's request waits in the load-store unit's port register
+                                               stage or earlier behind a live request that the live ready holds,
+                                               which fails kill_port_live_hold (a CTA killed through KILL_TAG is
+                                               released 1,692 cycles after the kill). A killed CTA's store line waits
+                                               in the port register while another CTA's atomic holds its line. A kept
+                                               global atomic waits in order behind the global atomics ahead of it in
+                                               the exclusive sequencer, which can be live CTAs'. A kept store waits
+                                               in the L1's kept register until the live stores held in front of it
+                                               have entered m2, and a killed CTA's store waits in the park queue
+                                               behind an older live store that waits for a fill of its line or for
+                                               write tracker room. The store waits keep stores in port order, because
+                                               the load-store unit matches write responses to its stores in that
+                                               order, and removing them needs write responses that name their store.
+                                               A killed store or atomic that waits there is sent to AXI later, and
+                                               the drain checker, which counts from the CTA's own last response, does
+                                               not see that wait.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
                                                in 244 s), and leaves out shared passes, kept atomics, the hold and

@@ -1121,14 +1121,14 @@ its own.
 4.2 Kept accesses behind live work
 ----------------------------------
 
-Six places of the interface specification's list of waits (Faults and error
-records, section 5.2.1) depend on live work and have no checker of their
-own. Five of them have directed cases in which a one-warp CTA makes a global
-access and then faults with ILLEGAL, so the access is older than the
-recorded fault and is kept, while a clean CTA holds the resource that the
-access waits for. The cases run under the drain checker's 64-cycle bound
-like every other case. They are listed in the following table. The L1 hold
-register has no case of its own.
+The places of the interface specification's list of waits (Faults and error
+records, section 5.2.1) that depend on live work, or did before the return
+credit, store credit, exclusive read and L1 hold and pass registers gained
+bounds of their own, have directed cases. In most of them a one-warp CTA
+makes a global access and then faults with ILLEGAL, so the access is older
+than the recorded fault and is kept, while a clean CTA holds the resource
+that the access waits for. The cases run under the drain checker's 64-cycle
+bound like every other case. They are listed in the following table.
 
 ====================== ============================== ==============================================
 Place                  Cases (full, pnr)              Live work

@@ -62,12 +62,17 @@ finish.
 - Per-CTA windows, alignment and permission checks, named barriers with a
   watchdog, kill and drain, and a 16-entry error-record queue read through
   APB4. An older instruction of the faulting warp still runs, because its
-  fault can replace the record. A killed CTA's requests never wait in the
-  park queue, the L1 takes them on a ready of their own while live requests
-  fill it, and a kept load that misses sends a probe read instead of taking
-  an MSHR. In the full configuration a kept load can still wait for a live
-  return credit past the 64 cycles that the specification allows (known
-  issue K30).
+  fault can replace the record, and a failed address check drops the warp's
+  later memory instructions before they reach the L1. A kill during
+  admission cuts the CTA's zeroing short. A killed CTA's requests never wait
+  in the park queue, the L1 takes them on a ready of their own, ahead of
+  parked live requests, and they take return credits, load-table entries and
+  store credits kept for killed work. A kept load that misses sends a probe
+  read instead of taking an MSHR. A killed CTA's request can still wait for
+  live work behind a live request at the load-store unit's request port,
+  behind another CTA's atomic on its line, behind older live stores in the
+  L1 and behind live global atomics, past the 64 cycles that the
+  specification allows (known issue K30).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
   containment (known issue K30) and sign-off (known issues K3 and K4) are not
   complete.
@@ -148,7 +153,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
-| L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,179 states in 136 s, no error (reduced sizes, known issue K41) | `make model` |
+| L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,443 states in 244 s, no error (reduced sizes, known issue K41) | `make model` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
 | Whole block, bottom-up, compute build | 43 of 63 blocks synthesized, 37 timed with the others as black boxes: worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed (known issue K3) | `make synth` |
 | Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
