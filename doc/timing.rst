@@ -1141,7 +1141,8 @@ The units were laid out small units first, two at a time with two threads
 each (``NUM_CORES=2``), on cores shared with the test and synthesis runs of
 the same machine, so the runtimes are long for the cell counts. Each row of
 the following table was produced by ``make -C syn pnr-unit UNIT=<unit>
-NUM_CORES=2`` at the commit in the row and read by ``syn/report_pnr.py``.
+NUM_CORES=2`` (``NUM_CORES=3`` for the rows of commit 9014e48) at the
+commit in the row and read by ``syn/report_pnr.py``.
 The commits from 93dc6bb to ebbb1b4 differ only in ``syn/Makefile``, in the
 macro placement of a block without standard cells and in the pin spacing
 (section 6.3), and their RTL is that of commit 0985092. oc_fetch and
@@ -1173,6 +1174,11 @@ holds, and their cores were 3.5 and 8 times as tall as wide (12.9 by 35.2
 um and 16.4 by 103.6 um). Commit 40534f0 merges the same load-store
 commit with the flow at commit f1c5c6c, whose configuration is that of
 commit 349a211. The merges are not part of either branch.
+The rows of commit 9014e48 have the minimum output delay of section 6.4
+and were run at most three at a time. Every row of an earlier commit was
+laid out with a minimum output delay of 0 ps from the ideal clock edge,
+which does not hold the unit's outputs to what the receiving unit assumes,
+and its Result reads pass (out 0 ps).
 ``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
 ``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
 cell area after synthesis, with the RAM macros. Minutes is the sum of the
@@ -1180,41 +1186,41 @@ elapsed times of the flow steps, and Peak GB is the largest resident memory
 of a step. The bank_arb row keeps the figures that were recorded for its
 run, and n/r marks those that were not.
 
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result Commit
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
-rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1468.1  +5.4    0   0        19      3.2     pass   2cbfae0
-lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1179.2  +42.8   +1320.3  +12.2   0   0        2       1.0     pass   23dc827
-collect_alloc   pnr-unit none                                                      113    10       +1164.5  +39.1   +1317.8  +18.4   0   0        1       1.0     pass   e618446
-launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass   e618446
-launch_sources  pnr-unit NUM_SUBCORES=1                                            297    22       +1436.5  +6.6    +1443.9  +3.1    0   0        2       1.0     pass   2cbfae0
-l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass   2cbfae0
-collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass   e618446
-lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass   23dc827
-lsu_gate        pnr-unit NUM_SUBCORES=1                                            621    56       +566.0   +97.6   +1063.3  +47.1   0   0        3       1.1     pass   23dc827
-lsu_ldtport     pnr-unit none                                                      668    66       +942.8   +78.5   +1188.8  +38.2   0   0        5       1.4     pass   40534f0
-lsu_fault       pnr-unit none                                                      889    104      +1131.8  +49.1   +1297.1  +13.3   0   0        5       1.3     pass   23dc827
-launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass   7fa1134
-alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass   2cbfae0
-lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass   23dc827
-lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        6       1.5     pass   40534f0
-launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass   e618446
-dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass   edfd29e
-l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass   2cbfae0
-launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass   93dc6bb
-launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass   edfd29e
-launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass   543594f
-bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass   edfd29e
-launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass   543594f
-l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +109.3   +56.8   +754.7   +9.9    0   0        50      4.7     pass   2cbfae0
-sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass   74b10f3
-dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass   2cbfae0
-fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass   7faa66b
-icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass   7faa66b
-launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass   df2d818
-alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass   6ab903b
-fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass   0f33d64
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ====== =======
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
+Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result          Commit
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
+rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1468.1  +5.4    0   0        19      3.2     pass (out 0 ps) 2cbfae0
+lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1184.6  +42.9   +1326.1  +12.6   0   0        2       1.0     pass            9014e48
+collect_alloc   pnr-unit none                                                      113    10       +1164.5  +39.1   +1317.8  +18.4   0   0        1       1.0     pass (out 0 ps) e618446
+launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass (out 0 ps) e618446
+launch_sources  pnr-unit NUM_SUBCORES=1                                            297    22       +1436.5  +6.6    +1443.9  +3.1    0   0        2       1.0     pass (out 0 ps) 2cbfae0
+l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass (out 0 ps) 2cbfae0
+collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass (out 0 ps) e618446
+lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass (out 0 ps) 23dc827
+lsu_gate        pnr-unit NUM_SUBCORES=1                                            621    56       +566.0   +97.6   +1063.3  +47.1   0   0        3       1.1     pass (out 0 ps) 23dc827
+lsu_ldtport     pnr-unit none                                                      668    66       +942.8   +78.5   +1188.8  +38.2   0   0        5       1.4     pass (out 0 ps) 40534f0
+lsu_fault       pnr-unit none                                                      889    104      +1131.8  +49.1   +1297.1  +13.3   0   0        5       1.3     pass (out 0 ps) 23dc827
+launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass (out 0 ps) 7fa1134
+alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass (out 0 ps) 2cbfae0
+lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass (out 0 ps) 23dc827
+lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        6       1.5     pass (out 0 ps) 40534f0
+launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass (out 0 ps) e618446
+dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass (out 0 ps) edfd29e
+l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass (out 0 ps) 2cbfae0
+launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass (out 0 ps) 93dc6bb
+launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass (out 0 ps) edfd29e
+launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass (out 0 ps) 543594f
+bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass (out 0 ps) edfd29e
+launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass (out 0 ps) 543594f
+l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +109.3   +56.8   +754.7   +9.9    0   0        50      4.7     pass (out 0 ps) 2cbfae0
+sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass (out 0 ps) 74b10f3
+dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass (out 0 ps) 2cbfae0
+fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass (out 0 ps) 7faa66b
+icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (out 0 ps) 7faa66b
+launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (out 0 ps) df2d818
+alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (out 0 ps) 6ab903b
+fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (out 0 ps) 0f33d64
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
 
 The units of the layout list without a row did not finish a layout run
 from the current configuration. fp64_ctrl (commit 2cbfae0) passed
@@ -1239,6 +1245,12 @@ branch. The rows of launch_smem, launch_intake, launch_warps,
 launch_alloc, bank_arb, launch_done, fetch, icache, launch_contain,
 alu_lane, fp64_lane and dp4a_lane are from earlier commits and were not
 repeated.
+
+The layout list was queued again at commit 9014e48. Of its runs,
+lsu_event passed, and l1_serve was stopped by the machine's out-of-memory
+handler in detailed routing (section 6.3) and queued again. l1_rsp and
+dispatch_ctrl had not finished, and the other units of the queue had not
+started.
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1511,15 +1523,83 @@ back (commit f1c5c6c), so the router's memory for collector_unit,
 sfu_lane, issue and subcore_port was not brought down in this release, and
 these units were not routed.
 
+The first attempt of l1_serve at commit 9014e48 was stopped by the
+machine's out-of-memory handler 30% into the first iteration of detailed
+routing, at 4.3 GB and after 61 minutes. The machine as a whole had run
+out of memory, and the router was its largest process. Every step before
+had passed. The hold repair after clock-tree synthesis had inserted 6,399
+buffers and reached +15.0 ps, and the repair after global routing one
+more. No flow setting was changed for the second attempt, which continues
+from the global route.
+
 6.4 Port budgets and insertion delay
 ------------------------------------
 
-The minimum output delay of 0 ps is taken from the ideal clock edge, but
-the receiving unit's minimum input delay assumes that its inputs change no
-earlier than 50 ps after its own reference register is clocked. The
-constraints therefore do not check that the launching flop's clock-to-output
-delay covers those 50 ps and the clock skew between the two units. The
-maximum budgets are not affected.
+Every output has a minimum delay of -50 ps, taken from the clock pin of the
+same reference register as the minimum input delay of 50 ps (section 2). A
+receiving unit repairs its hold paths for inputs that change no earlier
+than 50 ps after its reference register is clocked. The minimum output
+delay holds the sending unit to the same time, so an output may change no
+earlier than 50 ps plus the clock uncertainty of 50 ps after the sender's
+own reference register is clocked. The skew between the reference
+registers of the two units is not modelled, and the uncertainty in the
+sender's check covers up to 50 ps of it. A unit without registers takes both
+delays from the ideal clock edge, so each of its paths from an input to an
+output needs 50 ps of delay of its own. The maximum budgets are not
+affected.
+
+The rule adds hold buffers on the paths to the outputs. Six small units
+were laid out with the earlier minimum output delay of 0 ps from the ideal
+clock edge (commit c626107, which differs from commit 9014e48 only in the
+constraints), and those that the layout queue reached were laid out with
+the current rule as well (``make -C syn pnr-unit UNIT=<unit>``). The hold
+repair after clock-tree synthesis, the routed cells and the routed hold
+slack at the fast corner are given in the following table. Endpoints is
+the number of endpoints below the hold margin (15 ps, or 0 ps in a unit
+without registers) when the repair started, Worst the worst hold slack
+then, and Buffers the hold buffers inserted. Cells routed counts the
+standard cells of the routed unit without fill cells. The repair after global routing found at most one endpoint in
+every run.
+
+=============== ========= ======= ========= ======== ======= ======= =======
+Unit            Output    Commit  Endpoints Worst    Buffers Cells   Hold BC
+                minimum                     (ps)             routed  (ps)
+=============== ========= ======= ========= ======== ======= ======= =======
+lsu_event       0 ps      c626107 12        -2.6     8       153     +12.2
+lsu_event       -50 ps    9014e48 22        -35.1    41      186     +12.6
+collect_alloc   0 ps      c626107 0         none     0       157     +6.0
+collect_release 0 ps      c626107 60        -9.2     64      816     +11.6
+launch_member   0 ps      c626107 0         none     0       398     +43.8
+launch_smem     0 ps      c626107 65        -11.4    104     1,363   +12.0
+alu_ctrl        0 ps      c626107 210       -9.7     333     1,816   +10.3
+=============== ========= ======= ========= ======== ======= ======= =======
+
+The placement after clock-tree synthesis of each run with the earlier
+rule was also timed again with the current constraints (OpenROAD with the
+flow's parasitics, both corners) and repaired with the flow's hold repair
+(``repair_timing`` with the same margin and buffer limit, not saved). This
+gives the buffers that the rule adds to a unit whose placement is
+otherwise the same. The results are given in the following table.
+
+=============== ======= ========= ======== =======
+Unit            Outputs Endpoints Worst    Buffers
+                                  (ps)     added
+=============== ======= ========= ======== =======
+lsu_event       10      11        -35.5    20
+collect_alloc   72      60        -44.0    33
+collect_release 37      31        -40.3    55
+launch_member   128     16        -3.8     16
+launch_smem     22      17        -28.0    23
+alu_ctrl        725     661       -46.9    1,066
+=============== ======= ========= ======== =======
+
+collect_alloc and launch_member have no registers and are repaired to
+zero slack. In alu_ctrl, which drives most of its 725 outputs straight
+from its flops, nearly every output needs a buffer or two. l1_serve (1,119
+outputs) and l1_rsp (1,071 outputs) have no layout with the earlier rule.
+After clock-tree synthesis they inserted 6,399 and 9,344 hold buffers
+(23% and 24% more area) for 3,562 and 4,281 endpoints, outputs and
+register inputs together.
 
 One port has its own maximum budgets. The load-store unit decides its
 response ready to the L1 (``lsu_l1_rsp_ready_m4``) late in the cycle, at
@@ -1837,6 +1917,17 @@ slices), so they were listed as ``no-netlist``. In the first run the check took
 name holds the word done, and its payload bits were unknown after reset as
 the design allows. The control word is now taken from the last word of the
 name before the stage suffix.
+
+The target was run again on the netlists of the units whose layout at
+commit 9014e48 passed (section 6.2), with ``BUILD`` naming a folder that
+links only those runs, so every other unit was listed as ``no-netlist``.
+The result is given in the following table.
+
+=============== ======= ===== ======= ======
+Unit            Outputs Flops Netlist Result
+=============== ======= ===== ======= ======
+lsu_event       3       0     9014e48 pass
+=============== ======= ===== ======= ======
 
 8 Not run
 =========
