@@ -1248,9 +1248,9 @@ repeated.
 
 The layout list was queued again at commit 9014e48. Of its runs,
 lsu_event passed, and l1_serve was stopped by the machine's out-of-memory
-handler in detailed routing (section 6.3) and queued again. l1_rsp and
-dispatch_ctrl had not finished, and the other units of the queue had not
-started.
+handler in detailed routing (section 6.3) and queued again. l1_rsp,
+l1_wr and dispatch_ctrl had not finished, and the other units of the queue
+had not started.
 
 6.3 Failed attempts and run time
 --------------------------------
