@@ -1218,6 +1218,7 @@ dp4a_ctrl       pnr-unit none (inference build)                                 
 fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass (out 0 ps) 7faa66b
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (out 0 ps) 7faa66b
 launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (out 0 ps) df2d818
+l1_wr           pnr-unit SET_W=7                                                   17,182 2,481    +740.5   +47.2   +1116.9  +5.9    0   0        71      6.8     pass            9014e48
 alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (out 0 ps) 6ab903b
 fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (out 0 ps) 0f33d64
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
@@ -1248,9 +1249,10 @@ repeated.
 
 The layout list was queued again at commit 9014e48. Of its runs,
 lsu_event passed, and l1_serve was stopped by the machine's out-of-memory
-handler in detailed routing (section 6.3) and queued again. l1_rsp,
-l1_wr and dispatch_ctrl had not finished, and the other units of the queue
-had not started.
+handler in detailed routing (section 6.3) and queued again. l1_wr passed.
+dispatch_ctrl stopped in clock-tree synthesis at the hold repair's buffer
+limit (section 6.3). l1_rsp was in detailed routing and had not finished,
+and the other units of the queue had not started.
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1532,6 +1534,17 @@ buffers and reached +15.0 ps, and the repair after global routing one
 more. No flow setting was changed for the second attempt, which continues
 from the global route.
 
+dispatch_ctrl (commit 9014e48) has 15,817 ports, so its core was sized
+for them at 275 um on a side and 1.1% utilization. Global placement took
+86 minutes and the resizer step 47 minutes on the loaded machine. After
+clock-tree synthesis 3,785 endpoints were below the hold margin, by up to
+-46.9 ps, nearly all of them outputs to the execution units
+(``co_alu_req_c``, ``co_var_req_c``, ``co_lsu_req_c``). The hold repair
+inserted 15,237 buffers (87% more area), the resizer's limit of as many
+buffers as the unit has instances (``OC_HOLD_BUFFER_PERCENT``), and
+stopped (RSZ-0060) with every endpoint above zero at +7.5 ps but below
+the margin of 15 ps. It was not attempted again.
+
 6.4 Port budgets and insertion delay
 ------------------------------------
 
@@ -1599,7 +1612,9 @@ from its flops, nearly every output needs a buffer or two. l1_serve (1,119
 outputs) and l1_rsp (1,071 outputs) have no layout with the earlier rule.
 After clock-tree synthesis they inserted 6,399 and 9,344 hold buffers
 (23% and 24% more area) for 3,562 and 4,281 endpoints, outputs and
-register inputs together.
+register inputs together. l1_wr (commit 9014e48) inserted 5,245 hold buffers for
+3,619 endpoints and passed with +5.9 ps at the fast corner.
+dispatch_ctrl reached the buffer limit of the hold repair (section 6.3).
 
 One port has its own maximum budgets. The load-store unit decides its
 response ready to the L1 (``lsu_l1_rsp_ready_m4``) late in the cycle, at
@@ -1928,6 +1943,9 @@ Unit            Outputs Flops Netlist Result
 =============== ======= ===== ======= ======
 lsu_event       3       0     9014e48 pass
 =============== ======= ===== ======= ======
+
+The check was not run on the netlist of l1_wr, which passed its layout
+after the run, because the machine then had less than 8 GB free.
 
 8 Not run
 =========
