@@ -49,53 +49,40 @@ K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corne
                                                0985092) had -1,480 ps after pre-placement buffering, on a round trip
                                                through the load-store unit's and the L1's handshakes that has since
                                                been cut in the L1, and was not synthesized again.
-K4    make pnr has finished for 31 of the 63   The layout configuration synthesizes to 1,799,342 cells, 45 times the
-      units of its list, three of them on RTL  size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      that has changed since, make synth has   Synthesis and Timing, section 6). make -C syn pnr-unit passes for 31
-      not completed bottom-up, and gls-reset   units, listed with their commits in section 6.2: routed, no router
-      has not run on the netlist of the        violation, no negative setup or hold slack at WC and BC (bank_arb's WC
-      reduced configuration.                   figures were not recorded). The rows of alu_lane and fp64_lane are of
-                                               the FMA before its third guard bit (K42), and that of dp4a_ctrl is of
-                                               its RTL before the shared result queue. rf_bank now passes, because
-                                               hold repair may insert buffers up to the unit's instance count and a
-                                               unit without registers is repaired to zero hold slack
-                                               (syn/repair_hold.tcl). l1_bank passes clock-tree synthesis at +15.0 ps
-                                               hold, with its macros clustered in fours under one clock leaf buffer,
-                                               but was not routed, because its router did not fit in the machine's
-                                               free memory. Routing takes about 0.3 GB per 1,000 cells, and more
-                                               where the core is sized for its ports. fp64_ctrl was stopped in
-                                               routing at 4.0 GB when less than 3 GB of the machine stayed free, and
-                                               subcore_port failed twice (stopped at 5.5 GB by the machine's
-                                               out-of-memory handler, then 10,396 global routing overflows in a core
-                                               eight times as tall as wide). l1_tags and sfu_ctrl pass, and
-                                               lsu_l1req_slice was stopped in its router with 12,542 violations left,
-                                               to free the machine for the landing. collector_unit, dispatch_ctrl,
-                                               dispatch_slice, issue, l1_access, l1_ar, l1_ctl, l1_mshr, l1_port,
-                                               l1_rsp, l1_serve, l1_wr, launch_barrier, lsu_agu, lsu_arb, lsu_cfg,
-                                               lsu_wrtrack, sfu_lane, writeback and the control parts and slices of
-                                               the load-store unit's request port, atomic sequencer, return path,
-                                               coalescer and load table were not started. Every unit of the list
-                                               synthesizes to fewer than 40,000 cells (the largest new part,
-                                               lsu_return_ctrl, 29,929), and every parent holds only instances (K38),
-                                               so no cell of the reduced configuration is outside the list. The input
-                                               delays start at the clock pin of a register of the unit, and the skew
-                                               between that register and the others is not modelled. The minimum
-                                               output delay of 0 ps from the ideal edge does not check the 50 ps
-                                               after the clock that the receiving unit's minimum input delay assumes.
-                                               A flat make synth of oc_sm (compute) does not finish on the project's
-                                               machine (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so
-                                               make synth cuts oc_sm into 63 blocks and synthesizes and times them
-                                               bottom-up (K3, Ocotea-SM Synthesis and Timing, section 4.6). The
-                                               reduced configuration synthesizes in 2 h 58 min (3.78 GB peak) to
-                                               1,799,342 cells and 282,805 um2, and its slow-corner timing report had
-                                               not finished. make gls-top passes on the reduced configuration's
-                                               netlist (rand_pnr_1 matches the model), split into 63 pieces that are
-                                               verilated one at a time (section 7.2). make gls-reset-units passes on
-                                               the linked netlists of 33 layout units, finds 2 with no control output
-                                               and no register with a reset (rf_bank, launch_member), and has no
-                                               netlist for 30. gls-reset was not run on the reduced configuration's
-                                               netlist, because Icarus needs about 18.5 GB to compile it and its
-                                               compile cannot be split. gls-top was not run again on the current RTL.
+K4    make pnr has passed for 2 of the 63      The layout configuration synthesizes to 1,799,342 cells, 45 times the
+      units of its list under the current      size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
+      constraints, make synth has not          Synthesis and Timing, section 6). Every output's minimum delay is now
+      completed bottom-up, and gls-reset has   the negative of the receiver's 50 ps minimum input delay, from the
+      not run on the netlist of the reduced    same reference register, so each unit is held to what its neighbour
+      configuration.                           assumes (section 6.4). Under these constraints lsu_event and l1_wr
+                                               pass make -C syn pnr-unit (commit 9014e48): routed, no router
+                                               violation, no negative setup or hold slack at WC and BC. dispatch_ctrl
+                                               stopped after clock-tree synthesis when its hold repair reached the
+                                               buffer limit with every endpoint at +7.5 ps, below the 15 ps margin.
+                                               l1_serve was stopped in detailed routing by the machine's
+                                               out-of-memory handler, and l1_rsp was still routing at the landing.
+                                               Re-timing the post-CTS placements of six units laid out with the
+                                               earlier 0 ps output rule adds 16 to 1,066 hold buffers each (section
+                                               6.4). The other 30 rows of section 6.2 were laid out with that earlier
+                                               rule, and those of launch_alloc, launch_smem, launch_warps, l1_lookup,
+                                               l1_excl, lsu_gate, lsu_ldtport, alu_lane, fp64_lane and dp4a_ctrl are
+                                               of RTL that has changed since. The remaining units were not started.
+                                               Routing takes about 0.3 GB per 1,000 cells, and more where the core is
+                                               sized for its ports, and output-heavy units need far more hold buffers
+                                               under the output rule. Every unit of the list synthesizes to fewer
+                                               than 40,000 cells, and every parent holds only instances (K38). The
+                                               input delays start at the clock pin of a register of the unit, and the
+                                               skew between that register and the others is not modelled. A flat make
+                                               synth of oc_sm (compute) does not finish on the project's machine
+                                               (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so make
+                                               synth cuts oc_sm into 63 blocks and synthesizes and times them
+                                               bottom-up (K3, section 4.6), and it was not run on the current RTL.
+                                               make gls-top passed on an earlier netlist of the reduced configuration
+                                               (section 7.2) and was not run on the current RTL. make gls-reset-units
+                                               passes on lsu_event at commit 9014e48 and passed on 33 units at
+                                               earlier commits (section 7.6). gls-reset was not run on the reduced
+                                               configuration's netlist, because Icarus needs about 18.5 GB to compile
+                                               it and its compile cannot be split.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

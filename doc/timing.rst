@@ -43,8 +43,9 @@ Clock ``clk``               2500 (400 MHz), uncertainty 50
 Input delay                 maximum 500, minimum 50, every input except
                             ``clk``, from the clock pin of the unit's first
                             register (``-reference_pin``)
-Output delay                maximum 500, minimum 0, every output, from the
-                            ideal clock edge
+Output delay                maximum 500 from the ideal clock edge, minimum
+                            -50 from the input delays' reference register,
+                            every output
 Input drive                 BUFx2_ASAP7_75t_R
 Output load                 2 fF
 Exception                   false path from ``rst_n`` when the top is oc_sm

@@ -155,7 +155,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
 | L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,443 states in 244 s, no error (reduced sizes, known issue K41) | `make model` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
-| Whole block, bottom-up, compute build | 43 of 63 blocks synthesized, 37 timed with the others as black boxes: worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed (known issue K3) | `make synth` |
+| Whole block, bottom-up, compute build | at commit eb3ae94, with the earlier output constraint: 43 of 63 blocks synthesized, 37 timed with the others as black boxes, worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed, and not run on the current RTL (known issue K3) | `make synth` |
 | Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
@@ -175,50 +175,54 @@ hold the logic of the parent modules, which hold only instances. Every unit
 synthesizes to fewer than 40,000 cells.
 `make -C syn pnr-unit UNIT=<name>` runs one unit, and `syn/report_pnr.py`
 prints the table. Section 6 of the synthesis and timing document gives each
-unit with its parameters and cell count. The 31 units that pass are given in
-the following table (slacks in picoseconds, runtime as the sum of the flow
-steps). The rows of alu_lane, fp64_lane and dp4a_ctrl were laid out before
-their RTL changed in later commits, so they no longer stand for the current
-design. The rows marked (a) and (b) were laid out from the load-store RTL of
-commit 92e35b5, and (c) from the execution RTL of commit 6e2a436, with the
-flow settings of this release (section 6.2 of the synthesis and timing
-document). The other 32 units of the list have no
-routed result, because their runs were stopped, failed or were not started
-(known issue K4).
+unit with its parameters and cell count. The constraints give every output a
+minimum delay of -50 ps from the register that the input delays are taken
+from, so each unit is held to the 50 ps that its receiver assumes. Under
+these constraints lsu_event and l1_wr pass (commit 9014e48). The other rows
+of the following table were laid out with the earlier minimum output delay
+of 0 ps from the ideal edge and are marked "out 0 ps", and the rows marked
+"stale RTL" were laid out before their RTL changed (slacks in picoseconds,
+runtime as the sum of the flow steps). The rows marked (a) and (b) were laid
+out from the load-store RTL of commit 92e35b5, and (c) from the execution
+RTL of commit 6e2a436. dispatch_ctrl stopped at the hold repair's buffer
+limit, l1_serve was stopped by the machine's out-of-memory handler, l1_rsp
+was still routing at the landing, and the other units of the list have no
+routed result (known issue K4).
 
 | Unit | Parameters | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Peak GB | Result | Commit |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| rf_bank | one of the 4 register-file banks | 16 | +1365.2 | +33.0 | +1468.1 | +5.4 | 0 | 19 | 3.2 | pass | 2cbfae0 |
-| lsu_event | NUM_SUBCORES=1 | 76 | +1179.2 | +42.8 | +1320.3 | +12.2 | 0 | 2 | 1.0 | pass | 92e35b5 (a) |
-| collect_alloc | none | 113 | +1164.5 | +39.1 | +1317.8 | +18.4 | 0 | 1 | 1.0 | pass | e618446 |
-| launch_member | NUM_WARPS=8 | 200 | +1265.2 | +95.8 | +1363.8 | +43.8 | 0 | 2 | 1.0 | pass | e618446 |
-| launch_sources | NUM_SUBCORES=1 | 297 | +1436.5 | +6.6 | +1443.9 | +3.1 | 0 | 2 | 1.0 | pass | 2cbfae0 |
-| l1_lookup | TAG_W=36 | 317 | +981.9 | +88.8 | +1236.2 | +40.9 | 0 | 7 | 1.0 | pass | 2cbfae0 |
-| collect_release | none | 338 | +1179.2 | +28.3 | +1321.1 | +11.6 | 0 | 3 | 1.3 | pass | e618446 |
-| lsu_kill | none | 545 | +1462.6 | +46.9 | +1717.0 | +19.8 | 0 | 4 | 1.3 | pass | 92e35b5 (a) |
-| lsu_gate | NUM_SUBCORES=1 | 621 | +566.0 | +97.6 | +1063.3 | +47.1 | 0 | 3 | 1.1 | pass | 92e35b5 (a) |
-| lsu_ldtport | none | 668 | +942.8 | +78.5 | +1188.8 | +38.2 | 0 | 5 | 1.4 | pass | 92e35b5 (b) |
-| lsu_fault | none | 889 | +1131.8 | +49.1 | +1297.1 | +13.3 | 0 | 5 | 1.3 | pass | 92e35b5 (a) |
-| launch_smem | ARRAY_KB=64 | 1,045 | +1404.8 | +13.6 | +1702.2 | +2.4 | 0 | 8 | 2.7 | pass | 7fa1134 |
-| alu_ctrl | none | 1,343 | +1013.4 | +39.1 | +1221.2 | +10.3 | 0 | 10 | 2.2 | pass | 2cbfae0 |
-| lsu_drop | SOURCES=6 | 1,396 | +860.2 | +88.1 | +1182.7 | +42.7 | 0 | 3 | 1.1 | pass | 92e35b5 (a) |
-| lsu_retire | none, with oc_lsu_drop inside | 1,695 | +767.8 | +80.3 | +1158.7 | +39.4 | 0 | 6 | 1.5 | pass | 92e35b5 (b) |
-| launch_apb | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,018 | +554.1 | +34.2 | +1014.7 | +8.8 | 0 | 9 | 1.9 | pass | e618446 |
-| dp4a_lane | inference build | 3,027 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 14 | 1.7 | pass | edfd29e |
-| l1_excl | none | 3,856 | +971.1 | +36.7 | +1218.8 | +12.1 | 0 | 14 | 2.4 | pass | 2cbfae0 |
-| launch_intake | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 123 | 1.9 | pass | 93dc6bb |
-| launch_warps | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 39 | 2.2 | pass | edfd29e |
-| launch_alloc | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 119 | 5.0 | pass | 543594f |
-| bank_arb | defaults of oc_opcoll | 8,562 | n/r | n/r | n/r | +0.8 | 0 | 52 | 3.3 | pass | edfd29e |
-| launch_done | RECORD_DEPTH=16 | 11,708 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 147 | 4.1 | pass | 543594f |
-| l1_tags | SET_W=7, TAG_W=36 | 11,030 | +109.3 | +56.8 | +754.7 | +9.9 | 0 | 50 | 4.7 | pass | 2cbfae0 |
-| sfu_ctrl | none | 11,864 | +759.6 | +38.2 | +1376.9 | +10.5 | 0 | 46 | 4.7 | pass | 6e2a436 (c) |
-| dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (stale RTL) | 2cbfae0 |
-| fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass | 7faa66b |
-| icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass | 7faa66b |
-| launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass | df2d818 |
-| alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (stale RTL) | 6ab903b |
-| fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (stale RTL) | 0f33d64 |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rf_bank | one of the 4 register-file banks | 16 | +1365.2 | +33.0 | +1468.1 | +5.4 | 0 | 19 | 3.2 | pass (out 0 ps) | 2cbfae0 |
+| lsu_event | NUM_SUBCORES=1 | 76 | +1184.6 | +42.9 | +1326.1 | +12.6 | 0 | 2 | 1.0 | pass | 9014e48 |
+| collect_alloc | none | 113 | +1164.5 | +39.1 | +1317.8 | +18.4 | 0 | 1 | 1.0 | pass (out 0 ps) | e618446 |
+| launch_member | NUM_WARPS=8 | 200 | +1265.2 | +95.8 | +1363.8 | +43.8 | 0 | 2 | 1.0 | pass (out 0 ps) | e618446 |
+| launch_sources | NUM_SUBCORES=1 | 297 | +1436.5 | +6.6 | +1443.9 | +3.1 | 0 | 2 | 1.0 | pass (out 0 ps) | 2cbfae0 |
+| l1_lookup | TAG_W=36 | 317 | +981.9 | +88.8 | +1236.2 | +40.9 | 0 | 7 | 1.0 | pass (stale RTL, out 0 ps) | 2cbfae0 |
+| collect_release | none | 338 | +1179.2 | +28.3 | +1321.1 | +11.6 | 0 | 3 | 1.3 | pass (out 0 ps) | e618446 |
+| lsu_kill | none | 545 | +1462.6 | +46.9 | +1717.0 | +19.8 | 0 | 4 | 1.3 | pass (out 0 ps) | 92e35b5 (a) |
+| lsu_gate | NUM_SUBCORES=1 | 621 | +566.0 | +97.6 | +1063.3 | +47.1 | 0 | 3 | 1.1 | pass (stale RTL, out 0 ps) | 92e35b5 (a) |
+| lsu_ldtport | none | 668 | +942.8 | +78.5 | +1188.8 | +38.2 | 0 | 5 | 1.4 | pass (stale RTL, out 0 ps) | 92e35b5 (b) |
+| lsu_fault | none | 889 | +1131.8 | +49.1 | +1297.1 | +13.3 | 0 | 5 | 1.3 | pass (out 0 ps) | 92e35b5 (a) |
+| launch_smem | ARRAY_KB=64 | 1,045 | +1404.8 | +13.6 | +1702.2 | +2.4 | 0 | 8 | 2.7 | pass (stale RTL, out 0 ps) | 7fa1134 |
+| alu_ctrl | none | 1,343 | +1013.4 | +39.1 | +1221.2 | +10.3 | 0 | 10 | 2.2 | pass (out 0 ps) | 2cbfae0 |
+| lsu_drop | SOURCES=6 | 1,396 | +860.2 | +88.1 | +1182.7 | +42.7 | 0 | 3 | 1.1 | pass (out 0 ps) | 92e35b5 (a) |
+| lsu_retire | none, with oc_lsu_drop inside | 1,695 | +767.8 | +80.3 | +1158.7 | +39.4 | 0 | 6 | 1.5 | pass (out 0 ps) | 92e35b5 (b) |
+| launch_apb | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,018 | +554.1 | +34.2 | +1014.7 | +8.8 | 0 | 9 | 1.9 | pass (out 0 ps) | e618446 |
+| dp4a_lane | inference build | 3,027 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 14 | 1.7 | pass (out 0 ps) | edfd29e |
+| l1_excl | none | 3,856 | +971.1 | +36.7 | +1218.8 | +12.1 | 0 | 14 | 2.4 | pass (stale RTL, out 0 ps) | 2cbfae0 |
+| launch_intake | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 123 | 1.9 | pass (out 0 ps) | 93dc6bb |
+| launch_warps | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 39 | 2.2 | pass (stale RTL, out 0 ps) | edfd29e |
+| launch_alloc | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 119 | 5.0 | pass (stale RTL, out 0 ps) | 543594f |
+| bank_arb | defaults of oc_opcoll | 8,562 | n/r | n/r | n/r | +0.8 | 0 | 52 | 3.3 | pass (out 0 ps) | edfd29e |
+| launch_done | RECORD_DEPTH=16 | 11,708 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 147 | 4.1 | pass (out 0 ps) | 543594f |
+| l1_tags | SET_W=7, TAG_W=36 | 11,030 | +109.3 | +56.8 | +754.7 | +9.9 | 0 | 50 | 4.7 | pass (out 0 ps) | 2cbfae0 |
+| sfu_ctrl | none | 11,864 | +759.6 | +38.2 | +1376.9 | +10.5 | 0 | 46 | 4.7 | pass (out 0 ps) | 6e2a436 (c) |
+| dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (stale RTL, out 0 ps) | 2cbfae0 |
+| fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass (out 0 ps) | 7faa66b |
+| icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass (out 0 ps) | 7faa66b |
+| launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass (out 0 ps) | df2d818 |
+| l1_wr | SET_W=7 | 17,182 | +740.5 | +47.2 | +1116.9 | +5.9 | 0 | 71 | 6.8 | pass | 9014e48 |
+| alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (stale RTL, out 0 ps) | 6ab903b |
+| fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (stale RTL, out 0 ps) | 0f33d64 |
 
 rf_bank passes with hold repair that may insert buffers up to its instance
 count. `make synth` has not completed on the whole block (known issue K4).
