@@ -155,7 +155,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
 | L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,443 states in 244 s, no error (reduced sizes, known issue K41) | `make model` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
-| Whole block, bottom-up, compute build | at commit eb3ae94, with the earlier output constraint: 43 of 63 blocks synthesized, 37 timed with the others as black boxes, worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed, and not run on the current RTL (known issue K3) | `make synth` |
+| Whole block, bottom-up, compute build | at commit a20418a, with the earlier output constraint: 43 of 63 blocks synthesized, 37 timed with the others as black boxes, worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed, and not run on the current RTL (known issue K3) | `make synth` |
 | Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
