@@ -49,40 +49,40 @@ K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corne
                                                0985092) had -1,480 ps after pre-placement buffering, on a round trip
                                                through the load-store unit's and the L1's handshakes that has since
                                                been cut in the L1, and was not synthesized again.
-K4    make pnr has passed for 2 of the 63      The layout configuration synthesizes to 1,799,342 cells, 45 times the
+K4    make pnr has passed for 3 of the 63      The layout configuration synthesizes to 1,799,342 cells, 45 times the
       units of its list under the current      size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
       constraints, make synth has not          Synthesis and Timing, section 6). Every output's minimum delay is now
       completed bottom-up, and gls-reset has   the negative of the receiver's 50 ps minimum input delay, from the
       not run on the netlist of the reduced    same reference register, so each unit is held to what its neighbour
-      configuration.                           assumes (section 6.4). Under these constraints lsu_event and l1_wr
-                                               pass make -C syn pnr-unit (commit 9014e48): routed, no router
+      configuration.                           assumes (section 6.4). Under these constraints lsu_event, l1_rsp and
+                                               l1_wr pass make -C syn pnr-unit (commit 9014e48): routed, no router
                                                violation, no negative setup or hold slack at WC and BC. dispatch_ctrl
                                                stopped after clock-tree synthesis when its hold repair reached the
                                                buffer limit with every endpoint at +7.5 ps, below the 15 ps margin.
                                                l1_serve was stopped in detailed routing by the machine's
-                                               out-of-memory handler, and l1_rsp was still routing at the landing.
-                                               Re-timing the post-CTS placements of six units laid out with the
-                                               earlier 0 ps output rule adds 16 to 1,066 hold buffers each (section
-                                               6.4). The other 30 rows of section 6.2 were laid out with that earlier
-                                               rule, and those of launch_alloc, launch_smem, launch_warps, l1_lookup,
-                                               l1_excl, lsu_gate, lsu_ldtport, alu_lane, fp64_lane and dp4a_ctrl are
-                                               of RTL that has changed since. The remaining units were not started.
-                                               Routing takes about 0.3 GB per 1,000 cells, and more where the core is
-                                               sized for its ports, and output-heavy units need far more hold buffers
-                                               under the output rule. Every unit of the list synthesizes to fewer
-                                               than 40,000 cells, and every parent holds only instances (K38). The
-                                               input delays start at the clock pin of a register of the unit, and the
-                                               skew between that register and the others is not modelled. A flat make
-                                               synth of oc_sm (compute) does not finish on the project's machine
-                                               (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so make
-                                               synth cuts oc_sm into 63 blocks and synthesizes and times them
-                                               bottom-up (K3, section 4.6), and it was not run on the current RTL.
-                                               make gls-top passed on an earlier netlist of the reduced configuration
-                                               (section 7.2) and was not run on the current RTL. make gls-reset-units
-                                               passes on lsu_event at commit 9014e48 and passed on 33 units at
-                                               earlier commits (section 7.6). gls-reset was not run on the reduced
-                                               configuration's netlist, because Icarus needs about 18.5 GB to compile
-                                               it and its compile cannot be split.
+                                               out-of-memory handler. Re-timing the post-CTS placements of six units
+                                               laid out with the earlier 0 ps output rule adds 16 to 1,066 hold
+                                               buffers each (section 6.4). The other 30 rows of section 6.2 were laid
+                                               out with that earlier rule, and those of launch_alloc, launch_smem,
+                                               launch_warps, l1_lookup, l1_excl, l1_rsp, lsu_gate, lsu_ldtport,
+                                               alu_lane, fp64_lane and dp4a_ctrl are of RTL that has changed since.
+                                               The remaining units were not started. Routing takes about 0.3 GB per
+                                               1,000 cells, and more where the core is sized for its ports, and
+                                               output-heavy units need far more hold buffers under the output rule.
+                                               Every unit of the list synthesizes to fewer than 40,000 cells, and
+                                               every parent holds only instances (K38). The input delays start at the
+                                               clock pin of a register of the unit, and the skew between that
+                                               register and the others is not modelled. A flat make synth of oc_sm
+                                               (compute) does not finish on the project's machine (stopped before ABC
+                                               mapping after 2 h 3 min at 10.12 GB), so make synth cuts oc_sm into 63
+                                               blocks and synthesizes and times them bottom-up (K3, section 4.6), and
+                                               it was not run on the current RTL. make gls-top passed on an earlier
+                                               netlist of the reduced configuration (section 7.2) and was not run on
+                                               the current RTL. make gls-reset-units passes on lsu_event at commit
+                                               9014e48 and passed on 33 units at earlier commits (section 7.6).
+                                               gls-reset was not run on the reduced configuration's netlist, because
+                                               Icarus needs about 18.5 GB to compile it and its compile cannot be
+                                               split.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

@@ -1220,6 +1220,7 @@ fetch           pnr-unit WARP_SLOTS=8                                           
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (out 0 ps) 7faa66b
 launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (out 0 ps) df2d818
 l1_wr           pnr-unit SET_W=7                                                   17,182 2,481    +740.5   +47.2   +1116.9  +5.9    0   0        71      6.8     pass            9014e48
+l1_rsp          pnr-unit none                                                      16,725 2,460    +412.4   +50.4   +571.2   +7.1    0   0        191     7.5     pass            9014e48
 alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (out 0 ps) 6ab903b
 fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (out 0 ps) 0f33d64
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
@@ -1252,8 +1253,10 @@ The layout list was queued again at commit 9014e48. Of its runs,
 lsu_event passed, and l1_serve was stopped by the machine's out-of-memory
 handler in detailed routing (section 6.3) and queued again. l1_wr passed.
 dispatch_ctrl stopped in clock-tree synthesis at the hold repair's buffer
-limit (section 6.3). l1_rsp was in detailed routing and had not finished,
-and the other units of the queue had not started.
+limit (section 6.3). l1_rsp passed in 191 minutes, and the other units of
+the queue had not started. The load-table index of the L1 request and
+response widened by one bit after commit 9014e48, so the row of l1_rsp is
+of RTL that has changed since.
 
 6.3 Failed attempts and run time
 --------------------------------

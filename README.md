@@ -178,16 +178,15 @@ prints the table. Section 6 of the synthesis and timing document gives each
 unit with its parameters and cell count. The constraints give every output a
 minimum delay of -50 ps from the register that the input delays are taken
 from, so each unit is held to the 50 ps that its receiver assumes. Under
-these constraints lsu_event and l1_wr pass (commit 9014e48). The other rows
+these constraints lsu_event, l1_rsp and l1_wr pass (commit 9014e48). The other rows
 of the following table were laid out with the earlier minimum output delay
 of 0 ps from the ideal edge and are marked "out 0 ps", and the rows marked
 "stale RTL" were laid out before their RTL changed (slacks in picoseconds,
 runtime as the sum of the flow steps). The rows marked (a) and (b) were laid
 out from the load-store RTL of commit 92e35b5, and (c) from the execution
 RTL of commit 6e2a436. dispatch_ctrl stopped at the hold repair's buffer
-limit, l1_serve was stopped by the machine's out-of-memory handler, l1_rsp
-was still routing at the landing, and the other units of the list have no
-routed result (known issue K4).
+limit, l1_serve was stopped by the machine's out-of-memory handler, and the
+other units of the list have no routed result (known issue K4).
 
 | Unit | Parameters | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Peak GB | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -220,6 +219,7 @@ routed result (known issue K4).
 | fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass (out 0 ps) | 7faa66b |
 | icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass (out 0 ps) | 7faa66b |
 | launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass (out 0 ps) | df2d818 |
+| l1_rsp | none | 16,725 | +412.4 | +50.4 | +571.2 | +7.1 | 0 | 191 | 7.5 | pass (stale RTL) | 9014e48 |
 | l1_wr | SET_W=7 | 17,182 | +740.5 | +47.2 | +1116.9 | +5.9 | 0 | 71 | 6.8 | pass | 9014e48 |
 | alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (stale RTL, out 0 ps) | 6ab903b |
 | fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (stale RTL, out 0 ps) | 0f33d64 |
