@@ -195,24 +195,24 @@ K30   A kept instruction can wait for live     A killed CTA's request has its ow
                                                registers and its exclusive reads ahead of parked live re-entries
                                                (interface specification, sections 5.2 and 5.2.1).
                                                fault_drain_mshr_full drains in 17 cycles (113 without the kept
-                                               entries), and kept_credit_wait and kept_register_store_hit pass. Five
-                                               places still wait on live work and are named in section 5.2.1. A
-                                               killed CTA's request waits in the load-store unit's port register
-                                               stage or earlier behind a live request that the live ready holds,
-                                               which fails kill_port_live_hold (a CTA killed through KILL_TAG is
-                                               released 1,692 cycles after the kill). A killed CTA's store line waits
-                                               in the port register while another CTA's atomic holds its line. A kept
-                                               global atomic waits in order behind the global atomics ahead of it in
-                                               the exclusive sequencer, which can be live CTAs'. A kept store waits
-                                               in the L1's kept register until the live stores held in front of it
-                                               have entered m2, and a killed CTA's store waits in the park queue
-                                               behind an older live store that waits for a fill of its line or for
-                                               write tracker room. The store waits keep stores in port order, because
-                                               the load-store unit matches write responses to its stores in that
-                                               order, and removing them needs write responses that name their store.
-                                               A killed store or atomic that waits there is sent to AXI later, and
-                                               the drain checker, which counts from the CTA's own last response, does
-                                               not see that wait.
+                                               entries), kept_register_store_hit passes, and kept_credit_wait passes
+                                               from all-zero state (K47). Five places still wait on live work and are
+                                               named in section 5.2.1. A killed CTA's request waits in the load-store
+                                               unit's port register stage or earlier behind a live request that the
+                                               live ready holds, which fails kill_port_live_hold (a CTA killed
+                                               through KILL_TAG is released 1,692 cycles after the kill). A killed
+                                               CTA's store line waits in the port register while another CTA's atomic
+                                               holds its line. A kept global atomic waits in order behind the global
+                                               atomics ahead of it in the exclusive sequencer, which can be live
+                                               CTAs'. A kept store waits in the L1's kept register until the live
+                                               stores held in front of it have entered m2, and a killed CTA's store
+                                               waits in the park queue behind an older live store that waits for a
+                                               fill of its line or for write tracker room. The store waits keep
+                                               stores in port order, because the load-store unit matches write
+                                               responses to its stores in that order, and removing them needs write
+                                               responses that name their store. A killed store or atomic that waits
+                                               there is sent to AXI later, and the drain checker, which counts from
+                                               the CTA's own last response, does not see that wait.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
       reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
                                                in 244 s), and leaves out shared passes, kept atomics, the hold and
@@ -233,6 +233,14 @@ K46   A killed CTA's drain took 65 cycles in   The case runs from random initial
                                                so the timing that the seed draws causes it and the initial values do
                                                not. The wait has not been traced, and it may be the wait of a kept
                                                load on live work of K30.
+K47   kept_credit_wait and                     Both cases run from random initial state with their own Verilator seed
+      kept_credit_wait_inference do not        (838794010 for kept_credit_wait), which also sets the descriptor
+      complete from random initial state.      driver's random gaps. The testbench's watchdog stops them with no
+                                               completion for 200,000 cycles, and the testbench never reports the 64
+                                               reads of the load CTA that the case's wait_reads step waits for before
+                                               it sends the faulting CTA. From all-zero state with seed 1 both pass,
+                                               with a drain of 17 cycles. The cause, in the design or in the case's
+                                               wait step, has not been traced.
 ===== ======================================== ======================================================================
 
 2 Closed issues
