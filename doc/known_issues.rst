@@ -239,8 +239,10 @@ K47   kept_credit_wait and                     Both cases run from random initia
                                                completion for 200,000 cycles, and the testbench never reports the 64
                                                reads of the load CTA that the case's wait_reads step waits for before
                                                it sends the faulting CTA. From all-zero state with seed 1 both pass,
-                                               with a drain of 17 cycles. The cause, in the design or in the case's
-                                               wait step, has not been traced.
+                                               with a drain of 17 cycles. kept_credit_wait fails in the same way
+                                               under its seed with every initial value at 0, so the timing that the
+                                               seed draws causes it and the initial values do not. The cause, in the
+                                               design or in the case's wait step, has not been traced.
 ===== ======================================== ======================================================================
 
 2 Closed issues
