@@ -235,7 +235,7 @@ K46   A killed CTA's drain took 65 cycles in   The case runs from random initial
                                                load on live work of K30.
 K47   kept_credit_wait and                     Both cases run from random initial state with their own Verilator seed
       kept_credit_wait_inference do not        (838794010 for kept_credit_wait), which also sets the descriptor
-      complete from random initial state.      driver's random gaps. The testbench's watchdog stops them with no
+      complete under their own seed.           driver's random gaps. The testbench's watchdog stops them with no
                                                completion for 200,000 cycles, and the testbench never reports the 64
                                                reads of the load CTA that the case's wait_reads step waits for before
                                                it sends the faulting CTA. From all-zero state with seed 1 both pass,
