@@ -232,7 +232,8 @@ K46   A killed CTA's drain took 65 cycles in   The case runs from random initial
                                                fails in the same way with the same seed and all initial values at 0,
                                                so the timing that the seed draws causes it and the initial values do
                                                not. The wait has not been traced, and it may be the wait of a kept
-                                               load on live work of K30.
+                                               load on live work of K30. In the clean-clone CI run of commit eb90d96
+                                               it passed with a drain of 63 cycles, and it stays listed.
 K47   kept_credit_wait and                     Both cases run from random initial state with their own Verilator seed
       kept_credit_wait_inference do not        (838794010 for kept_credit_wait), which also sets the descriptor
       complete under their own seed.           driver's random gaps. The testbench's watchdog stops them with no

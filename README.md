@@ -132,20 +132,20 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 161 of 162 unit and top-level tests in the clean-clone CI run of commit eb3ae94 (1,017 s on eight cores); fault_drain_mshr_full drains past the bound and is listed as a known failure (known issue K30) | `make test` |
+| Tests that pass | 175 of 178 unit and top-level tests in the clean-clone CI run of commit eb90d96 (2,457 s on eight cores beside a layout run), every top-level case from random initial state with its own seed; kill_port_live_hold fails on the drain bound (known issue K30), and kept_credit_wait and kept_credit_wait_inference do not complete under their seeds (known issue K47), all three listed as known failures | `make test` |
 | Random kernels on many seeds | 420 seeds (1071 to 1210 in each configuration, commit a20418a): all passed, largest drain 47 cycles. Earlier: 210 seeds (1001 to 1070), 208 passed, and the two failures are kept as cases and now pass (known issues K30 and K42) | `make long` |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass on the merged tree with the park queue | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
 | Mutants | 29 killed, M06 survived and is waived (proved equivalent) | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
-| Coverage over make test | lines 99.5%, branches 98.6% of the points in procedural code (goal 90%), 90 of 90 cover properties hit; the known failure stops on an assertion and writes no file | `make coverage` |
+| Coverage over make test | lines 99.6%, branches 98.6% of the points in procedural code (goal 90%), 91 of 91 cover properties hit, over the files of the same run with the three listed known failures left out; make coverage fails below the goal | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | L1 R acceptance, 64 misses of four targets, latency 256 | 98.4% to 99.6% on both arrays in every split (target 98%); 100.0% with 96 lines of four targets, more than the MSHRs | `make test-l1-rate`, `make test-l1` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, every passing top-level case of make test | at most 58 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`); fault_drain_mshr_full drains in 113 cycles (known issue K30) | `make test` |
+| Drain after kill, every passing top-level case of make test | at most 63 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`, rand_long_inference_4016 under its own seed); fault_drain_mshr_full drains in 17 cycles and the kill_admission cases in 10; kill_port_live_hold drains in 1,692 cycles (known issue K30) | `make test` |
 | Hits of a live CTA beside another CTA's misses that hold every MSHR at 600 cycles, with a fifth target waiting | answered in 4.0 cycles on average and 4 at most; a chain of 100 dependent hits takes 115.4 cycles per hit, against 63.0 alone | `make test-l1`, `make top-hits_under_misses` |
 | Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 to 19,999 returns over seeds 1 to 3 | `make test-lsu` |
 | Clean CTAs' load rate beside a register-bank flood on sub-core 0 | 6.97 bytes per cycle, against 7.11 without the flood | `make top-ret_flood` |
