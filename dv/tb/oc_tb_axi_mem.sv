@@ -85,6 +85,20 @@ module oc_tb_axi_mem #(
   // Write responses of different IDs may overtake each other
   bit b_reorder = 1'b0;
 
+  // Read counters: each counts the reads in [lo, hi) accepted on AR
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     count;
+  } ar_counter_t;
+  ar_counter_t ar_counters[int unsigned];
+  int unsigned ar_counter_next = 0;
+
+  function automatic int unsigned ar_counter_open(longint unsigned lo, longint unsigned hi);
+    ar_counters[ar_counter_next] = '{lo: lo, hi: hi, count: 0};
+    return ar_counter_next++;
+  endfunction
+
   // Error ranges: reads and writes answered SLVERR (2) or DECERR (3)
   typedef struct {
     longint unsigned lo;
@@ -332,6 +346,9 @@ module oc_tb_axi_mem #(
         reads.push_back(rd);
         reads_outstanding = reads_outstanding + 1;
         reads_total++;
+        foreach (ar_counters[c])
+        if (longint'(araddr) >= ar_counters[c].lo && longint'(araddr) < ar_counters[c].hi)
+          ar_counters[c].count++;
         if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
       end
       arready_n <= coin(ready_pct) && (reads.size() < max_reads) && stall_left == 0;

@@ -375,13 +375,13 @@ module oc_tb_top;
   endtask
 
   // Wait until count reads in [lo, hi) have been accepted on AR since the
-  // step started. A handshake is sampled at the falling edge before it.
+  // step started. The memory counts them at the rising edge that accepts
+  // them, because its ready moves at the falling edge.
   task automatic wait_reads(longint unsigned lo, longint unsigned hi, int unsigned count);
-    int unsigned seen = 0;
-    while (seen < count) begin
-      @(negedge clk);
-      if (rst_n && arvalid && arready && longint'(araddr) >= lo && longint'(araddr) < hi) seen++;
-    end
+    int unsigned counter;
+    counter = u_mem.ar_counter_open(lo, hi);
+    do @(negedge clk); while (u_mem.ar_counters[counter].count < count);
+    u_mem.ar_counters.delete(counter);
     @(posedge clk);
     $display("TB: %0d reads in %012x to %012x accepted by cycle %0d", count, lo, hi, cycle);
   endtask
