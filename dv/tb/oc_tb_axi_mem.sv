@@ -85,6 +85,15 @@ module oc_tb_axi_mem #(
   // Write responses of different IDs may overtake each other
   bit b_reorder = 1'b0;
 
+  // When write_lat_max is set, a write outside the latency and slow ranges
+  // answers after write_lat_min to write_lat_max cycles, drawn per write
+  int unsigned write_lat_min = 0;
+  int unsigned write_lat_max = 0;
+
+  // With write_at_resp a write's bytes reach memory when its response is
+  // accepted, so a read sent before that response returns the old data
+  bit write_at_resp = 1'b0;
+
   // Read counters: each counts the reads in [lo, hi) accepted on AR
   typedef struct {
     longint unsigned lo;
@@ -161,6 +170,9 @@ module oc_tb_axi_mem #(
     void'($value$plusargs("long_max=%d", long_max));
     void'($value$plusargs("stall_permille=%d", stall_permille));
     void'($value$plusargs("stall_max=%d", stall_max));
+    void'($value$plusargs("write_lat_min=%d", write_lat_min));
+    void'($value$plusargs("write_lat_max=%d", write_lat_max));
+    write_at_resp = $test$plusargs("write_at_resp");
     b_reorder = $test$plusargs("b_reorder");
   end
 
@@ -244,14 +256,38 @@ module oc_tb_axi_mem #(
     logic [1:0]      resp;
     bit              excl_ok;
     longint unsigned line;
+    longint unsigned serial;
   } write_t;
   write_t aw_queue[$];
   typedef struct {
     logic [ID_W-1:0] id;
     logic [1:0]      resp;
     longint unsigned ready_at;
+    longint unsigned serial;
   } bresp_t;
   bresp_t b_queue[$];
+  longint unsigned write_serial;
+
+  // Bytes of writes that wait for their response, under write_at_resp
+  typedef struct {
+    longint unsigned serial;
+    longint unsigned addr;
+    logic [7:0]      data;
+  } held_byte_t;
+  held_byte_t held_bytes[$];
+
+  function automatic void commit_write(longint unsigned serial);
+    int i = 0;
+    while (i < held_bytes.size()) begin
+      if (held_bytes[i].serial == serial) begin
+        mem[held_bytes[i].addr] = held_bytes[i].data;
+        held_bytes.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
   int cur_bresp;  // index of the response on the B channel, -1 none
 
   function automatic bit coin(int unsigned pct);
@@ -266,6 +302,16 @@ module oc_tb_axi_mem #(
     if (addr >= slow_lo && addr < slow_hi) return longint'(slow_lat);
     if (long_pct != 0 && coin(long_pct)) return longint'($urandom_range(long_max, lat_max));
     return longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  function automatic longint unsigned write_latency(longint unsigned addr);
+    if (write_lat_max == 0) return latency(addr);
+    foreach (lat_ranges[i]) begin
+      if (addr >= lat_ranges[i].lo && addr < lat_ranges[i].hi)
+        return longint'(lat_ranges[i].cycles);
+    end
+    if (addr >= slow_lo && addr < slow_hi) return longint'(slow_lat);
+    return longint'($urandom_range(write_lat_max, write_lat_min));
   endfunction
 
   // The oldest outstanding read of each ID, so one ID's reads return in order
@@ -317,6 +363,8 @@ module oc_tb_axi_mem #(
       reads.delete();
       aw_queue.delete();
       b_queue.delete();
+      held_bytes.delete();
+      write_serial = 0;
       excl_addr.delete();
       reads_outstanding = 0;
       cur_read          = -1;
@@ -396,6 +444,7 @@ module oc_tb_axi_mem #(
         wr.excl = awlock;
         wr.resp = error_for(longint'(awaddr), 1'b1);
         wr.line = longint'(awaddr);
+        wr.serial = write_serial++;
         wr.excl_ok = awlock && excl_monitor && excl_addr.exists(awid) &&
             (excl_addr[awid] == longint'(awaddr));
         if (awlock && excl_monitor && wr.resp == 2'b00 && excl_fail_take(longint'(awaddr)))
@@ -423,8 +472,12 @@ module oc_tb_axi_mem #(
         end else begin
           bit do_write;
           do_write = (aw_queue[0].resp == 2'b00) && (!aw_queue[0].excl || aw_queue[0].excl_ok);
-          if (do_write)
-            for (int b = 0; b < BYTES; b++) if (wstrb[b]) mem[aw_queue[0].addr+b] = wdata[8*b+:8];
+          for (int b = 0; b < BYTES; b++) begin
+            if (do_write && wstrb[b] && write_at_resp)
+              held_bytes.push_back('{serial: aw_queue[0].serial, addr: aw_queue[0].addr + b,
+                                   data: wdata[8*b+:8]});
+            else if (do_write && wstrb[b]) mem[aw_queue[0].addr+b] = wdata[8*b+:8];
+          end
           aw_queue[0].addr += BYTES;
           aw_queue[0].beats_left--;
           if (wlast != (aw_queue[0].beats_left == 0)) protocol_errors++;
@@ -436,7 +489,8 @@ module oc_tb_axi_mem #(
               br.resp = 2'b01;
               excl_addr.delete(aw_queue[0].id);
             end
-            br.ready_at = cycle + latency(aw_queue[0].line);
+            br.ready_at = cycle + write_latency(aw_queue[0].line);
+            br.serial   = aw_queue[0].serial;
             b_queue.push_back(br);
             void'(aw_queue.pop_front());
           end
@@ -446,6 +500,8 @@ module oc_tb_axi_mem #(
 
       // B, in order within an ID
       if (bvalid && bready) begin
+        if (debug) $display("AXI %0d: B id %02x resp %0d", cycle, bid, bresp);
+        commit_write(b_queue[cur_bresp].serial);
         b_queue.delete(cur_bresp);
         cur_bresp = -1;
         bvalid_n <= 1'b0;
