@@ -721,6 +721,12 @@ gaps in 0% to 90% of beats, the completion stream's ready is high in 10% to
 100% of cycles, and half of the seeds hold it low for 2,000 to 20,000
 cycles.
 
+Two further options of the testbench memory are used by directed cases.
+``+write_lat_min`` and ``+write_lat_max`` draw the latency of each write from
+a range of its own, and with ``+write_at_resp`` a write's data reaches memory
+only when its B is accepted, so a read sent before that B returns the data
+from before the write. AXI allows both.
+
 A special-function result can differ from the model's within its bound,
 and sine and cosine outside [-pi, pi] have no bound, so such a result must
 never choose a lane's path or address. The generator keeps the results of
@@ -1021,7 +1027,7 @@ issue K30.
 --------------------------------
 
 A third set of cases checks the rules of the park queue and of kept
-requests (architecture specification, sections 8 and 9). In each of them a
+requests (architecture specification, sections 8 and 9). In most of them a
 live CTA's misses hold every MSHR, and a faulting CTA must be released
 within 64 cycles of the later of its fault and its last response. The cases
 are listed in the following table.
@@ -1056,6 +1062,12 @@ kill_park_full        a KILL_TAG kill and two faulting CTAs with kept misses
                       stream
 version_reg           VERSION is read through APB (interface specification,
                       section 6), beside a faulting CTA
+atom_after_store      one warp stores to its own words, runs a global atomic
+                      add on them and faults with ILLEGAL, with reads
+                      answered after 20 to 40 cycles and writes after 8 to
+                      400, each write reaching memory with its B. The words
+                      must end as stored plus one. atom_after_store_inference
+                      and atom_after_store_pnr run the same input.
 ===================== ========================================================
 
 The cases and the three K30 cases were run with seed 1, with ``make
