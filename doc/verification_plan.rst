@@ -1167,9 +1167,9 @@ L1 kept register,      kept_register_store_hit        74 line misses at 2,000 cy
 store, with a second                                  and fill the park queue and the hold and pass
 killed CTA's hit                                      registers
 behind it
-L1 request port, a     kill_port_live_hold            75 line misses at 2,000 cycles, the last held
-KILL_TAG kill, live                                   in the port register
-request in the port
+L1 request port, a     kill_port_live_hold,           75 line misses at 2,000 cycles, the last held
+KILL_TAG kill, live    kill_port_live_hold_inference, in the port register
+request in the port    kill_port_live_hold_pnr
 register
 ====================== ============================== ==============================================
 
