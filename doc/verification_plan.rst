@@ -1130,57 +1130,65 @@ than the recorded fault and is kept, while a clean CTA holds the resource
 that the access waits for. The cases run under the drain checker's 64-cycle
 bound like every other case. They are listed in the following table.
 
-====================== ==================================== ==============================================
-Place                  Cases (full, pnr)                    Live work
-====================== ==================================== ==============================================
-store credit at the    fault_drain_store_store,             4 warps of 32-line stores, write responses 600
-sub-core port          kept_store_credit_pnr,               cycles late, on the kept warp's sub-core
+====================== ====================================== ==============================================
+Place                  Cases (full, pnr)                      Live work
+====================== ====================================== ==============================================
+store credit at the    fault_drain_store_store,               4 warps of 32-line stores, write responses 600
+sub-core port          kept_store_credit_pnr,                 cycles late, on the kept warp's sub-core
                        kept_spill_credit,
                        kept_spill_credit_pnr
-L1 park queue, behind  kept_store_park,                     4 warps each load a line and store to it at
-a store                kept_store_park_pnr                  once, 600 cycles late, so the store parks for
-                                                            the line's fill
-exclusive sequencer    fault_drain_global_atomic,           2 warps of global atomics, 300 cycles late,
-                       kept_atomic_sequence,                and in the two new cases 8 exclusive writes
-                       kept_atomic_sequence_pnr             of each line failed
-return credit at the   fault_drain_mshr_full (full          16 warps of six loads each, 500 cycles late
+L1 park queue, behind  kept_store_park,                       4 warps each load a line and store to it at
+a store                kept_store_park_pnr                    once, 600 cycles late, so the store parks for
+                                                              the line's fill
+exclusive sequencer    fault_drain_global_atomic,             2 warps of global atomics, 300 cycles late,
+                       kept_atomic_sequence,                  and in the two new cases 8 exclusive writes
+                       kept_atomic_sequence_pnr               of each line failed
+return credit at the   fault_drain_mshr_full (full            16 warps of six loads each, 500 cycles late
 sub-core port          configuration only)
-L1 request port        fault_drain_store_wait,              32-line stores 600 cycles late
-                       kill_park_full,                      (fault_drain_store_wait), or 6 warps that load
-                       kept_port_closed,                    the same 32 lines 600 cycles late, so fifth
-                       kept_port_closed_pnr                 and sixth targets fill the park queue
-return credit, every   kept_credit_wait,                    64 loads of 16 warps, four per warp, answered
-live credit taken      kept_credit_wait_inference           after 1,000 cycles
-L1 kept register,      kept_register_store_hit              74 line misses at 2,000 cycles take every MSHR
-store, with a second                                        and fill the park queue and the hold and pass
-killed CTA's hit                                            registers
+L1 request port        fault_drain_store_wait,                32-line stores 600 cycles late
+                       kill_park_full,                        (fault_drain_store_wait), or 6 warps that load
+                       kept_port_closed,                      the same 32 lines 600 cycles late, so fifth
+                       kept_port_closed_pnr                   and sixth targets fill the park queue
+return credit, every   kept_credit_wait,                      64 loads of 16 warps, four per warp, answered
+live credit taken      kept_credit_wait_inference             after 1,000 cycles
+L1 kept register,      kept_register_store_hit                74 line misses at 2,000 cycles take every MSHR
+store, with a second                                          and fill the park queue and the hold and pass
+killed CTA's hit                                              registers
 behind it
-L1 request port, a     kill_port_live_hold                  75 line misses at 2,000 cycles, the last held
-KILL_TAG kill, live                                         in the port register
+L1 request port, a     kill_port_live_hold                    75 line misses at 2,000 cycles, the last held
+KILL_TAG kill, live                                           in the port register
 request in the port
 register
-L1 request port, a     kill_behind_port_shared_load,        75 line misses at 2,000 cycles, the last held
-killed or kept shared  kill_behind_port_shared_store,       in the port register
+L1 request port, a     kill_behind_port_shared_load,          75 line misses at 2,000 cycles, the last held
+killed or kept shared  kill_behind_port_shared_store,         in the port register
 pass or a kept hit     kill_behind_port_kept_shared_load,
 behind the live        kill_behind_port_kept_shared_store,
-request in the port    kill_behind_port_kept_hit
-register
-L1 kept register,      kill_behind_kept_store,              72 line misses at 2,000 cycles take every MSHR
-store, behind live     kill_behind_kept_store_line,         and fill the park queue, and two store lines
-stores in the hold and kill_behind_kept_store_shared        wait in the hold and pass registers
-pass registers
-exclusive sequencer    kill_behind_sequencer,               4 warps of global atomics on 4 lines, 300
-and its queue full, a  kill_behind_sequencer_hit,           cycles late, 8 exclusive writes of each line
-fourth atomic in the   kill_behind_sequencer_shared,        failed
-coalescer              kill_behind_sequencer_shared_loop
-load-store port        kill_behind_store_line,              a global atomic on half a line, 300 cycles
-register, a live store kill_behind_store_line_hit,          late, 8 exclusive writes failed, and a store
-line behind another    kill_behind_store_line_shared,       to the other half
-CTA's atomic           kill_behind_store_line_shared_loop
-L1 park queue, behind  kill_behind_park_store,              a line loaded at 2,000 cycles and stored to at
-a store, with another  kill_behind_park_store_loop          once, so the store parks for the fill
+request in the port    kill_behind_port_kept_hit,
+register               kill_behind_port_shared_load_pnr,
+                       kill_behind_port_kept_shared_load_pnr
+L1 kept register,      kill_behind_kept_store,                72 line misses at 2,000 cycles take every MSHR
+store, behind live     kill_behind_kept_store_line,           and fill the park queue, and two store lines
+stores in the hold and kill_behind_kept_store_shared,         wait in the hold and pass registers
+pass registers         kill_behind_kept_store_pnr,
+                       kill_behind_kept_store_line_pnr
+exclusive sequencer    kill_behind_sequencer,                 4 warps of global atomics on 4 lines, 300
+and its queue full, a  kill_behind_sequencer_hit,             cycles late, 8 exclusive writes of each line
+fourth atomic in the   kill_behind_sequencer_shared,          failed
+coalescer              kill_behind_sequencer_shared_loop,
+                       kill_behind_sequencer_pnr
+load-store port        kill_behind_store_line,                a global atomic on half a line, 300 cycles
+register, a live store kill_behind_store_line_hit,            late, 8 exclusive writes failed, and a store
+line behind another    kill_behind_store_line_shared,         to the other half
+CTA's atomic           kill_behind_store_line_shared_loop,
+                       kill_behind_store_line_pnr,
+                       kill_behind_store_line_shared_pnr
+L1 park queue, behind  kill_behind_park_store,                a line loaded at 2,000 cycles and stored to at
+a store, with another  kill_behind_park_store_loop            once, so the store parks for the fill
 faulting CTA's hit
-====================== ==================================== ==============================================
+m2, a probe FIFO       kill_behind_probe_fifo,                none, the 32 kept line misses of a faulting
+entry, behind another  kill_behind_probe_fifo_hit             CTA at 2,000 cycles hold every probe entry
+killed CTA's kept line
+====================== ====================================== ==============================================
 
 The spill of kept_spill_credit comes from the fourth of four nested
 diverging branches, which makes the stack nine entries deep, and it is
