@@ -1165,7 +1165,8 @@ pass or a kept hit     kill_behind_port_kept_shared_load,
 behind the live        kill_behind_port_kept_shared_store,
 request in the port    kill_behind_port_kept_hit,
 register               kill_behind_port_shared_load_pnr,
-                       kill_behind_port_kept_shared_load_pnr
+                       kill_behind_port_kept_shared_load_pnr,
+                       kill_behind_port_kept_shared_atomic
 L1 kept register,      kill_behind_kept_store,                72 line misses at 2,000 cycles take every MSHR
 store, behind live     kill_behind_kept_store_line,           and fill the park queue, and two store lines
 stores in the hold and kill_behind_kept_store_shared,         wait in the hold and pass registers
@@ -1181,7 +1182,8 @@ register, a live store kill_behind_store_line_hit,            late, 8 exclusive 
 line behind another    kill_behind_store_line_shared,         to the other half
 CTA's atomic           kill_behind_store_line_shared_loop,
                        kill_behind_store_line_pnr,
-                       kill_behind_store_line_shared_pnr
+                       kill_behind_store_line_shared_pnr,
+                       kill_behind_store_line_kept
 L1 park queue, behind  kill_behind_park_store,                a line loaded at 2,000 cycles and stored to at
 a store, with another  kill_behind_park_store_loop            once, so the store parks for the fill
 faulting CTA's hit
