@@ -1178,7 +1178,7 @@ fourth atomic in the   kill_behind_sequencer_shared,          failed
 coalescer              kill_behind_sequencer_shared_loop,
                        kill_behind_sequencer_pnr
 load-store port        kill_behind_store_line,                a global atomic on half a line, 300 cycles
-register, a live store kill_behind_store_line_hit,            late, 8 exclusive writes failed, and a store
+register, a store      kill_behind_store_line_hit,            late, 8 exclusive writes failed, and a store
 line behind another    kill_behind_store_line_shared,         to the other half
 CTA's atomic           kill_behind_store_line_shared_loop,
                        kill_behind_store_line_pnr,
