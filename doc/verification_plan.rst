@@ -1166,7 +1166,8 @@ behind the live        kill_behind_port_kept_shared_store,
 request in the port    kill_behind_port_kept_hit,
 register               kill_behind_port_shared_load_pnr,
                        kill_behind_port_kept_shared_load_pnr,
-                       kill_behind_port_kept_shared_atomic
+                       kill_behind_port_kept_shared_atomic,
+                       kill_behind_port_shared_load_inference
 L1 kept register,      kill_behind_kept_store,                72 line misses at 2,000 cycles take every MSHR
 store, behind live     kill_behind_kept_store_line,           and fill the park queue, and two store lines
 stores in the hold and kill_behind_kept_store_shared,         wait in the hold and pass registers
@@ -1183,7 +1184,8 @@ line behind another    kill_behind_store_line_shared,         to the other half
 CTA's atomic           kill_behind_store_line_shared_loop,
                        kill_behind_store_line_pnr,
                        kill_behind_store_line_shared_pnr,
-                       kill_behind_store_line_kept
+                       kill_behind_store_line_kept,
+                       kill_behind_store_line_inference
 L1 park queue, behind  kill_behind_park_store,                a line loaded at 2,000 cycles and stored to at
 a store, with another  kill_behind_park_store_loop            once, so the store parks for the fill
 faulting CTA's hit
