@@ -234,16 +234,11 @@ K46   A killed CTA's drain took 65 cycles in   The case runs from random initial
                                                not. The wait has not been traced, and it may be the wait of a kept
                                                load on live work of K30. In the clean-clone CI run of commit eb90d96
                                                it passed with a drain of 63 cycles, and it stays listed.
-K47   kept_credit_wait and                     Both cases run from random initial state with their own Verilator seed
-      kept_credit_wait_inference do not        (838794010 for kept_credit_wait), which also sets the descriptor
-      complete under their own seed.           driver's random gaps. The testbench's watchdog stops them with no
-                                               completion for 200,000 cycles, and the testbench never reports the 64
-                                               reads of the load CTA that the case's wait_reads step waits for before
-                                               it sends the faulting CTA. From all-zero state with seed 1 both pass,
-                                               with a drain of 17 cycles. kept_credit_wait fails in the same way
-                                               under its seed with every initial value at 0, so the timing that the
-                                               seed draws causes it and the initial values do not. The cause, in the
-                                               design or in the case's wait step, has not been traced.
+K48   A killed CTA's kept global atomic        In atom_after_store and its inference and pnr cases the exclusive read
+      can pass its own older store to the      of the atomic is sent while the write response of the same warp's
+      same words.                              older store to the same words is outstanding, so the store's write can
+                                               reach memory after the atomic's. The words of G0 end as 0xA0000001 +
+                                               lane or 0x5000 + 4 x lane instead of 0x5000 + 4 x lane + 1.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -255,6 +250,11 @@ and pass.
 
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
+K47   kept_credit_wait and                     The case's wait_reads step sampled arvalid and arready at the falling
+      kept_credit_wait_inference did not       edge, where the testbench memory moves arready, so it missed accepted
+      complete under their own seed.           reads. The memory now counts the reads of an address window at the
+                                               rising edge that accepts them, and both cases pass under their own
+                                               seeds with a drain of 17 cycles.
 ===== ======================================== ======================================================================
 K8    In the pnr configuration the load-return Live return credits are now capped at 32 per sub-core, so a killed
       path's share of a drain had no bound     CTA's return waits behind at most 35 others and reaches its port
