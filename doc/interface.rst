@@ -274,26 +274,24 @@ reaches the L1 or shared memory, however long the kill takes to arrive. The
 fault is reported and recorded as usual, and the warp's older instructions,
 kept ones included, run on.
 
-A dropped instruction never waits for a live CTA's instruction. Wherever it
-waits before the L1, in a load-store collector unit, at the load-store
-unit's port or in its request stream, it leaves within a few cycles, even
-while the instructions ahead of it are held. A dropped load only needs room
-for its empty last return on its sub-core's load-return port. A killed CTA's
-instruction can therefore leave the collector ahead of an older live
-instruction of another CTA. Instructions of one warp always leave in
-program order, and a live CTA's instructions keep their order and the
-barrier and fence rules, because only a killed CTA's instructions pass and
-they make no access. The rule does not cover the following, which keep their
-place in the stream and can wait for the instructions ahead of them.
+A killed CTA's load lines, shared passes and instructions without access,
+dropped or kept, never wait for a live CTA's instruction. Wherever one of
+them waits before the L1, in a load-store collector unit, in the load-store
+unit's request stream or at its port, it leaves within a few cycles, even
+while the requests ahead of it are held. A dropped load only needs room for
+its empty last return on its sub-core's load-return port. A killed CTA's
+instruction can therefore leave the collector, and its lines and passes the stream, ahead of an older live
+instruction of another CTA. Instructions of one warp always leave the
+collector in program order, and a live CTA's instructions keep their order
+and the barrier and fence rules, because only a killed CTA's requests pass
+and they write nothing that another CTA reads. The following keep their
+place in the stream and can wait for the requests ahead of them, live ones
+included. Each of them ends in an AXI access of its own CTA, and the release
+bound then counts from that access's response.
 
-* An instruction of the recorded warp that is older than the recorded fault.
-  A global load or store of it that misses has its own AXI responses, and the
-  release bound then counts from them.
 * A global store that has reached the coalescer, described below.
-* A shared atomic that waits for the data of its started read pass, and its
-  write pass.
-* A load line or shared pass that waits one stage before the L1 request port
-  behind a live CTA's request that the L1 has not taken.
+* The marker of a kept global atomic, whose exclusive sequence starts only
+  after the marker has left the stream.
 
 A load line or shared pass of a dropped instruction that waits at the L1
 request port is withdrawn from it. The request valid may therefore fall
@@ -318,39 +316,51 @@ A request that the L1 has accepted is answered exactly once, so no response
 is lost and no other CTA's request is disturbed. A global atomic's lanes
 write no register.
 
-The load-store unit reaches the L1 through a request port with two readies,
-both driven from flops and never from the request. The live ready is low
-while the L1's hold and pass registers in front of m2 are full. The kept
-ready is set in every cycle in which the live ready is set, and also while
-the L1's one-entry kept register is empty. A request is offered only in a
-cycle in which the L1 takes it, and it is offered while the live ready is
-low only if its CTA is killed. The load-store unit sees a kill one cycle
-after the L1 does, so the L1 always sees such a CTA as killed. A request
-taken while the live ready is low goes into the kept register. The
-load-store unit offers there every request of a killed CTA that it does not
-withdraw: kept load lines, the store lines of a killed CTA, the shared
-passes of the recorded warp, the passes of a shared atomic pass pair that
-any warp of the CTA has started, and the exclusive reads and writes of a
-kept global atomic. Other load lines and shared passes of a killed CTA are
-withdrawn before the port and never offered.
+The load-store unit reaches the L1 through a request port with three
+readies, all driven from flops and never from the request. The live ready
+is low while the L1's hold and pass registers in front of m2 are full, and
+while a store of a killed CTA in the L1's kept register has not yet entered
+m2. The kept ready is set in every cycle in which the live ready is set, and
+also while the second entry of the L1's two-entry kept register is free, so
+kept requests offered in consecutive cycles are taken one a cycle. The kept
+store ready is set while the kept register is empty, no store waits in the
+hold or pass register, and either two park-queue entries are free or no
+store is parked or in m2 and the store buffer and write tracker have room.
+A request is offered only in a cycle in which the L1 takes it, and it is
+offered while the live ready is low only if its CTA is killed, a store line
+on the kept store ready and any other request on the kept ready. The
+load-store unit sees a kill one cycle after the L1 does, so the L1 always
+sees such a CTA as killed. A request taken while the live ready is low goes
+into the kept register. The load-store unit offers there every request of a
+killed CTA that it does not withdraw: kept load lines, the store lines of a
+killed CTA, the shared passes of the recorded warp, the passes of a shared
+atomic pass pair that any warp of the CTA has started, and the exclusive
+reads and writes of a kept global atomic. Other load lines and shared passes
+of a killed CTA are withdrawn before the port and never offered.
 
 A killed CTA's request in the kept, hold or pass register enters m2 ahead of
-the parked requests that re-enter, and a request other than a store in the
-kept register also enters ahead of the hold and pass registers. A killed
-CTA's load or exclusive access therefore reaches the L1 however much live
-work fills the park queue, the hold and pass registers and the write
-tracker, and however many live requests wake in the park queue. A store in
-the kept register waits until the live stores in the hold and pass registers
-have entered m2, and the live ready stays low meanwhile. It then enters m2
-as it would from the hold register, so the writes keep the order of the
-port and the write responses follow it.
+the parked requests that re-enter, and a request in the kept register also
+enters ahead of the hold and pass registers. A kept load that waits in m2 for
+a probe entry (section 7) changes places with a killed CTA's request at the
+head of the kept register or in the hold register, because only killed CTAs'
+probe reads free the entry. A killed CTA's load, shared pass or exclusive
+access therefore reaches the L1 however much live work fills the park queue,
+the hold and pass registers and the write tracker, and however many live
+requests wake in the park queue. A store taken on the kept store ready
+enters m2 at the next cycle in which m2 moves, ahead of the live loads in the
+hold and pass registers, so the writes keep the order of the port and the
+write responses follow it. A killed CTA's store line that finds both the
+live ready and the kept store ready low waits in the load-store unit's port
+register, and the CTA's load lines and shared passes behind it pass it on
+the kept ready or are withdrawn.
 
-A killed CTA's global loads, stores and exclusive reads never wait in the
-L1's park queue (section 8.1). From the cycle after the kill reaches the L1,
-those of its loads, stores and exclusive reads that are parked leave the
-queue ahead of every other request, oldest first, and the L1 takes no new
-request until they have left. Each of them, and each one that reaches the
-L1 later, is treated as follows.
+A killed CTA's global loads and exclusive reads never wait in the L1's park
+queue (section 8.1), and its stores wait there only behind an older waiting
+store or for write room. From the cycle after the kill reaches the L1, those
+of its loads and exclusive reads that are parked, and its parked stores with
+no older store parked, leave the queue ahead of every other request, oldest
+first, and the L1 takes no new request until they have left. Each of them,
+and each one that reaches the L1 later, is treated as follows.
 
 * A load that is not kept is answered without data and makes no access.
 * A kept load that hits is read and answered with the line's data, which
@@ -359,31 +369,43 @@ L1 later, is treated as follows.
   (section 7) and is answered with the probe's response and without data.
   It never merges into an MSHR.
 * A store, kept or not, is written at once when no older store waits in the
-  queue, and otherwise waits behind the oldest waiting store, whatever its
-  CTA, because stores reach AXI in the order of the port, which is the order
-  in which the load-store unit matches their write responses. The last free
-  entry of the 16 in the write tracker is kept for such stores, so a live
-  store waits while fewer than two entries are free. The store updates the
-  line when the line is valid in the L1. A fill of its line that has not yet
-  been installed, whether still reading or waiting to be served, is marked so
-  that it installs nothing, and a serve that would install the line in the
-  cycle of the store installs nothing either.
-* An exclusive read is sent as soon as the exclusive reader is free, past
-  every fill, write and parked request of its line, whatever their CTA. A
-  line that hits is invalidated, as for a live CTA's exclusive read, and a
-  fill of the line that has not yet been installed is marked as for a store.
-  Its exclusive write never parks either.
+  queue and the write tracker and store buffer have room. Behind an older
+  waiting store it waits for that store, whatever its CTA, because stores
+  reach AXI in the order of the port, which is the order in which the
+  load-store unit matches their write responses. The last free entry of the
+  16 in the write tracker is kept for killed CTAs' stores, so a live store
+  waits while fewer than two entries are free. A killed CTA's store that
+  finds no free entry or no store buffer room waits in the queue until a
+  write response or a store buffer pop. The store updates the line when the
+  line is valid in the L1. A fill of its line that has not yet been
+  installed, whether still reading or waiting to be served, is marked so that
+  it installs nothing, and a serve that would install the line in the cycle
+  of the store installs nothing either.
+* An exclusive read waits while a store of its own CTA to the line is in the
+  hold, pass or kept register or the park queue, or has its write
+  outstanding. It then waits in a one-entry register beside m2 and re-enters
+  m2 ahead of every other request after its CTA's next write response of the
+  line. Otherwise it is sent as soon as the exclusive reader is free, past
+  every fill, write and parked request of its line of other CTAs. A line
+  that hits is invalidated, as for a live CTA's exclusive read, and a fill of
+  the line that has not yet been installed is marked as for a store. Its
+  exclusive write never parks either.
 
 A kept load therefore counts the drain from its own probe read, a kept
 atomic from its own exclusive read and write, and a store from its own write
 response. That response returns after the responses of every older write,
-because ordinary writes share ID 0. A live load served by a fill that a
-killed CTA's store or exclusive read marked receives the line's data from
-before or after that CTA's writes, because the writes and the fill's read are
-not ordered on AXI. A killed CTA's exclusive read is not ordered behind its
-own CTA's older requests of the line either, so the CTA's own older store to
-the line may reach memory after its atomic's write. This concerns only the
-killed CTA's own words.
+because ordinary writes share ID 0. A killed CTA's kept stores and atomics
+take effect on a line in its warp's program order. Its atomic's exclusive
+read is sent only after the write responses of the CTA's older stores to the
+line, and a younger store of the CTA to the line waits in the load-store unit
+until the atomic's lanes have their results, as it does for any atomic of
+the line. A killed CTA's loads write no register and their bus errors are
+ordered by sequence number, so their order against the CTA's own stores and
+atomics is free. A killed CTA's requests may pass other CTAs' requests of
+the line. A live load served by a fill that a killed CTA's store or
+exclusive read marked therefore receives the line's data from before or after
+that CTA's writes, because the writes and the fill's read are not ordered on
+AXI.
 
 Every issued instruction carries a per-warp sequence number. Until the drain
 ends, a fault of the recorded warp that is older in program order replaces the
@@ -448,10 +470,11 @@ The places where an instruction of a killed CTA can still wait after the
 kill are listed in the following table with their bounds. A bound counts
 clock cycles from the later of the kill and the instruction's arrival at
 the place, and only the cycles that its condition names. The checker named
-in the last column asserts the bound in every simulation. A place whose
-worst case depends on live work is named with that worst case and has no
-checker. The drain rule above holds only while no killed CTA's instruction
-waits for live work at one of these places.
+in the last column asserts the bound in every simulation. A wait that can
+last as long as live work ends in an AXI access of the waiting CTA's own. It
+is named with that access and has no checker, because the release bound
+counts from the access's response. No request that makes no AXI access of
+its own waits for live work.
 
 ==================== ============================== ==================================== ==================
 Place                Waits for                      Bound                                Checker
@@ -467,13 +490,27 @@ write-back           write port, where it is        result is first presented
 Load-store port and  a dropped instruction, room    12 cycles in which the load return   oc_lsu_kill_chk
 stream               for its empty return           has room, and a port offering it is
                                                     taken within 24 such cycles
+Load-store request   a kept load line in the        4 cycles at each place, counting     oc_lsu_kill_chk
+stages               coalescer or the side          only cycles with the kept ready and
+                     register beside m4, or a load  room on the lane-abort, empty-return
+                     line, shared pass or beat      and fault ports, in which neither
+                     without access in m4 or the    the exclusive sequencer nor the kept
+                     port register: the kept ready  engine takes the port
+                     and those ports
 Kept register and    a kept instruction, the kept   6 cycles in which the engine is      oc_lsu_kept_chk
 kept engine          engine                         free, per place, and 6 cycles with
                                                     the L1 kept ready and return room,
                                                     per engine step
-Load-store port      a global store line of the     live work: until the atomic's last   none
-register, store line CTA whose line an atomic of    lane on the line has its result
-                     another CTA holds
+Load-store m4, store a global store line or the     own AXI access: until the request    none
+line or atomic       marker of a kept global        ahead of it leaves, which can wait
+marker               atomic: the request in the     for live work, then its own write or
+                     port register                  exclusive sequence
+Load-store port      a global store line of the     own AXI access: until the L1 holds   none
+register, store line CTA: the live ready or the     no store in its hold and pass
+                     kept store ready, and an       registers and has park or write room
+                     atomic of another CTA on its   for it, and until the atomic's last
+                     line                           lane on the line has its result,
+                                                    then its own write
 Load table and       a completed load of the CTA or 22 counted cycles (38 in the pnr     oc_lsu_return_chk
 return credits       an empty return, its turn at   configuration)
                      the return port
@@ -481,42 +518,50 @@ Store credit at the  a kept global store or spill   killed CTAs' work only: live
 sub-core port        while every store credit of    hold at most 16 credits, so the 4
                      its sub-core is held           credits kept for killed work are
                                                     held by killed CTAs' stores
-Exclusive sequencer  a kept global atomic: the      live work: until the global atomics  none
-                     sequence and the waiting       ahead of it have their last lane
-                     global atomics ahead of it     results, each sequence taking up to
+Exclusive sequencer  a kept global atomic: the      own AXI access: until the global     none
+                     sequence and the waiting       atomics ahead of it, which can be
+                     global atomics ahead of it     live, have their last lane results,
+                                                    each sequence taking up to
                                                     ATOM_RETRY + 1 exclusive reads and
-                                                    writes
-L1 request port      a request of the CTA in the    live work: until the L1 takes the    none
-                     load-store unit's port         live request
-                     register's stage or earlier,
-                     behind a live request that the
-                     live ready holds
-L1 request port,     the kept register, which       the request ahead of it in the kept  oc_l1_chk
-kept ready           another killed CTA's request   register
-                     can hold
-L1 kept register     a request other than a store:  enters m2 in the first cycle in      oc_l1_chk
-                     killed entries leaving the     which m2 moves and no killed entry
-                     park queue, and m2             leaves the park queue
-L1 kept register,    a store: the live stores in    live work: until the live stores in  none
-store                the hold and pass registers,   the hold and pass registers have
-                     which wait there for a park    entered m2, each when the park queue
-                     slot                           has a free slot
-L1 park queue,       a store of the CTA behind an   live work: the older store's fill    none
-behind a store       older waiting live store       and serve, or the oldest outstanding
-                                                    write response when it waits for
-                                                    write tracker room
+                                                    writes, then its own exclusive read
+L1 request port,     the second entry of the kept   the requests ahead of it in the kept oc_l1_chk
+kept ready           register, which only killed    register
+                     CTAs' requests hold
+L1 kept register     a request: killed entries      enters m2 in the first cycle in      oc_l1_chk
+                     leaving the park queue, the    which m2 moves, no killed entry
+                     exclusive read wait register   leaves the park queue and the wait
+                     and m2                         register does not enter. A kept load
+                                                    in m2 that waits for a probe entry
+                                                    changes places with the head entry
+L1 exclusive read    a kept atomic's exclusive      own AXI access: the write response   oc_l1_chk
+wait register        read: a write response of its  of its CTA's store, then enters m2
+                     own CTA's store to the line    in the first cycle in which m2 moves
+                                                    and no killed entry leaves the park
+                                                    queue
+L1 park queue,       a store of the CTA behind an   own AXI access: the older store's    none
+behind a store       older waiting store, which can fill and serve, or the oldest
+                     be live                        outstanding write response when it
+                                                    waits for write tracker room, then
+                                                    its own write
+L1 park queue, write a store of the CTA while no    own AXI access: a write response,    none
+room                 write tracker entry or store   which can follow live writes'
+                     buffer room is free            responses on ID 0, or a store buffer
+                                                    pop, then its own write
 Return credit at the a load, fill or atomic of the  killed CTAs' work only: live loads   oc_lsu_kept_chk,
 sub-core port        CTA while every credit of its  hold at most the live credits, so    oc_lsu_return_chk
                      sub-core is held               the 4 credits kept for killed work
                                                     are held by killed CTAs
 L1 hold and pass     a request that m2 admits:      enters m2 in the first cycle in      oc_l1_chk
 registers            killed entries leaving the     which m2 moves, no killed entry
-                     park queue, the kept register  leaves the park queue and the kept
-                     and m2                         register does not enter
+                     park queue, the wait and kept  leaves the park queue and neither
+                     registers and m2               the wait nor the kept register
+                                                    enters
 L1 park queue        its turn to leave through m2   24 cycles in which m2 moves          oc_l1_park_chk
 m2                   m3, a probe FIFO entry, a      m3: 2 cycles in a row; probe entry:  oc_l1_chk
-                     store buffer entry or the      the killed CTAs' probe reads; store
-                     exclusive reader               buffer entry: the 2 writes ahead of
+                     store buffer entry (an         the killed CTAs' probe reads, then
+                     exclusive write) or the        its own probe read, while other
+                     exclusive reader               killed CTAs' requests pass it; store
+                                                    buffer entry: the 2 writes ahead of
                                                     it leaving on AW and W; exclusive
                                                     reader: the answer of the exclusive
                                                     read ahead of it
@@ -657,7 +702,8 @@ RLAST. An error faults the load's lanes on that line, as an error on a fill
 does, and can replace the record. Probe reads are sent in the order of
 their loads, and because they share one ID their responses return in that
 order. At most 8 are outstanding. A kept load that finds 8 outstanding
-waits in m2 until the oldest returns. The read address channel takes a
+waits in m2 until the oldest returns, and a killed CTA's request behind it
+takes its place in m2 meanwhile (section 5.2). The read address channel takes a
 waiting exclusive read first, then the oldest probe read, then fills and
 instruction refills.
 
@@ -701,8 +747,10 @@ cases.
   its line is outstanding.
 * A store, or the exclusive read of a global atomic, finds its line being
   filled or waiting to be served, or finds a write to the line outstanding
-  (atomic only), or fewer than two write tracker entries free (store
-  only).
+  (atomic only), or finds the store buffer full or fewer than two write
+  tracker entries free (store only). Of these, a killed CTA's store waits
+  only for write room, and only while no write tracker entry is free or the
+  store buffer is full.
 * A load or store finds an exclusive sequence in progress on its line, from
   the exclusive read to the final EXOKAY or the fault, or to the kill of its
   CTA while none of its accesses is on AXI. No load merges into an exclusive
@@ -730,12 +778,14 @@ channel can therefore stay as busy as with one miss per MSHR.
 While every entry is held by a waiting request or by a new request that may
 still wait, the next global request waits in front of the lookup. One more
 request is taken behind it. If that request never waits in the queue (a
-shared pass, or a killed CTA's load, store or exclusive read) it enters the
-lookup ahead of the held one, and otherwise the L1 takes no further request
+shared pass, a killed CTA's load or exclusive read, or a killed CTA's store
+while no store is parked, in m2 or held and the store buffer and write
+tracker have room) it enters the lookup ahead of the held one, and otherwise the L1 takes no further request
 until the held one enters.
 Waiting entries can always be looked up again, so the queue never blocks
-itself. A killed CTA's loads, stores and exclusive reads never wait in the
-queue and leave it at the kill (section 5.2).
+itself. A killed CTA's loads and exclusive reads never wait in the queue,
+its stores wait only behind an older waiting store or for write room, and
+its parked entries leave at the kill (section 5.2).
 
 8.2 Outcomes
 ------------
@@ -759,9 +809,12 @@ global atomic after a load miss,   the exclusive read waits until the fill is
 fill or write of its line          done or the write answered, then
                                    invalidates the line in the L1
 kept global atomic of a killed CTA the exclusive read is sent at once; the fill
-after a load miss, fill, write or  installs nothing, and live loads served by
-parked request of its line         it return the line from before or after
-                                   the atomic's write
+after another CTA's load miss,     installs nothing, and live loads served by
+fill, write or parked request of   it return the line from before or after
+its line                           the atomic's write
+kept global atomic of a killed CTA the exclusive read waits for the store's
+after a store of its own CTA to    write response, so the atomic applies to
+its line                           the stored words
 live load between the exclusive    misses and returns the line from before the
 read and write of a killed CTA's   write. The write invalidates the line or
 kept atomic                        marks its pending fill to install nothing,
@@ -802,9 +855,14 @@ with the park queue full           between them; later requests wait at the
 kept load of a killed CTA that     one probe read on ID 65, answered with its
 misses or would wait               response and no data
 store of a killed CTA to a line    written at once on ID 0 unless an older
-with a fill pending                store waits; the fill installs nothing, and
-                                   live loads served by it return the line
-                                   from before or after the store
+with a fill pending                store waits or no write tracker entry is
+                                   free; the fill installs nothing, and live
+                                   loads served by it return the line from
+                                   before or after the store
+store of a killed CTA after its    the store waits in the load-store unit
+own CTA's global atomic of the     until the atomic's lanes have their
+line                               results, so the exclusive write comes
+                                   first
 store of a killed CTA behind an    written after the older store, in port
 older waiting store of another CTA order, and answered after it
 fill answered SLVERR or DECERR     installs nothing; every target faults its CTA
