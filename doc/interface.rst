@@ -280,18 +280,22 @@ them waits before the L1, in a load-store collector unit, in the load-store
 unit's request stream or at its port, it leaves within a few cycles, even
 while the requests ahead of it are held. A dropped load only needs room for
 its empty last return on its sub-core's load-return port. A killed CTA's
-instruction can therefore leave the collector, and its lines and passes the stream, ahead of an older live
-instruction of another CTA. Instructions of one warp always leave the
-collector in program order, and a live CTA's instructions keep their order
-and the barrier and fence rules, because only a killed CTA's requests pass
-and they write nothing that another CTA reads. The following keep their
-place in the stream and can wait for the requests ahead of them, live ones
-included. Each of them ends in an AXI access of its own CTA, and the release
-bound then counts from that access's response.
+instruction can therefore leave the collector, and its lines and passes the
+stream, ahead of an older live instruction of another CTA. Instructions of
+one warp always leave the collector in program order, and a live CTA's
+instructions keep their order and the barrier and fence rules, because only
+a killed CTA's requests pass and they write nothing that another CTA reads.
+The following keep their place in the stream and can wait for the requests
+ahead of them, live ones included.
 
-* A global store that has reached the coalescer, described below.
-* The marker of a kept global atomic, whose exclusive sequence starts only
-  after the marker has left the stream.
+* A global store that has reached the coalescer, described below. Each of
+  its lines ends in its own AXI write, and the release bound counts from
+  the write responses.
+* The marker of a global atomic in the stage before the port register. A
+  kept atomic's exclusive sequence starts after the marker has left the
+  stream, and the release bound counts from its responses. The marker of a
+  dropped atomic that was there at the kill makes no access, so its wait
+  counts in full (known issue K19).
 
 A load line or shared pass of a dropped instruction that waits at the L1
 request port is withdrawn from it. The request valid may therefore fall
@@ -473,8 +477,9 @@ the place, and only the cycles that its condition names. The checker named
 in the last column asserts the bound in every simulation. A wait that can
 last as long as live work ends in an AXI access of the waiting CTA's own. It
 is named with that access and has no checker, because the release bound
-counts from the access's response. No request that makes no AXI access of
-its own waits for live work.
+counts from the access's response. The only request without an AXI access
+of its own that can wait for live work is the marker of a dropped global
+atomic (known issue K19).
 
 ==================== ============================== ==================================== ==================
 Place                Waits for                      Bound                                Checker
@@ -501,10 +506,12 @@ Kept register and    a kept instruction, the kept   6 cycles in which the engine
 kept engine          engine                         free, per place, and 6 cycles with
                                                     the L1 kept ready and return room,
                                                     per engine step
-Load-store m4, store a global store line or the     own AXI access: until the request    none
-line or atomic       marker of a kept global        ahead of it leaves, which can wait
-marker               atomic: the request in the     for live work, then its own write or
-                     port register                  exclusive sequence
+Load-store m4, store a global store line or a       live work, until the request ahead   none
+line or atomic       global atomic's marker of the  of it leaves. A store line then
+marker               CTA: the request in the port   makes its own write and a kept
+                     register                       atomic its exclusive sequence. A
+                                                    dropped atomic's marker makes no
+                                                    access (known issue K19)
 Load-store port      a global store line of the     own AXI access: until the L1 holds   none
 register, store line CTA: the live ready or the     no store in its hold and pass
                      kept store ready, and an       registers and has park or write room
