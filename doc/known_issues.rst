@@ -122,30 +122,37 @@ K14   Two L1 review findings are built only in SR11 (served targets and hits sha
                                                cycles on average and in 14 at most, against 4 cycles when idle. On
                                                the 128 KB array, where that slice has a macro of its own, it takes 5
                                                cycles at most.
-K17   Some killed memory instructions still    A killed CTA's instruction that has made no access leaves the
-      wait behind other work.                  collector and the load-store unit without waiting for live work, and a
-                                               load line or shared pass of it at the L1 port is withdrawn (make
-                                               test-collect, kill run; make test-lsu, the "held" and "at the port"
-                                               cases; assertions in oc_lsu_kill_chk and oc_opcoll_chk). A killed
-                                               CTA's request that the load-store unit offers goes on the L1's kept
-                                               ready, which the L1's one-entry kept register sets whenever it is
-                                               empty, so it no longer waits while the park queue and the hold and
-                                               pass registers hold live requests (interface specification, section
-                                               5.2). Three cases keep their place and can still wait, which is known
-                                               by reasoning and not by a test. A killed CTA's request other than a
-                                               kept load line waits behind a live request held in the load-store
-                                               unit's last port stage, and a killed CTA's store line waits for
-                                               another CTA's global atomic of its line. A shared atomic that has sent
-                                               its read pass waits for its data and sends its write pass. A killed
-                                               global store sends its lines, each with its write response, which the
-                                               bound allows. top-kill_m2_fifth and top-kill_coalesce_hold drain in 8
-                                               and 10 cycles, and top-kill_lsu_held and top-kill_store_coalesce pass.
+K17   Killed CTAs' global store lines and      A killed CTA's load lines, shared passes and instructions without
+      atomic markers can still wait behind     access leave the collector and the load-store unit without waiting for
+      live work.                               live work. In the stage before the port register they pass a held
+                                               request on the L1's kept ready or retire there, and a kept load line
+                                               that this stage cannot take waits in a side register beside it and
+                                               goes on the kept ready from there. The L1 takes these requests into a
+                                               two-entry kept register, ahead of the hold and pass registers and of
+                                               parked live re-entries (interface specification, sections 5.2 and
+                                               5.2.1). A killed CTA's global store line keeps its place in the
+                                               stream, waits in the port register for the live ready or the kept
+                                               store ready and for another CTA's global atomic of its line, and can
+                                               then wait in the park queue behind an older live store or for write
+                                               room. Each of these waits ends in the store's own write, from whose
+                                               response the release bound counts. A global atomic's marker also keeps
+                                               its place (K19). make test-lsu has directed cases of killed and kept
+                                               beats behind held live loads, and oc_lsu_kill_chk bounds every stream
+                                               stage for a killed CTA's load lines, shared passes and beats without
+                                               access. kill_behind_store_line_kept and kill_behind_kept_store_line
+                                               have a killed CTA's load behind such a kept store line.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
-                                               instructions of every warp behind it until the sequencer takes one. A
-                                               killed CTA's queued atomic whose marker waits behind a stream request
-                                               blocked on another atomic's line still waits for that atomic's
-                                               sequence.
+                                               instructions of live warps behind it until the sequencer takes one. A
+                                               killed CTA's instructions pass it (kill_behind_sequencer and its hit,
+                                               shared and pnr cases). The marker of a global atomic that is in the
+                                               stage before the load-store unit's port register when its CTA is
+                                               killed stays there behind the port register's request, which can be a
+                                               live store line blocked on another CTA's atomic of its line or a live
+                                               request that the L1's live ready holds. A dropped atomic's queue entry
+                                               returns its lanes only after its marker has left, so the CTA's drain
+                                               then waits for that live work, found by reading the design and shown
+                                               by no test (interface specification, section 5.2.1).
 K20   Some records and images are compared     The model compares only the tag and cause of a KILLED record. The
       only in part.                            spilled image of a stack region is not compared, and the model refuses
                                                a case that checks one. gatom_kill_wait and gatom_kill_queued check
@@ -188,57 +195,17 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                with other timing, so the original failure was not seen again and the
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
-K30   A kept instruction can wait for live     A killed CTA's request has its own ready at the L1 port, a one-entry
-      work past the 64-cycle bound.            kept register, a return credit and four load-table entries per
-                                               sub-core above the 64 live ones, and store credits kept for killed
-                                               work, and the L1 takes its requests in the kept, hold and pass
-                                               registers and its exclusive reads ahead of parked live re-entries
-                                               (interface specification, sections 5.2 and 5.2.1).
-                                               fault_drain_mshr_full drains in 17 cycles (113 without the kept
-                                               entries), kept_register_store_hit passes, and kept_credit_wait passes
-                                               from all-zero state (K47). Five places still wait on live work and are
-                                               named in section 5.2.1. A killed CTA's request waits in the load-store
-                                               unit's port register stage or earlier behind a live request that the
-                                               live ready holds, which fails kill_port_live_hold (a CTA killed
-                                               through KILL_TAG is released 1,692 cycles after the kill). A killed
-                                               CTA's store line waits in the port register while another CTA's atomic
-                                               holds its line. A kept global atomic waits in order behind the global
-                                               atomics ahead of it in the exclusive sequencer, which can be live
-                                               CTAs'. A kept store waits in the L1's kept register until the live
-                                               stores held in front of it have entered m2, and a killed CTA's store
-                                               waits in the park queue behind an older live store that waits for a
-                                               fill of its line or for write tracker room. The store waits keep
-                                               stores in port order, because the load-store unit matches write
-                                               responses to its stores in that order, and removing them needs write
-                                               responses that name their store. A killed store or atomic that waits
-                                               there is sent to AXI later, and the drain checker, which counts from
-                                               the CTA's own last response, does not see that wait.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
-      reduced size.                            queue entries, one probe entry and the kept register (1,896,443 states
-                                               in 244 s), and leaves out shared passes, kept atomics, the hold and
-                                               pass registers and record replacement (L1 protocol models). It does
-                                               not measure bounds in cycles.
+      reduced size.                            queue entries, one probe entry, a one-entry kept register and a kept
+                                               atomic of the killed CTA (3,723,167 states in 243 s), and leaves out
+                                               shared passes, a second atomic, the hold and pass registers, record
+                                               replacement and a second killed CTA (L1 protocol models). It does not
+                                               measure bounds in cycles.
 K43   The model and the design pop a warp's    The reference model pops the SIMT stack entry of a BAR when the warp
       stack at different points around a       arrives, and the design pops it at the barrier's release. The two
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
-K46   A killed CTA's drain took 65 cycles in   The case runs from random initial state with Verilator seed
-      rand_long_inference_4016.                1039580441, which also sets the descriptor driver's random gaps. CTA
-                                               slot 2 was released 65 cycles after its kill at cycle 5828, with no
-                                               AXI response outstanding, and oc_drain_chk stopped the run on
-                                               a_drain_bound. The killed CTA's last load reached the L1 at cycle
-                                               5880, 52 cycles after the kill, and its data returned at 5889. The run
-                                               fails in the same way with the same seed and all initial values at 0,
-                                               so the timing that the seed draws causes it and the initial values do
-                                               not. The wait has not been traced, and it may be the wait of a kept
-                                               load on live work of K30. In the clean-clone CI run of commit eb90d96
-                                               it passed with a drain of 63 cycles, and it stays listed.
-K48   A killed CTA's kept global atomic        In atom_after_store and its inference and pnr cases the exclusive read
-      can pass its own older store to the      of the atomic is sent while the write response of the same warp's
-      same words.                              older store to the same words is outstanding, so the store's write can
-                                               reach memory after the atomic's. The words of G0 end as 0xA0000001 +
-                                               lane or 0x5000 + 4 x lane instead of 0x5000 + 4 x lane + 1.
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -250,11 +217,6 @@ and pass.
 
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
-K47   kept_credit_wait and                     The case's wait_reads step sampled arvalid and arready at the falling
-      kept_credit_wait_inference did not       edge, where the testbench memory moves arready, so it missed accepted
-      complete under their own seed.           reads. The memory now counts the reads of an address window at the
-                                               rising edge that accepts them, and both cases pass under their own
-                                               seeds with a drain of 17 cycles.
 ===== ======================================== ======================================================================
 K8    In the pnr configuration the load-return Live return credits are now capped at 32 per sub-core, so a killed
       path's share of a drain had no bound     CTA's return waits behind at most 35 others and reaches its port
@@ -427,4 +389,53 @@ K44   A global store right behind a load that  The load-store unit now notes a f
                                                configurations, make test-lsu has a directed case for the three causes
                                                and a kept variant, and the load-store checker asserts that no request
                                                of the warp reaches the L1 after the failed check.
+K47   kept_credit_wait and                     The case's wait_reads step sampled arvalid and arready at the falling
+      kept_credit_wait_inference did not       edge, where the testbench memory moves arready, so it missed accepted
+      complete under their own seed.           reads. The memory now counts the reads of an address window at the
+                                               rising edge that accepts them, and both cases pass under their own
+                                               seeds with a drain of 17 cycles.
+K46   A killed CTA's drain took 65 cycles in   The killed CTA's last requests were two kept loads of the recorded
+      rand_long_inference_4016.                warp with 20 lines each, all hits, which the load-store unit offered
+                                               one a cycle on the kept ready. While the live ready was low the kept
+                                               ready, a flop, was set only while the L1's one-entry kept register was
+                                               empty, so the register took a kept line at most every other cycle, and
+                                               40 such lines left no margin in the bound. The kept register now has
+                                               two entries and the kept ready is set while the second is free, so
+                                               kept lines enter m2 one a cycle. make test-l1 takes 16 kept hits
+                                               offered back to back in 16 cycles while live misses hold the live
+                                               ready low, and rand_long_inference_4016 passes under its own seed.
+K48   A killed CTA's kept global atomic could  The L1 sent a killed CTA's exclusive read as soon as the exclusive
+      pass its own older store to the same     reader was free, past its own CTA's store of the line whose write was
+      words.                                   still outstanding, so the store's write could reach memory after the
+                                               atomic's exclusive write. m2 now defers such a read while a store of
+                                               its CTA to the line is in the hold, pass or kept register, is parked
+                                               or has its write outstanding. The read waits in a one-entry register
+                                               beside m2 and re-enters ahead of every other request after its CTA's
+                                               next write response of the line, and it still passes other CTAs'
+                                               requests of the line (interface specification, section 5.2). make
+                                               test-l1 has a kept atomic after its own store, written and held in the
+                                               pass register, oc_l1_chk asserts the order, and the pipeline model of
+                                               make model checks that a kept atomic never reads a value older than
+                                               its CTA's last store of the line. atom_after_store and its inference
+                                               and pnr cases end with every word of G0 at 0x5000 + 4 x lane + 1 (make
+                                               test).
+K30   A killed CTA's request could wait for    A killed CTA's load line or shared pass in the load-store unit's port
+      live work past the 64-cycle bound.       register stage or earlier waited behind a live request that the L1's
+                                               live ready held. A kept store in the L1's one-entry kept register
+                                               waited there for the live stores in the hold and pass registers and
+                                               held the register against other killed CTAs' requests, and a kept load
+                                               that waited in m2 for a probe entry held m2 against them. Killed CTAs'
+                                               load lines and shared passes now pass a held port register from the
+                                               stage before it or from a side register beside it, or retire there.
+                                               The L1's kept register has two entries, and a killed CTA's store is
+                                               offered on the kept path only on a third flop ready, the kept store
+                                               ready, which is set only while the store can enter m2 at once.
+                                               Otherwise the store waits in the port register and ends in its own
+                                               write. A kept load that waits for a probe entry changes places with a
+                                               killed CTA's request behind it. kill_port_live_hold and its inference
+                                               and pnr cases, which drained in 1,692, 1,661 and 1,728 cycles, and the
+                                               20 kill_behind cases that failed the drain bound pass (make test).
+                                               make test-lsu and make test-l1 have directed cases for each place. The
+                                               waits for live work that remain end in the CTA's own AXI access,
+                                               except that of K19 (interface specification, section 5.2.1).
 ===== ======================================== ======================================================================
