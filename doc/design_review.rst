@@ -197,3 +197,56 @@ PR6   medium   Wake and re-entry add about two cycles       A released MSHR goes
                latency reach about 97% of the read
                bandwidth instead of about 98%.
 ===== ======== ============================================ ============================================ ========================================
+
+5 Containment behind live work
+==============================
+
+The cases in the following table were found by top-level cases, directed and
+random, run against the containment rules after the park queue and the kept
+register were built. Each is a killed CTA that waited for live work, or a
+kept access that left its warp's program order. The fix column gives what
+was built, and the last column the tests that cover the case.
+
+===== ======== ============================================ ============================================ ========================================
+ID    Severity Failing case                                 Fix                                          Covered by
+===== ======== ============================================ ============================================ ========================================
+CR1   high     CTA K loops on a hit of one line. A live     A killed CTA's load line, shared pass or     top-kill_port_live_hold and its
+               CTA's 75 misses at 2,000 cycles take every   beat without access in the stage before the  inference and pnr cases; the
+               MSHR and fill the park queue and the hold    port register goes on the kept ready past a  top-kill_behind_port and
+               and pass registers, and its last line waits  held port register or retires there, and a   top-kill_behind_store_line cases;
+               in the load-store unit's port register. K is kept line that this stage cannot take waits  test-lsu (killed and kept beats behind
+               killed through KILL_TAG, and its next load   in a side register beside it. The marker of  held live loads); the stream bound of
+               line waits one stage before the port for the a dropped global atomic still waits there    oc_lsu_kill_chk
+               live ready. K is released 1,692 cycles after (known issue K19).
+               the kill. Shared passes wait in the same
+               place, and behind a live store line that
+               waits for another CTA's atomic.
+CR2   high     72 misses at 2,000 cycles take every MSHR    A killed CTA's store is offered on the kept  top-kill_behind_kept_store and its
+               and fill the park queue, and two live stores path only on a third flop ready, the kept    shared, line and pnr cases; test-l1
+               wait in the hold and pass registers for a    store ready, which is set only while the     (kept hit beside a waiting killed store,
+               park slot. A killed CTA's store in the       store can enter m2 at once, and otherwise    killed store beside a full tracker)
+               one-entry kept register waits for them, and  waits in the port register for its own
+               another killed CTA's kept hit waits for the  write. A killed store without write room
+               kept register. That CTA is released 1,448    parks instead of holding m2.
+               cycles after its fault.
+CR3   high     A killed CTA's nine kept misses fill the     A kept load that waits in m2 for a probe     top-kill_behind_probe_fifo_hit; test-l1
+               probe FIFO with reads answered after 2,000   entry changes places with a killed CTA's     (kept hit beside a probe wait)
+               cycles, and the ninth waits in m2. Another   request at the head of the kept register or
+               killed CTA's kept hit behind it waits for    in the hold register.
+               those probe reads, which are not its own,
+               and is released 1,642 cycles after its
+               fault.
+CR4   medium   Two kept loads of 20 hit lines each are      The kept register has two entries, and the   top-rand_long_inference_4016; test-l1
+               offered one line a cycle while the live      kept ready is set while the second is free,  (16 kept hits back to back, taken in 16
+               ready is low. The one-entry kept register,   so kept lines enter m2 one a cycle.          cycles)
+               whose ready is a flop, takes a line every
+               other cycle, and the CTA drains in 65 cycles
+               (rand_long_inference_4016).
+CR5   high     A warp stores to its own words, runs         A killed CTA's exclusive read waits in a     top-atom_after_store and its inference
+               ATOM.ADD on them and then faults on an       register beside m2 while a store of its CTA  and pnr cases; test-l1 (kept atomic
+               illegal word, with writes answered after 8   to the line is in the L1 or unanswered, and  after its own store); make model
+               to 400 cycles. The kept exclusive read is    re-enters m2 after that CTA's write response (pipeline model, kept atomic)
+               sent before the store's write response, the  of the line. It still passes other CTAs'
+               store's write lands after the exclusive      requests of the line.
+               write, and the atomic's update is lost.
+===== ======== ============================================ ============================================ ========================================
