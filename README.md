@@ -64,17 +64,19 @@ finish.
   APB4. An older instruction of the faulting warp still runs, because its
   fault can replace the record, and a failed address check drops the warp's
   later memory instructions before they reach the L1. A kill during
-  admission cuts the CTA's zeroing short. A killed CTA's requests never wait
-  in the park queue, the L1 takes them on a ready of their own, ahead of
-  parked live requests, and they take return credits, load-table entries and
-  store credits kept for killed work. A kept load that misses sends a probe
-  read instead of taking an MSHR. A killed CTA's request can still wait for
-  live work behind a live request at the load-store unit's request port,
-  behind another CTA's atomic on its line, behind older live stores in the
-  L1 and behind live global atomics, past the 64 cycles that the
-  specification allows (known issue K30).
+  admission cuts the CTA's zeroing short. A killed CTA's load lines and
+  shared passes pass held live requests in the load-store unit, the L1 takes
+  its requests on readies of their own, ahead of parked live requests, and
+  they take return credits, load-table entries and store credits kept for
+  killed work. A kept load that misses sends a probe read instead of taking
+  an MSHR, and a killed CTA's kept stores and atomics keep its warp's
+  program order on a line. A killed CTA's global stores and kept atomics
+  can still wait behind live work, but each wait ends in an AXI access of
+  the CTA's own, from whose response the 64-cycle release bound counts. The
+  marker of a dropped global atomic that is in the load-store stream at the
+  kill can wait behind a held live request (known issue K19).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
-  containment (known issue K30) and sign-off (known issues K3 and K4) are not
+  containment (known issue K19) and sign-off (known issues K3 and K4) are not
   complete.
 
 The instruction set, ports, registers and microarchitecture are specified in
