@@ -385,12 +385,13 @@ and each one that reaches the L1 later, is treated as follows.
   installed, whether still reading or waiting to be served, is marked so that
   it installs nothing, and a serve that would install the line in the cycle
   of the store installs nothing either.
-* An exclusive read waits while a store of its own CTA to the line is in the
-  hold, pass or kept register or the park queue, or has its write
-  outstanding. It then waits in a one-entry register beside m2 and re-enters
-  m2 ahead of every other request after its CTA's next write response of the
-  line. Otherwise it is sent as soon as the exclusive reader is free, past
-  every fill, write and parked request of its line of other CTAs. A line
+* An exclusive read that finds a store of its own CTA to the line in the
+  hold, pass or kept register or the park queue, or with its write
+  outstanding, waits in a one-entry register beside m2. After its CTA's next
+  write response of the line it re-enters m2 ahead of other requests and is
+  looked up again. Otherwise it is sent as soon as the exclusive reader is
+  free, past the fills, writes and parked requests of other CTAs on its
+  line. A line
   that hits is invalidated, as for a live CTA's exclusive read, and a fill of
   the line that has not yet been installed is marked as for a store. Its
   exclusive write never parks either.
@@ -514,9 +515,9 @@ marker               CTA: the request in the port   makes its own write and a ke
                                                     access (known issue K19)
 Load-store port      a global store line of the     own AXI access: until the L1 holds   none
 register, store line CTA: the live ready or the     no store in its hold and pass
-                     kept store ready, and an       registers and has park or write room
-                     atomic of another CTA on its   for it, and until the atomic's last
-                     line                           lane on the line has its result,
+                     kept store ready, and a global registers and has park or write room
+                     atomic of its line, which can  for it, and until the atomic's last
+                     be another CTA's               lane on the line has its result,
                                                     then its own write
 Load table and       a completed load of the CTA or 22 counted cycles (38 in the pnr     oc_lsu_return_chk
 return credits       an empty return, its turn at   configuration)
