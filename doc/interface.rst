@@ -498,11 +498,12 @@ stream               for its empty return           has room, and a port offerin
                                                     taken within 24 such cycles
 Load-store request   a kept load line in the        4 cycles at each place, counting     oc_lsu_kill_chk
 stages               coalescer or the side          only cycles with the kept ready and
-                     register beside m4, or a load  room on the lane-abort, empty-return
+                     register beside m4, a load     room on the lane-abort, empty-return
                      line, shared pass or beat      and fault ports, in which neither
-                     without access in m4 or the    the exclusive sequencer nor the kept
-                     port register: the kept ready  engine takes the port
-                     and those ports
+                     without access in m4, or a     the exclusive sequencer nor the kept
+                     load line or shared pass in    engine takes the port
+                     the port register: the kept
+                     ready and those ports
 Kept register and    a kept instruction, the kept   6 cycles in which the engine is      oc_lsu_kept_chk
 kept engine          engine                         free, per place, and 6 cycles with
                                                     the L1 kept ready and return room,
