@@ -196,11 +196,11 @@ K27   Random kernels with global atomics       rand_long_inference_1010, rand_lo
                                                explanation is not shown by a run. rand_long_compute_1043 was later
                                                drawn again for the model rule of K26 and passes.
 K41   The L1 pipeline's Murphi model runs at a make model checks the pipeline model at one set, one way, two park
-      reduced size.                            queue entries, one probe entry, a one-entry kept register and a kept
-                                               atomic of the killed CTA (3,723,167 states in 243 s), and leaves out
-                                               shared passes, a second atomic, the hold and pass registers, record
-                                               replacement and a second killed CTA (L1 protocol models). It does not
-                                               measure bounds in cycles.
+      reduced size.                            queue entries, one probe entry, a kept register of one entry (two in
+                                               the RTL) and a kept atomic of the killed CTA (3,723,167 states in 243
+                                               s), and leaves out shared passes, a second atomic, the hold and pass
+                                               registers, record replacement and a second killed CTA (L1 protocol
+                                               models). It does not measure bounds in cycles.
 K43   The model and the design pop a warp's    The reference model pops the SIMT stack entry of a BAR when the warp
       stack at different points around a       arrives, and the design pops it at the barrier's release. The two
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
