@@ -363,8 +363,10 @@ queue (section 8.1), and its stores wait there only behind an older waiting
 store or for write room. From the cycle after the kill reaches the L1, those
 of its loads and exclusive reads that are parked, and its parked stores with
 no older store parked, leave the queue ahead of every other request, oldest
-first, and the L1 takes no new request until they have left. Each of them,
-and each one that reaches the L1 later, is treated as follows.
+first, and the L1 takes no new request until they have left. A store that
+waits for write room leaves only once a write tracker entry is free or a
+write response or store buffer pop has come. Each of them, and each one that
+reaches the L1 later, is treated as follows.
 
 * A load that is not kept is answered without data and makes no access.
 * A kept load that hits is read and answered with the line's data, which
@@ -480,7 +482,8 @@ last as long as live work ends in an AXI access of the waiting CTA's own. It
 is named with that access and has no checker, because the release bound
 counts from the access's response. The only request without an AXI access
 of its own that can wait for live work is the marker of a dropped global
-atomic (known issue K19).
+atomic (known issue K19). A killed CTA's request can also wait for another
+killed CTA's probe reads, which are not its own (known issue K49).
 
 ==================== ============================== ==================================== ==================
 Place                Waits for                      Bound                                Checker
@@ -507,7 +510,10 @@ stages               coalescer or the side          only cycles with the kept re
 Kept register and    a kept instruction, the kept   6 cycles in which the engine is      oc_lsu_kept_chk
 kept engine          engine                         free, per place, and 6 cycles with
                                                     the L1 kept ready and return room,
-                                                    per engine step
+                                                    per engine step. The engine can be
+                                                    busy with another killed CTA's kept
+                                                    lines that wait in the L1 for probe
+                                                    entries (known issue K49)
 Load-store m4, store a global store line or a       live work, until the request ahead   none
 line or atomic       global atomic's marker of the  of it leaves. A store line then
 marker               CTA: the request in the port   makes its own write and a kept
@@ -574,6 +580,11 @@ m2                   m3, a probe FIFO entry, a      m3: 2 cycles in a row; probe
                                                     it leaving on AW and W; exclusive
                                                     reader: the answer of the exclusive
                                                     read ahead of it
+m2, behind a kept    a request of the CTA behind a  other killed CTAs' probe reads,      none
+load from the park   kept load that left the park   which are not its own (known issue
+queue                queue at the kill and waits    K49)
+                     for a probe entry, which it
+                     does not pass
 MSHR and serve queue the last beat of a fill that   answered within 3 cycles of the      oc_l1_chk
                      it merged into before the kill later of the kill and the last beat,
                                                     a hit within 8 cycles of acceptance

@@ -206,6 +206,18 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
+K49   A killed CTA's request can wait for      In kill_behind_probe_fifo_hit a faulting CTA's kept load of 32 lines
+      another killed CTA's probe reads.        misses, and its probe reads, answered after 2,000 cycles, take the
+                                               eight probe entries. Another faulting CTA's kept hit waits in the
+                                               load-store unit's kept engine behind the first CTA's kept lines, which
+                                               wait in the L1 for probe entries, and that CTA is released 1,642
+                                               cycles after its fault with no AXI access of its own outstanding. A
+                                               kept load that waits in m2 for a probe entry gives m2 to a killed
+                                               CTA's request at the head of the L1's kept register or in its hold
+                                               register, but not when it left the park queue at the kill, which is
+                                               known by reading the design and shown by no test. Neither wait is for
+                                               live work, but the release bound counts only the CTA's own responses
+                                               (interface specification, section 5.2.1).
 ===== ======================================== ======================================================================
 
 2 Closed issues
@@ -403,7 +415,10 @@ K46   A killed CTA's drain took 65 cycles in   The killed CTA's last requests we
                                                two entries and the kept ready is set while the second is free, so
                                                kept lines enter m2 one a cycle. make test-l1 takes 16 kept hits
                                                offered back to back in 16 cycles while live misses hold the live
-                                               ready low, and rand_long_inference_4016 passes under its own seed.
+                                               ready low, where the earlier L1 took one every other cycle.
+                                               rand_long_inference_4016 drains in 62 cycles under its own seed. Later
+                                               runs of the earlier design drained in 63 cycles, so the case alone
+                                               does not show the change.
 K48   A killed CTA's kept global atomic could  The L1 sent a killed CTA's exclusive read as soon as the exclusive
       pass its own older store to the same     reader was free, past its own CTA's store of the line whose write was
       words.                                   still outstanding, so the store's write could reach memory after the
@@ -423,19 +438,18 @@ K30   A killed CTA's request could wait for    A killed CTA's load line or share
       live work past the 64-cycle bound.       register stage or earlier waited behind a live request that the L1's
                                                live ready held. A kept store in the L1's one-entry kept register
                                                waited there for the live stores in the hold and pass registers and
-                                               held the register against other killed CTAs' requests, and a kept load
-                                               that waited in m2 for a probe entry held m2 against them. Killed CTAs'
+                                               held the register against other killed CTAs' requests. Killed CTAs'
                                                load lines and shared passes now pass a held port register from the
                                                stage before it or from a side register beside it, or retire there.
                                                The L1's kept register has two entries, and a killed CTA's store is
                                                offered on the kept path only on a third flop ready, the kept store
                                                ready, which is set only while the store can enter m2 at once.
                                                Otherwise the store waits in the port register and ends in its own
-                                               write. A kept load that waits for a probe entry changes places with a
-                                               killed CTA's request behind it. kill_port_live_hold and its inference
-                                               and pnr cases, which drained in 1,692, 1,661 and 1,728 cycles, and the
-                                               20 kill_behind cases that failed the drain bound pass (make test).
-                                               make test-lsu and make test-l1 have directed cases for each place. The
-                                               waits for live work that remain end in the CTA's own AXI access,
-                                               except that of K19 (interface specification, section 5.2.1).
+                                               write. kill_port_live_hold and its inference and pnr cases, which
+                                               drained in 1,692, 1,661 and 1,728 cycles, and 19 of the 20 kill_behind
+                                               cases that failed the drain bound pass (make test). The twentieth,
+                                               kill_behind_probe_fifo_hit, waits for another killed CTA's probe reads
+                                               (K49). make test-lsu and make test-l1 have directed cases for each
+                                               place. The waits for live work that remain end in the CTA's own AXI
+                                               access, except that of K19 (interface specification, section 5.2.1).
 ===== ======================================== ======================================================================
