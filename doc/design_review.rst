@@ -205,7 +205,8 @@ The cases in the following table were found by top-level cases, directed and
 random, run against the containment rules after the park queue and the kept
 register were built. Each is a killed CTA that waited for live work, or a
 kept access that left its warp's program order. The fix column gives what
-was built, and the last column the tests that cover the case.
+was built, and the last column the tests that cover the case. A top-level
+test named here may still be a known failure.
 
 ===== ======== ============================================ ============================================ ========================================
 ID    Severity Failing case                                 Fix                                          Covered by
@@ -229,13 +230,13 @@ CR2   high     72 misses at 2,000 cycles take every MSHR    A killed CTA's store
                another killed CTA's kept hit waits for the  write. A killed store without write room
                kept register. That CTA is released 1,448    parks instead of holding m2.
                cycles after its fault.
-CR3   high     A killed CTA's nine kept misses fill the     A kept load that waits in m2 for a probe     top-kill_behind_probe_fifo_hit; test-l1
-               probe FIFO with reads answered after 2,000   entry changes places with a killed CTA's     (kept hit beside a probe wait)
-               cycles, and the ninth waits in m2. Another   request at the head of the kept register or
-               killed CTA's kept hit behind it waits for    in the hold register.
-               those probe reads, which are not its own,
-               and is released 1,642 cycles after its
-               fault.
+CR3   high     A killed CTA's kept load of 32 lines misses. A kept load that waits in m2 for a probe     test-l1 (kept hit beside a probe wait);
+               Its first eight probe reads, answered after  entry changes places with a killed CTA's     top-kill_behind_probe_fifo_hit, a known
+               2,000 cycles, fill the probe FIFO, and its   request at the head of the kept register or  failure
+               ninth line waits in m2. Another killed CTA's in the hold register. The hit of the case
+               kept hit behind it waits for those probe     still waits in the load-store unit's kept
+               reads, which are not its own, and that CTA   engine behind the first CTA's kept lines
+               is released 1,642 cycles after its fault.    (known issue K49).
 CR4   medium   Two kept loads of 20 hit lines each are      The kept register has two entries, and the   top-rand_long_inference_4016; test-l1
                offered one line a cycle while the live      kept ready is set while the second is free,  (16 kept hits back to back, taken in 16
                ready is low. The one-entry kept register,   so kept lines enter m2 one a cycle.          cycles)
