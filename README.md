@@ -74,10 +74,12 @@ finish.
   can still wait behind live work, but each wait ends in an AXI access of
   the CTA's own, from whose response the 64-cycle release bound counts. The
   marker of a dropped global atomic that is in the load-store stream at the
-  kill can wait behind a held live request (known issue K19).
+  kill can wait behind a held live request (known issue K19), and a killed
+  CTA's kept request can wait for another killed CTA's probe reads (known
+  issue K49).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
-  containment (known issue K19) and sign-off (known issues K3 and K4) are not
-  complete.
+  containment (known issues K19 and K49) and sign-off (known issues K3 and
+  K4) are not complete.
 
 The instruction set, ports, registers and microarchitecture are specified in
 `doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
