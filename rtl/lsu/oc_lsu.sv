@@ -62,6 +62,7 @@ module oc_lsu
   logic                                   wt_co_credit_ok_m2;
   logic                                   co_wt_credit_take_m2;
   logic                                   co_l1q_valid_m3;
+  logic                                   co_l1q_kept_m3;
   oc_lsu_beat_t                           co_l1q_m3;
   logic                                   l1q_co_ready_m3;
   logic                                   wt_l1q_ready_m4;
@@ -401,6 +402,7 @@ module oc_lsu
       .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
       .co_wt_credit_take_m2 (co_wt_credit_take_m2),
       .co_l1q_valid_m3      (co_l1q_valid_m3),
+      .co_l1q_kept_m3       (co_l1q_kept_m3),
       .co_l1q_m3            (co_l1q_m3),
       .l1q_co_ready_m3      (l1q_co_ready_m3),
       .co_dr_valid_m3       (co_dr_valid_m3),
@@ -429,6 +431,7 @@ module oc_lsu
       .clk                 (clk),
       .rst_n               (rst_n),
       .co_l1q_valid_m3     (co_l1q_valid_m3),
+      .co_l1q_kept_m3      (co_l1q_kept_m3),
       .co_l1q_m3           (co_l1q_m3),
       .l1q_co_ready_m3     (l1q_co_ready_m3),
       .wt_l1q_ready_m4     (wt_l1q_ready_m4),

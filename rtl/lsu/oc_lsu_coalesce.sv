@@ -23,6 +23,7 @@ module oc_lsu_coalesce
     output logic                             co_wt_credit_take_m2,
     // lines and passes
     output logic                             co_l1q_valid_m3,
+    output logic                             co_l1q_kept_m3,
     output oc_lsu_beat_t                     co_l1q_m3,
     input  logic                             l1q_co_ready_m3,
     // beat without access of a killed instruction, retired by the drop unit
@@ -80,6 +81,7 @@ module oc_lsu_coalesce
       .wt_co_credit_ok_m2   (wt_co_credit_ok_m2),
       .co_wt_credit_take_m2 (co_wt_credit_take_m2),
       .co_l1q_valid_m3      (co_l1q_valid_m3),
+      .co_l1q_kept_m3       (co_l1q_kept_m3),
       .co_l1q_m3            (co_l1q_m3),
       .l1q_co_ready_m3      (l1q_co_ready_m3),
       .co_dr_valid_m3       (co_dr_valid_m3),

@@ -23,6 +23,7 @@ module oc_lsu_coalesce_ctrl
     output logic                                  co_wt_credit_take_m2,
     // lines and passes
     output logic                                  co_l1q_valid_m3,
+    output logic                                  co_l1q_kept_m3,
     output oc_lsu_beat_t                          co_l1q_m3,
     input  logic                                  l1q_co_ready_m3,
     // beat without access of a killed instruction, retired by the drop unit
@@ -299,6 +300,11 @@ module oc_lsu_coalesce_ctrl
   end
 
   assign co_l1q_valid_m3 = beat_valid_m3;
+
+  // A kept global load line may wait beside m4 instead of behind it.
+  assign co_l1q_kept_m3 = valid_m3_q && kill_m3_q && !dead_m3_q &&
+                          (instr_m3_q.path == LSU_PATH_GLOBAL) && instr_m3_q.load &&
+                          !instr_m3_q.store && !instr_m3_q.atomic && !instr_m3_q.gatom;
 
   // ==========================================================================
   // Global atomic hand-off

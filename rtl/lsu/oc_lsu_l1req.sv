@@ -12,6 +12,7 @@ module oc_lsu_l1req
     input  oc_rec_t       [OC_CTA_SLOTS-1:0] lc_all_rec_l,
     // lines and passes
     input  logic                             co_l1q_valid_m3,
+    input  logic                             co_l1q_kept_m3,
     input  oc_lsu_beat_t                     co_l1q_m3,
     output logic                             l1q_co_ready_m3,
     // write tracker
@@ -73,6 +74,7 @@ module oc_lsu_l1req
 
   logic                              pick_at;
   logic                              word_zero_m1;
+  logic                              word_m4_m1;
   logic          [    OC_LINE_W-1:0] port_data_m1;
   logic          [OC_LINE_BYTES-1:0] port_byte_en_m1;
 
@@ -82,6 +84,7 @@ module oc_lsu_l1req
       .lc_all_kill_l       (lc_all_kill_l),
       .lc_all_rec_l        (lc_all_rec_l),
       .co_l1q_valid_m3     (co_l1q_valid_m3),
+      .co_l1q_kept_m3      (co_l1q_kept_m3),
       .co_l1q_m3           (co_l1q_m3),
       .l1q_co_ready_m3     (l1q_co_ready_m3),
       .wt_l1q_ready_m4     (wt_l1q_ready_m4),
@@ -123,6 +126,7 @@ module oc_lsu_l1req
       .move_m4             (move_m4),
       .pick_at             (pick_at),
       .word_zero_m1        (word_zero_m1),
+      .word_m4_m1          (word_m4_m1),
       .port_data_m1        (port_data_m1),
       .port_byte_en_m1     (port_byte_en_m1),
       .valid_m4_q          (valid_m4_q),
@@ -154,6 +158,7 @@ module oc_lsu_l1req
         .move_m4          (move_m4),
         .pick_at          (pick_at),
         .pick_kp          (word_zero_m1),
+        .pick_m4          (word_m4_m1),
         .at_data          (at_l1q_req.data[slice*SLICE_BITS+:SLICE_BITS]),
         .at_byte_en       (at_l1q_req.byte_en[slice*SLICE_BYTES+:SLICE_BYTES]),
         .lsu_l1_data_m1   (port_data_m1[slice*SLICE_BITS+:SLICE_BITS]),

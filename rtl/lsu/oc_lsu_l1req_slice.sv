@@ -19,6 +19,7 @@ module oc_lsu_l1req_slice
     // L1 request port
     input  logic                                       pick_at,
     input  logic                                       pick_kp,
+    input  logic                                       pick_m4,
     input  logic          [  WORDS-1:0][OC_WORD_W-1:0] at_data,
     input  logic          [WORDS*4-1:0]                at_byte_en,
     output logic          [  WORDS-1:0][OC_WORD_W-1:0] lsu_l1_data_m1,
@@ -76,6 +77,9 @@ module oc_lsu_l1req_slice
     end else if (pick_kp) begin
       lsu_l1_data_m1    = '0;
       lsu_l1_byte_en_m1 = '0;
+    end else if (pick_m4) begin
+      lsu_l1_data_m1    = word_data_m4;
+      lsu_l1_byte_en_m1 = byte_en_m4;
     end else begin
       lsu_l1_data_m1    = data_m5_q;
       lsu_l1_byte_en_m1 = byte_en_m5_q;

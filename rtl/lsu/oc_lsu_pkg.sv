@@ -144,6 +144,16 @@ package oc_lsu_pkg;
     oc_warp_data_t            data;
   } oc_lsu_beat_t;
 
+  // Kept load line that waits beside m4
+  typedef struct packed {
+    oc_lsu_id_t           id;
+    logic                 first;
+    logic [OC_LDT_W-1:0]  ldt_idx;
+    oc_lane_mask_t        lanes;
+    oc_line_addr_t        base_line;
+    logic [LSU_KEY_W-1:0] key;
+  } oc_lsu_side_t;
+
   // L1 request with its bookkeeping
   typedef struct packed {
     oc_lsu_id_t    id;
