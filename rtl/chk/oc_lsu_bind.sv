@@ -73,5 +73,21 @@ bind oc_lsu oc_lsu_kill_chk #(
     .kp_busy               (kp_busy),
     .kp_fault              (kp_fault),
     .lsu_l1_req_valid_m1   (lsu_l1_req_valid_m1),
-    .lsu_l1_req_m1         (lsu_l1_req_m1)
+    .lsu_l1_req_m1         (lsu_l1_req_m1),
+    .l1_lsu_kept_ready_m1  (l1_lsu_kept_ready_m1),
+    .fault_ok_m5           (fault_ok_m5),
+    .abort_ready_m5        (ret_l1q_ready_m5),
+    .at_pick               (u_l1req.u_ctrl.pick_at),
+    .kp_pick               (l1q_kp_req_ready),
+    .co_l1q_kept_m3        (co_l1q_kept_m3),
+    .valid_m4              (u_l1req.u_ctrl.valid_m4_q),
+    .beat_m4               (u_l1req.u_ctrl.beat_m4_q),
+    .killed_m4             (u_l1req.u_ctrl.killed_m4_q),
+    .main_ready_m3         (u_l1req.u_ctrl.main_ready_m3),
+    .side_valid            (u_l1req.u_ctrl.side_valid_q),
+    .side_pick             (u_l1req.u_ctrl.pick_side),
+    .valid_m5              (u_l1req.u_ctrl.valid_m5_q),
+    .out_m5                (u_l1req.u_ctrl.out_m5_q),
+    .killed_m5             (u_l1req.u_ctrl.killed_m5_q),
+    .retire_m5             (u_l1req.u_ctrl.retire_m5)
 );

@@ -9,7 +9,9 @@ module oc_lsu_kill_chk
     parameter int unsigned NUM_SUBCORES = 4,
     parameter int unsigned SOURCES      = 5,
     // cycles a droppable instruction may wait while the return path has room
-    parameter int unsigned WAIT_BOUND   = 12
+    parameter int unsigned WAIT_BOUND   = 12,
+    // cycles a killed CTA's line or pass may wait in one stream stage
+    parameter int unsigned STREAM_BOUND = 4
 ) (
     // The checker watches whole packets and checks only some fields.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -38,7 +40,23 @@ module oc_lsu_kill_chk
     input logic                             kp_busy,
     input oc_fault_t                        kp_fault,
     input logic                             lsu_l1_req_valid_m1,
-    input oc_l1_req_t                       lsu_l1_req_m1
+    input oc_l1_req_t                       lsu_l1_req_m1,
+    input logic                             l1_lsu_kept_ready_m1,
+    input logic                             fault_ok_m5,
+    input logic                             abort_ready_m5,
+    input logic                             at_pick,
+    input logic                             kp_pick,
+    input logic                             co_l1q_kept_m3,
+    input logic                             valid_m4,
+    input oc_lsu_beat_t                     beat_m4,
+    input logic                             killed_m4,
+    input logic                             main_ready_m3,
+    input logic                             side_valid,
+    input logic                             side_pick,
+    input logic                             valid_m5,
+    input oc_lsu_out_t                      out_m5,
+    input logic                             killed_m5,
+    input logic                             retire_m5
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,6 +126,51 @@ module oc_lsu_kill_chk
   a_skip_no_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       co_dr_valid_m3 |-> co_l1q_valid_m3 && (co_l1q_m3.path == LSU_PATH_NONE));
+
+  // ==========================================================================
+  // Request stream
+  // ==========================================================================
+
+  // A killed CTA's beat that makes no AXI access of its own, a load line, a
+  // shared pass or a beat without access other than a global atomic's
+  // marker, leaves each stage from the coalescer to the port register within
+  // the bound. Only cycles with the kept ready, room for a
+  // lane abort, an empty return and a fault, and no exclusive request or
+  // kept engine line on the port count. A global store line may wait for
+  // live work, because its drain counts from its own write response.
+  localparam int unsigned STREAM_W = $clog2(STREAM_BOUND + 2);
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGE_M3 = 0;
+  localparam int unsigned STAGE_M4 = 1;
+  localparam int unsigned STAGE_SIDE = 2;
+  localparam int unsigned STAGE_M5 = 3;
+
+  logic [STAGES-1:0] stage_waits;
+  logic              stream_counted;
+
+  assign stream_counted = l1_lsu_kept_ready_m1 && abort_ready_m5 && ret_ok_m5 && fault_ok_m5 &&
+                          !at_pick && !kp_pick;
+
+  assign stage_waits[STAGE_M3] = co_l1q_valid_m3 && co_l1q_kept_m3 && !l1q_co_ready_m3;
+  assign stage_waits[STAGE_M4] = valid_m4 && killed_m4 && !beat_m4.gatom &&
+                                 !((beat_m4.path == LSU_PATH_GLOBAL) && beat_m4.store) &&
+                                 !main_ready_m3;
+  assign stage_waits[STAGE_SIDE] = side_valid && !side_pick;
+  assign stage_waits[STAGE_M5] = valid_m5 && killed_m5 && (out_m5.path != LSU_PATH_NONE) &&
+                                 (out_m5.req.kind != OC_L1_STORE) && !retire_m5;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic [STREAM_W-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_q <= '0;
+      else if (!stage_waits[stage]) wait_q <= '0;
+      else if (stream_counted && (wait_q <= STREAM_W'(STREAM_BOUND))) wait_q <= wait_q + 1'b1;
+    end
+
+    a_stream_kill_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= STREAM_W'(STREAM_BOUND));
+  end
 
   // ==========================================================================
   // Later instructions of a warp with a failed check
