@@ -835,6 +835,14 @@ module oc_lsu_tb
           at = i;
       end
     end
+    // A killed CTA's shared pass may pass the stream too, since no other CTA
+    // reads its rows.
+    if ((req.kind inside {OC_L1_SMEM_READ, OC_L1_SMEM_WRITE}) &&
+        (req.cta != l1_order[0].req.cta) && lc_all_kill_l[req.cta]) begin
+      foreach (l1_order[i]) begin
+        if (at == 0 && l1_order[i].req.cta == req.cta && l1_order[i].path == 2) at = i;
+      end
+    end
     r = l1_order[at];
     if (req.cta != r.req.cta)
       fail($sformatf("L1 request cta %0d, expected %0d", req.cta, r.req.cta));
@@ -973,7 +981,7 @@ module oc_lsu_tb
         if (r.passes != r.exp_passes) begin
           fail($sformatf("id %0d: %0d passes, expected %0d", r.id, r.passes, r.exp_passes));
         end
-        void'(l1_order.pop_front());
+        l1_order.delete(at);
       end
     end
   endfunction
@@ -2276,6 +2284,125 @@ module oc_lsu_tb
     @(posedge clk);
   endtask
 
+  // A killed CTA's load line or shared pass without an AXI access of its own
+  // waits in the stream behind live one-line loads, which the L1 holds at its
+  // port with the live ready low. In_m3 puts the killed instruction in the
+  // coalescer behind two held loads, otherwise its first beat waits in m4
+  // behind one. Kept makes it an instruction of the recorded warp that is
+  // older than the recorded fault. After the kill the L1 sets the kept ready
+  // alone. A dropped instruction must complete within 40 cycles without
+  // reaching the L1, and a kept one must have its lines taken within 40
+  // cycles, while every live load is still held.
+  task automatic directed_kill_behind_live(string name, oc_mem_op_e op, oc_space_e space,
+                                           int stride, bit kept_instr, bit in_m3);
+    oc_lsu_req_t req;
+    int live_ids[$];
+    int id;
+    int wslot;
+    int waited;
+    int left;
+    int seen_before;
+    int live_count;
+    bit live_held;
+
+    p_l1_ready   = 0;
+    p_kept_alone = 0;
+    live_count   = in_m3 ? 2 : 1;
+    wslot        = kept_instr ? 6 : 5;
+    seen_before  = n_lines_seen + n_passes_seen;
+
+    // live CTA 0, warp 1: one-line loads, held at the port
+    for (int i = 0; i < live_count; i++) begin
+      req = load_req(0, 1, 768 + 128 * i, id);
+      live_ids.push_back(id);
+      directed_q.push_back(req);
+    end
+
+    // killed CTA 2: the instruction under test
+    req       = '0;
+    req.op    = op;
+    req.space = space;
+    req.cta   = 2;
+    req.wslot = oc_wslot_t'(wslot);
+    req.mask  = '1;
+    req.seq   = seq_q[0][wslot]++;
+    for (int lane = 0; lane < OC_LANES; lane++) begin
+      req.addr[lane] = 32'(((space == OC_SPACE_SHARED) ? 0 : 6144) + stride * lane);
+      req.data[lane] = 32'hC0DE_0000 + 32'(lane);
+    end
+    id = next_id++;
+    {req.tag.rd_loc, req.tag.rd_hi_loc} = 18'(id);
+    req.tag.wslot = oc_wslot_t'(wslot);
+    // A started atomic completes its pass pair, so the model keeps its lanes.
+    if (!kept_instr && (op != OC_MEM_ATOM)) drop_ids[id] = 1'b1;
+    directed_q.push_back(req);
+    if (op == OC_MEM_ATOM) begin
+      waited = 0;
+      while (!recs.exists(
+          id
+      ) && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (recs.exists(id)) recs[id].killed = 1'b1;
+    end
+
+    // kill once it waits in its stage behind the held loads
+    waited = 0;
+    while (!(in_m3 ? (u_dut.u_coalesce.valid_m3_q && (u_dut.u_coalesce.instr_m3_q.id.cta == 2) &&
+                      u_dut.u_l1req.valid_m4_q && u_dut.u_l1req.valid_m5_q)
+                   : (u_dut.u_l1req.valid_m4_q &&
+                      (u_dut.u_l1req.u_ctrl.beat_m4_q.id.cta == 2))) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: the killed instruction never reached its stage", name));
+    repeat (4) @(posedge clk);
+    lc_all_rec_l[2].warp   <= OC_WARP_W'({2'd0, 4'd6});
+    lc_all_rec_l[2].seq    <= req.seq + 8'd10;
+    lc_all_rec_l[2].by_seq <= kept_instr;
+    lc_all_kill_l[2]       <= 1'b1;
+    @(posedge clk);
+    p_kept_alone = 100;
+
+    // A kept load's lines go to the L1 first, and it completes with their answers.
+    waited = 0;
+    if (kept_instr) begin
+      while (lines_left(
+          id
+      ) && waited < 40) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (lines_left(id))
+        fail($sformatf("%s: its lines still wait %0d cycles after the kill", name, waited));
+      else $display("directed %s: lines taken %0d cycles after the kill", name, waited);
+    end
+    do begin
+      @(posedge clk);
+      waited++;
+      left = exp_entered[0][wslot] + exp_load_done[0][wslot] + exp_store_done[0][wslot];
+    end while ((directed_q.size() != 0 || left != 0) && waited < (kept_instr ? 400 : 40));
+    live_held = 1'b1;
+    foreach (live_ids[i]) live_held &= lines_left(live_ids[i]);
+    if (left != 0 || directed_q.size() != 0)
+      fail($sformatf("%s: %0d events missing after %0d cycles", name, left, waited));
+    else if (!live_held) fail($sformatf("%s: a live load was taken on the kept ready", name));
+    else $display("directed %s: completed %0d cycles after the kill", name, waited);
+
+    p_kept_alone = 0;
+    p_l1_ready   = 100;
+    wait_drain(name);
+    // the model applied every lane of the atomic, the array only its first pair
+    if (op == OC_MEM_ATOM) smem_ref = smem_l1;
+    if (!kept_instr && (op != OC_MEM_ATOM) &&
+        (n_lines_seen + n_passes_seen != seen_before + live_count))
+      fail($sformatf("%s: a dropped request reached the L1", name));
+    lc_all_kill_l          <= '0;
+    lc_all_rec_l[2].by_seq <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // A shared atomic from port 0 on one word or on distinct banks, optionally
   // killed after a few passes.
   task automatic directed_atomic(string name, oc_atom_e op, int stride_words, int kill_after,
@@ -3521,6 +3648,10 @@ module oc_lsu_tb
       kill_store_credit_phase();
       directed_kill_kept_alone();
       directed_kill_kept_stream();
+      directed_kill_behind_live("killed load line in m4 behind a held live load", OC_MEM_LOAD,
+                                OC_SPACE_G0, 128, 1'b0, 1'b0);
+      directed_kill_behind_live("kept load lines in m3 behind two held live loads", OC_MEM_LOAD,
+                                OC_SPACE_G0, 32, 1'b1, 1'b1);
       directed_check_fault("later instructions after a misaligned load", OC_CAUSE_MISALIGNED, 1'b0);
       directed_check_fault("later kept instructions after a misaligned kept load",
                            OC_CAUSE_MISALIGNED, 1'b1);
@@ -3574,6 +3705,18 @@ module oc_lsu_tb
     directed_kill_held("killed global atomic held", OC_MEM_ATOM, OC_SPACE_G0, 2048);
     directed_kill_held("killed misaligned load held", OC_MEM_LOAD, OC_SPACE_G0, 2050);
     directed_kill_port("killed global load at the port", OC_MEM_LOAD, OC_SPACE_G0, 128);
+    directed_kill_behind_live("killed load line in m4 behind a held live load", OC_MEM_LOAD,
+                              OC_SPACE_G0, 128, 1'b0, 1'b0);
+    directed_kill_behind_live("killed shared load pass in m4 behind a held live load", OC_MEM_LOAD,
+                              OC_SPACE_SHARED, 128, 1'b0, 1'b0);
+    directed_kill_behind_live("killed shared store pass in m4 behind a held live load",
+                              OC_MEM_STORE, OC_SPACE_SHARED, 128, 1'b0, 1'b0);
+    directed_kill_behind_live("killed shared atomic pass in m4 behind a held live load",
+                              OC_MEM_ATOM, OC_SPACE_SHARED, 128, 1'b0, 1'b0);
+    directed_kill_behind_live("kept load lines in m3 behind two held live loads", OC_MEM_LOAD,
+                              OC_SPACE_G0, 32, 1'b1, 1'b1);
+    directed_kill_behind_live("kept load lines in m4 behind a held live load", OC_MEM_LOAD,
+                              OC_SPACE_G0, 32, 1'b1, 1'b0);
     directed_kill_older_held("older out-of-window load held", 1'b0);
     directed_kill_older_held("older decerr load held", 1'b1);
     directed_kill_port("killed shared load at the port", OC_MEM_LOAD, OC_SPACE_SHARED, 128);
