@@ -89,13 +89,18 @@ module oc_lsu_l1req_ctrl
   logic         side_valid_q;
   logic         pick_side;
 
-  // A kept load line that m4 cannot take goes to the side register instead.
-  logic         side_ready_m3;
+  // A kept load line that m4 cannot take goes to the side register instead,
+  // unless m4 holds a line that passes m5 itself. The port then takes the
+  // killed CTAs' requests oldest first: m5, the side register, m4.
+  logic         side_open_m3;
+  logic         kept_line_m4;
+  logic         atom_pass_m4;
 
-  assign main_ready_m3   = !valid_m4_q || move_m4 || bypass_m4 || withdraw_m4;
-  assign side_ready_m3   = !side_valid_q || pick_side;
-  assign side_load_m3    = co_l1q_valid_m3 && co_l1q_kept_m3 && !main_ready_m3 && side_ready_m3;
-  assign l1q_co_ready_m3 = main_ready_m3 || (co_l1q_kept_m3 && side_ready_m3);
+  assign main_ready_m3 = !valid_m4_q || move_m4 || bypass_m4 || withdraw_m4;
+  assign side_open_m3    = co_l1q_kept_m3 && (!side_valid_q || pick_side) && !kept_line_m4 &&
+                           !atom_pass_m4;
+  assign side_load_m3 = co_l1q_valid_m3 && side_open_m3 && !main_ready_m3;
+  assign l1q_co_ready_m3 = main_ready_m3 || side_open_m3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m4_q <= 1'b0;
@@ -222,8 +227,6 @@ module oc_lsu_l1req_ctrl
   // pass of a killed CTA are withdrawn from m4 instead.
   logic killed_m4_q;
   logic dead_m4_q;
-  logic kept_line_m4;
-  logic atom_pass_m4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,12 +278,12 @@ module oc_lsu_l1req_ctrl
 
   // ---- killed CTA's beat retired from m4 ----
   // A dead load line, a shared pass or a beat without access of a killed
-  // CTA in m4 retires there while m5 holds a request that waits, a live one
-  // or a killed store line, so it never waits for live work. m5 is not
-  // offered in that cycle, which leaves it the event, abort, fault and
-  // empty-return ports. m5 then never holds an earlier pass of a killed
-  // shared store, whose done event must follow it. A global atomic's marker
-  // stays, because the sequencer starts only after it leaves m5.
+  // CTA in m4 retires there while m5 holds a global line or a live shared
+  // pass, so it waits neither for live work nor for another killed CTA's
+  // line. m5 is not offered in that cycle, which leaves it the event, abort,
+  // fault and empty-return ports. m5 then never holds an earlier pass of a
+  // killed shared store, whose done event must follow it. A global atomic's
+  // marker stays, because the sequencer starts only after it leaves m5.
   logic dead_line_m4;
   logic killed_pass_m4;
   logic killed_noacc_m4;
@@ -297,7 +300,7 @@ module oc_lsu_l1req_ctrl
   assign killed_noacc_m4 = valid_m4_q && killed_m4_q && (beat_m4_q.path == LSU_PATH_NONE) &&
                            !beat_m4_q.gatom;
   assign held_m5 = valid_m5_q && access_m5 && !withdraw_ok_m5 &&
-                   (!killed_m5_q || (out_m5_q.req.kind == OC_L1_STORE));
+                   !(killed_m5_q && (out_m5_q.path == LSU_PATH_SHARED));
   assign withdraw_ok_m4 = (dead_line_m4 || killed_pass_m4 || killed_noacc_m4) && held_m5;
   assign noacc_go_m4 = (fault_ok_m5 || (beat_m4_q.cause == OC_CAUSE_NONE)) &&
                        (ret_ok_m5 || !beat_m4_q.load);
@@ -389,7 +392,7 @@ module oc_lsu_l1req_ctrl
   // does not wait.
   assign side_event_busy = withdraw_ok_m4 || (valid_m5_q && access_m5 && withdraw_m5);
   assign pick_side = side_valid_q && l1_lsu_kept_ready_m1 && !pick_at && !pick_kp &&
-                     !(side_q.first && side_event_busy);
+                     !(killed_m5_q && stream_go_m5) && !(side_q.first && side_event_busy);
   assign side_event = pick_side && side_q.first;
 
   // Every request is offered only in a cycle in which the L1 takes it, so an
