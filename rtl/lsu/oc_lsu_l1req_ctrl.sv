@@ -90,26 +90,30 @@ module oc_lsu_l1req_ctrl
   logic         pick_side;
 
   // A kept load line that m4 cannot take goes to the side register instead,
-  // unless m4 holds a line that passes m5 itself. The port then takes the
-  // killed CTAs' requests oldest first: m5, the side register, m4.
+  // unless m4 holds a line that passes m5 itself, and while the side register
+  // is full the next kept line follows it there. The side register thus
+  // always holds the youngest kept line, and the port takes the killed CTAs'
+  // requests oldest first: m5, the side register, m4.
   logic         side_open_m3;
+  logic         m4_take_m3;
   logic         kept_line_m4;
   logic         atom_pass_m4;
 
   assign main_ready_m3 = !valid_m4_q || move_m4 || bypass_m4 || withdraw_m4;
+  assign m4_take_m3 = main_ready_m3 && !(co_l1q_kept_m3 && side_valid_q);
   assign side_open_m3    = co_l1q_kept_m3 && (!side_valid_q || pick_side) && !kept_line_m4 &&
                            !atom_pass_m4;
-  assign side_load_m3 = co_l1q_valid_m3 && side_open_m3 && !main_ready_m3;
-  assign l1q_co_ready_m3 = main_ready_m3 || side_open_m3;
+  assign side_load_m3 = co_l1q_valid_m3 && side_open_m3 && !m4_take_m3;
+  assign l1q_co_ready_m3 = m4_take_m3 || side_open_m3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m4_q <= 1'b0;
-    else if (main_ready_m3) valid_m4_q <= co_l1q_valid_m3;
+    else if (main_ready_m3) valid_m4_q <= co_l1q_valid_m3 && m4_take_m3;
   end
 
   // Payload is read only while valid_m4_q is set.
   always_ff @(posedge clk) begin
-    if (co_l1q_valid_m3 && main_ready_m3) beat_m4_q <= co_l1q_m3;
+    if (co_l1q_valid_m3 && m4_take_m3) beat_m4_q <= co_l1q_m3;
   end
 
   // ==========================================================================
@@ -232,7 +236,7 @@ module oc_lsu_l1req_ctrl
     if (!rst_n) begin
       killed_m4_q <= 1'b0;
       dead_m4_q   <= 1'b0;
-    end else if (co_l1q_valid_m3 && main_ready_m3) begin
+    end else if (co_l1q_valid_m3 && m4_take_m3) begin
       killed_m4_q <= lc_all_kill_l[co_l1q_m3.id.cta];
       dead_m4_q   <= oc_lsu_id_dead(lc_all_kill_l, lc_all_rec_l, co_l1q_m3.id);
     end else begin
