@@ -67,6 +67,14 @@ module oc_l1_chk
     input logic                           kept_block_q,
     input oc_cta_t                        kept_cta,
     input logic                           m2_load_kept,
+    input logic                           wait_valid_q,
+    input logic                           wait_load,
+    input logic                           wait_go,
+    input logic                           m2_load_wait,
+    input logic                           m2_defer,
+    input logic                           m2_ok,
+    input logic                           m2_own_order,
+    input logic                           m2_atom_read_kind,
     input logic                           m2_valid_q,
     input logic                           m2_go,
     input logic                           m2_park,
@@ -176,28 +184,58 @@ module oc_l1_chk
 
   a_kept_flow_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kept_valid_q && kept_flow && !pk_leaving && m2_free |-> m2_load_kept);
+      kept_valid_q && kept_flow && !pk_leaving && !wait_go && m2_free |-> m2_load_kept);
 
   // A killed CTA's request in the hold or pass register that m2 admits
   // waits only for the kept register and m2, never for a live re-entry.
   a_killed_hold_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid_q && lc_l1_kill_l[hold_cta] && hold_admit && !kept_go && m2_free
+      hold_valid_q && lc_l1_kill_l[hold_cta] && hold_admit && !kept_go && !wait_go && m2_free
       |-> m2_load_hold);
 
   a_killed_pass_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid_q && lc_l1_kill_l[pass_cta] && pass_admit && !kept_go && m2_free
+      pass_valid_q && lc_l1_kill_l[pass_cta] && pass_admit && !kept_go && !wait_go && m2_free
       |-> m2_load_hold || m2_load_pass);
 
   // A kept store waits only for the live stores held ahead of it, and then
   // enters as from the hold register.
   a_kept_enters :
-  assert property (@(posedge clk) disable iff (!rst_n) kept_go && m2_free |-> m2_load_kept);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_go && !wait_go && m2_free |-> m2_load_kept);
 
   a_kept_writes_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       m2_load_kept && !kept_flow |-> !hold_store && !pass_store);
+
+  // ---- exclusive read wait register ----
+  // Only a killed CTA's exclusive read steps aside, and only one at a time.
+  a_wait_killed_read :
+  assert property (@(posedge clk) disable iff (!rst_n) m2_defer |-> m2_kill && m2_atom_read_kind);
+
+  a_wait_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_load |-> !wait_valid_q);
+
+  a_wait_enters :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_go && m2_free |-> m2_load_wait);
+
+  // A killed CTA's exclusive read is sent only behind every store of its
+  // own CTA to the line, and after their write responses.
+  a_killed_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m2_go && m2_atom_read && m2_kill |-> !m2_own_order);
+
+  // A killed CTA's store never waits in m2 for write room.
+  a_killed_store_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m2_valid_q && m2_kill && m2_plain_store |-> m2_ok || m2_park);
+
+  c_wait_used :
+  cover property (@(posedge clk) disable iff (!rst_n) m2_load_wait);
+
+  c_killed_store_parks :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m2_valid_q && m2_kill && m2_plain_store && m2_park && !pk_reentry);
 
   c_kept_alone :
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);

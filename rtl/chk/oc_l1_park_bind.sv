@@ -13,6 +13,7 @@ bind oc_l1 oc_l1_park_chk #(
     .m2_go              (m2_go),
     .m2_park            (m2_park),
     .m2_kill            (m2_kill),
+    .m2_wait_write      (m2_wait == oc_l1_pkg::WAIT_WRITE),
     .m2_kept            (m2_kept),
     .m2_probe           (m2_probe),
     .m2_load_park       (m2_load_park),

@@ -16,6 +16,7 @@ module oc_l1_park_chk
     input logic                             m2_go,
     input logic                             m2_park,
     input logic                             m2_kill,
+    input logic                             m2_wait_write,
     input logic                             m2_kept,
     input logic                             m2_probe,
     input logic                             m2_load_park,
@@ -138,10 +139,11 @@ module oc_l1_park_chk
 
   // A killed CTA's loads and exclusive accesses never park, kept ones
   // included, and its stores park only from the port behind an older parked
-  // store.
+  // store, or for write room.
   a_kept_no_park :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m2_park && m2_kill |-> (m2_req_q.kind == OC_L1_STORE) && !pk_reentry && pk_store_parked);
+      m2_park && m2_kill |-> (m2_req_q.kind == OC_L1_STORE)
+                           && (m2_wait_write || (!pk_reentry && pk_store_parked)));
 
   a_probe_kept :
   assert property (@(posedge clk) disable iff (!rst_n) m2_go && m2_probe |-> m2_kept);

@@ -14,6 +14,7 @@ module oc_l1
     input oc_l1_req_t lsu_l1_req_m1,
     output logic l1_lsu_req_ready_m1,
     output logic l1_lsu_kept_ready_m1,
+    output logic l1_lsu_kept_store_ready_m1,
     output logic l1_lsu_rsp_valid_m4,
     output oc_l1_rsp_t l1_lsu_rsp_m4,
     input logic lsu_l1_rsp_ready_m4,
@@ -123,6 +124,14 @@ module oc_l1
   logic          [        SET_W-1:0]            tag_rd_set;
   logic                                         m2_park;
   logic                                         m2_park_want;
+  logic                                         m2_defer;
+  logic                                         m2_defer_want;
+  logic                                         m2_done;
+  logic                                         port_own_store;
+  logic                                         pk_own_store;
+  logic                                         wr_own_pending_m2;
+  oc_line_addr_t                                wr_rsp_line;
+  oc_cta_t                                      wr_rsp_cta;
   oc_l1_wait_e                                  m2_wait;
   logic                                         m2_probe;
   logic                                         m2_drop_fill;
@@ -268,30 +277,37 @@ module oc_l1
       .SET_W       (SET_W),
       .PARK_ENTRIES(PARK_ENTRIES)
   ) u_port (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .lsu_l1_req_valid_m1    (lsu_l1_req_valid_m1),
-      .lsu_l1_req_m1          (lsu_l1_req_m1),
-      .l1_lsu_req_ready_m1    (l1_lsu_req_ready_m1),
-      .l1_lsu_kept_ready_m1   (l1_lsu_kept_ready_m1),
-      .lc_l1_split_l          (lc_l1_split_l),
-      .lc_l1_kill_l           (lc_l1_kill_l),
-      .pk_port_pick_valid_m1  (pk_pick_valid),
-      .pk_port_pick_req_m1    (pk_pick_req),
-      .pk_port_pick_set_m1    (pk_pick_set),
-      .port_pk_take_m1        (m2_load_park),
-      .pk_port_count_m        (pk_count),
-      .pk_port_leaving_m      (pk_leaving),
-      .pk_port_reentry_m2     (pk_reentry),
-      .pk_port_store_parked_m2(pk_store_parked),
-      .ctl_port_go_m2         (m2_go),
-      .ctl_port_park_m2       (m2_park),
-      .port_tag_rd_set_m1     (tag_rd_set),
-      .port_l1_valid_m2       (m2_valid_q),
-      .port_l1_req_m2         (m2_req_q),
-      .port_l1_set_m2         (m2_set_q),
-      .port_l1_tag_m2         (m2_tag_q),
-      .port_l1_busy_m         (port_busy)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lsu_l1_req_valid_m1       (lsu_l1_req_valid_m1),
+      .lsu_l1_req_m1             (lsu_l1_req_m1),
+      .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
+      .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
+      .l1_lsu_kept_store_ready_m1(l1_lsu_kept_store_ready_m1),
+      .lc_l1_split_l             (lc_l1_split_l),
+      .lc_l1_kill_l              (lc_l1_kill_l),
+      .pk_port_pick_valid_m1     (pk_pick_valid),
+      .pk_port_pick_req_m1       (pk_pick_req),
+      .pk_port_pick_set_m1       (pk_pick_set),
+      .port_pk_take_m1           (m2_load_park),
+      .pk_port_count_m           (pk_count),
+      .pk_port_leaving_m         (pk_leaving),
+      .pk_port_reentry_m2        (pk_reentry),
+      .pk_port_store_parked_m2   (pk_store_parked),
+      .ctl_port_go_m2            (m2_go),
+      .ctl_port_park_m2          (m2_park),
+      .ctl_port_defer_m2         (m2_defer),
+      .port_lk_own_store_m2      (port_own_store),
+      .wr_port_ready_m           (wr_ready_m2),
+      .wr_port_rsp_a             (wr_rsp_event),
+      .wr_port_rsp_line_a        (wr_rsp_line),
+      .wr_port_rsp_cta_a         (wr_rsp_cta),
+      .port_tag_rd_set_m1        (tag_rd_set),
+      .port_l1_valid_m2          (m2_valid_q),
+      .port_l1_req_m2            (m2_req_q),
+      .port_l1_set_m2            (m2_set_q),
+      .port_l1_tag_m2            (m2_tag_q),
+      .port_l1_busy_m            (port_busy)
   );
 
   // ==========================================================================
@@ -341,12 +357,15 @@ module oc_l1
       .wr_lk_ready_live_m2 (wr_ready_live_m2),
       .wr_lk_excl_ready_m2 (wr_excl_ready_m2),
       .wr_lk_pending_m2    (wr_pending_m2),
+      .wr_lk_own_pending_m2(wr_own_pending_m2),
       .wr_lk_inv_a         (wr_inv),
       .ex_lk_ready_m2      (ex_ready_m2),
       .ex_lk_seq_hit_m2    (ex_seq_hit),
       .pk_lk_order_m2      (lk_order_m2),
       .pk_lk_store_order_m2(lk_store_order_m2),
       .pk_lk_alloc_turn_m2 (lk_alloc_turn_m2),
+      .pk_lk_own_store_m2  (pk_own_store),
+      .port_lk_own_store_m2(port_own_store),
       .lc_lk_kill_m2       (m2_kill),
       .lc_lk_kept_m2       (m2_kept),
       .pr_lk_ready_m2      (pr_ready),
@@ -361,6 +380,7 @@ module oc_l1
       .lk_l1_atom_write_m2 (m2_atom_write),
       .lk_l1_access_m2     (m2_access),
       .lk_l1_park_m2       (m2_park_want),
+      .lk_l1_defer_m2      (m2_defer_want),
       .lk_l1_wait_m2       (m2_wait),
       .lk_l1_probe_m2      (m2_probe),
       .lk_l1_drop_fill_m2  (m2_drop_fill)
@@ -382,6 +402,7 @@ module oc_l1
       .lc_ctl_rec_l          (lc_l1_rec_l),
       .lk_ctl_ok_m2          (m2_ok),
       .lk_ctl_park_m2        (m2_park_want),
+      .lk_ctl_defer_m2       (m2_defer_want),
       .lk_ctl_hit_m2         (m2_hit),
       .lk_ctl_hit_way_m2     (m2_hit_way),
       .lk_ctl_alloc_m2       (m2_alloc),
@@ -397,6 +418,7 @@ module oc_l1
       .ctl_l1_kept_m2        (m2_kept),
       .ctl_l1_go_m2          (m2_go),
       .ctl_l1_park_m2        (m2_park),
+      .ctl_l1_defer_m2       (m2_defer),
       .acc_ctl_m3_valid_m3   (m3_valid_q),
       .acc_ctl_m3_go_m3      (m3_go),
       .pk_ctl_line_parked_m2 (pk_line_parked),
@@ -445,6 +467,9 @@ module oc_l1
       .l1_lc_miss_m          (l1_lc_miss_m)
   );
 
+  // A deferred exclusive read leaves m2 as a completed request does.
+  assign m2_done = m2_go || m2_defer;
+
   // ==========================================================================
   // Park queue
   // ==========================================================================
@@ -458,13 +483,14 @@ module oc_l1
       .l1_pk_line_m2        (m2_req_q.line),
       .pk_l1_line_parked_m2 (pk_line_parked),
       .pk_l1_store_parked_m2(pk_store_parked),
+      .pk_l1_own_store_m2   (pk_own_store),
       .pk_l1_reentry_m2     (pk_reentry),
       .pk_l1_reentry_mshr_m2(pk_reentry_mshr),
       .l1_pk_park_m2        (m2_park),
       .l1_pk_wait_m2        (m2_wait),
       .l1_pk_req_m2         (m2_req_q),
       .l1_pk_set_m2         (m2_set_q),
-      .l1_pk_done_m2        (m2_go),
+      .l1_pk_done_m2        (m2_done),
       .pk_l1_pick_valid_m1  (pk_pick_valid),
       .pk_l1_pick_req_m1    (pk_pick_req),
       .pk_l1_pick_set_m1    (pk_pick_set),
@@ -482,6 +508,7 @@ module oc_l1
       .ev_pk_wr_set_a       (wr_rsp_set),
       .ev_pk_wr_room_a      (wr_room_event),
       .ev_pk_excl_end_a     (ex_seq_end),
+      .wr_pk_ready_m        (wr_ready_m2),
       .lc_pk_kill_l         (lc_l1_kill_l)
   );
 
@@ -589,6 +616,7 @@ module oc_l1
       .l1_wr_push_m2             (wr_push_m2),
       .l1_wr_excl_m2             (m2_atom_write),
       .l1_wr_line_m2             (m2_req_q.line),
+      .l1_wr_cta_m2              (m2_req_q.cta),
       .l1_wr_strb_m2             (m2_req_q.byte_en),
       .l1_wr_data_m2             (m2_req_q.data),
       .l1_wr_hit_m2              (wr_hit_m2),
@@ -598,9 +626,12 @@ module oc_l1
       .wr_l1_ready_live_m2       (wr_ready_live_m2),
       .wr_l1_excl_ready_m2       (wr_excl_ready_m2),
       .wr_l1_pending_m2          (wr_pending_m2),
+      .wr_l1_own_pending_m2      (wr_own_pending_m2),
       .wr_l1_busy_m              (wr_busy),
       .wr_l1_rsp_a               (wr_rsp_event),
       .wr_l1_rsp_set_a           (wr_rsp_set),
+      .wr_l1_rsp_line_a          (wr_rsp_line),
+      .wr_l1_rsp_cta_a           (wr_rsp_cta),
       .wr_l1_room_a              (wr_room_event),
       .wr_l1_excl_pending_a      (wr_excl_pending),
       .wr_l1_inv_a               (wr_inv),

@@ -23,6 +23,7 @@ module oc_l1_ctl
     // ---- decision ----
     input  logic                             lk_ctl_ok_m2,
     input  logic                             lk_ctl_park_m2,
+    input  logic                             lk_ctl_defer_m2,
     input  logic                             lk_ctl_hit_m2,
     input  logic          [             1:0] lk_ctl_hit_way_m2,
     input  logic                             lk_ctl_alloc_m2,
@@ -38,6 +39,7 @@ module oc_l1_ctl
     output logic                             ctl_l1_kept_m2,
     output logic                             ctl_l1_go_m2,
     output logic                             ctl_l1_park_m2,
+    output logic                             ctl_l1_defer_m2,
     // ---- m3 ----
     input  logic                             acc_ctl_m3_valid_m3,
     input  logic                             acc_ctl_m3_go_m3,
@@ -106,6 +108,7 @@ module oc_l1_ctl
   assign m2_go = port_ctl_valid_m2 && lk_ctl_ok_m2 && (!acc_ctl_m3_valid_m3 || acc_ctl_m3_go_m3);
   assign ctl_l1_go_m2 = m2_go;
   assign ctl_l1_park_m2 = port_ctl_valid_m2 && lk_ctl_park_m2;
+  assign ctl_l1_defer_m2 = port_ctl_valid_m2 && lk_ctl_defer_m2;
 
   // ---- park queue hints ----
   assign ctl_lk_order_m2 = pk_ctl_line_parked_m2 && !pk_ctl_reentry_m2;

@@ -24,6 +24,7 @@ module oc_l1_lookup
     input  logic                                 wr_lk_ready_live_m2,
     input  logic                                 wr_lk_excl_ready_m2,
     input  logic                                 wr_lk_pending_m2,
+    input  logic                                 wr_lk_own_pending_m2,
     input  logic                                 wr_lk_inv_a,
     input  logic                                 ex_lk_ready_m2,
     input  logic                                 ex_lk_seq_hit_m2,
@@ -31,6 +32,8 @@ module oc_l1_lookup
     input  logic                                 pk_lk_order_m2,
     input  logic                                 pk_lk_store_order_m2,
     input  logic                                 pk_lk_alloc_turn_m2,
+    input  logic                                 pk_lk_own_store_m2,
+    input  logic                                 port_lk_own_store_m2,
     input  logic                                 lc_lk_kill_m2,
     input  logic                                 lc_lk_kept_m2,
     input  logic                                 pr_lk_ready_m2,
@@ -46,6 +49,7 @@ module oc_l1_lookup
     output logic                                 lk_l1_atom_write_m2,
     output oc_l1_access_e                        lk_l1_access_m2,
     output logic                                 lk_l1_park_m2,
+    output logic                                 lk_l1_defer_m2,
     output oc_l1_wait_e                          lk_l1_wait_m2,
     output logic                                 lk_l1_probe_m2,
     output logic                                 lk_l1_drop_fill_m2
@@ -69,11 +73,13 @@ module oc_l1_lookup
   // A request either completes (ok), parks with what it waits for, or stays
   // in m2 for a resource that frees without other requests (m3, the store
   // buffer of a killed CTA's store, the exclusive reader, the probe queue).
-  // A killed CTA's loads and exclusive reads never park. A kept load reads a hit or probes, and
-  // other loads of the CTA are answered without data. Every store parks
-  // behind an older parked store, so stores reach AXI in port order. With no
-  // older store parked, a killed CTA's store is written past any fill of its
-  // line, which then installs nothing.
+  // A killed CTA's loads and exclusive reads never park. A kept load reads a
+  // hit or probes, and other loads of the CTA are answered without data.
+  // Every store parks behind an older parked store, so stores reach AXI in
+  // port order. With no older store parked, a killed CTA's store is written
+  // past any fill of its line, which then installs nothing, and it parks
+  // when the write tracker or store buffer is full, so m2 stays free for
+  // other killed CTAs.
   always_comb begin
     lk_l1_ok_m2         = 1'b0;
     lk_l1_merge_m2      = 1'b0;
@@ -83,6 +89,7 @@ module oc_l1_lookup
     lk_l1_atom_read_m2  = 1'b0;
     lk_l1_atom_write_m2 = 1'b0;
     lk_l1_park_m2       = 1'b0;
+    lk_l1_defer_m2      = 1'b0;
     lk_l1_wait_m2       = WAIT_LINE;
     lk_l1_probe_m2      = 1'b0;
     lk_l1_drop_fill_m2  = 1'b0;
@@ -131,6 +138,8 @@ module oc_l1_lookup
           lk_l1_store_m2     = wr_lk_ready_m2;
           lk_l1_access_m2    = (lk_l1_hit_m2 && wr_lk_ready_m2) ? ACC_L1_WRITE : ACC_NONE;
           lk_l1_drop_fill_m2 = !lk_l1_hit_m2 && wr_lk_ready_m2;
+          lk_l1_park_m2      = !wr_lk_ready_m2;
+          lk_l1_wait_m2      = WAIT_WRITE;
         end else if (pk_lk_order_m2) begin
           lk_l1_park_m2 = 1'b1;
           lk_l1_wait_m2 = WAIT_ORDER;
@@ -157,10 +166,17 @@ module oc_l1_lookup
       // write of its line, and drops the line from the L1 as it leaves. A
       // cycle with a write-error invalidate leaves the tag port to it. A
       // retry of a sequence passes the requests parked on its line, which
-      // wait for the sequence to end. A killed CTA's exclusive read waits for
-      // none of its line's requests and marks a pending fill not to install.
+      // wait for the sequence to end. A killed CTA's exclusive read passes
+      // other CTAs' requests of its line and marks a pending fill not to
+      // install. Behind a store of its own CTA to the line, in front of m2,
+      // parked or still unanswered, it steps aside into the wait register
+      // beside m2 and comes back after that CTA's next write response of
+      // the line, so the atomic reads the store's data.
       OC_L1_ATOM_READ: begin
-        if (lc_lk_kill_m2) begin
+        if (lc_lk_kill_m2 && (port_lk_own_store_m2 || pk_lk_own_store_m2
+                              || wr_lk_own_pending_m2)) begin
+          lk_l1_defer_m2 = 1'b1;
+        end else if (lc_lk_kill_m2) begin
           lk_l1_ok_m2        = ex_lk_ready_m2 && !wr_lk_inv_a;
           lk_l1_atom_read_m2 = ex_lk_ready_m2 && !wr_lk_inv_a;
           lk_l1_drop_fill_m2 = ex_lk_ready_m2 && !wr_lk_inv_a && !lk_l1_hit_m2;

@@ -17,6 +17,7 @@ module oc_l1_park
     input  oc_line_addr_t                    l1_pk_line_m2,
     output logic                             pk_l1_line_parked_m2,
     output logic                             pk_l1_store_parked_m2,
+    output logic                             pk_l1_own_store_m2,
     output logic                             pk_l1_reentry_m2,
     output logic                             pk_l1_reentry_mshr_m2,
     input  logic                             l1_pk_park_m2,
@@ -44,6 +45,7 @@ module oc_l1_park
     input  logic          [       SET_W-1:0] ev_pk_wr_set_a,
     input  logic                             ev_pk_wr_room_a,
     input  logic                             ev_pk_excl_end_a,
+    input  logic                             wr_pk_ready_m,
     input  logic          [OC_CTA_SLOTS-1:0] lc_pk_kill_l
 );
 
@@ -64,6 +66,7 @@ module oc_l1_park
 
   logic        [ENTRIES-1:0]              same_line;
   logic        [ENTRIES-1:0]              store;
+  logic        [ENTRIES-1:0]              own_store;
   logic        [ENTRIES-1:0]              store_first;
   logic        [ENTRIES-1:0]              head;
   logic        [ENTRIES-1:0]              leaving;
@@ -100,16 +103,22 @@ module oc_l1_park
     assign parked[i] = valid_q[i] && !in_m2_q[i];
     assign mshr_wait[i] = valid_q[i] && (wait_q[i] == WAIT_MSHR);
 
+    assign own_store[i] = same_line[i] && store[i] && (req_q[i].cta == l1_pk_req_m2.cta);
+
     // A killed CTA's loads, exclusive reads and stores leave by m2, which
     // answers or sends them. A killed store leaves only once no older store
-    // is parked, so stores still reach AXI in port order.
+    // is parked, so stores still reach AXI in port order, and one that waits
+    // for write room leaves only once a tracker entry is free, so that it
+    // does not come back into m2 every cycle.
     assign leaving[i] = valid_q[i] && lc_pk_kill_l[req_q[i].cta]
                      && ((req_q[i].kind inside {OC_L1_LOAD, OC_L1_ATOM_READ})
-                         || ((req_q[i].kind == OC_L1_STORE) && store_first[i]));
+                         || ((req_q[i].kind == OC_L1_STORE) && store_first[i]
+                             && ((wait_q[i] != WAIT_WRITE) || wake_q[i] || wr_pk_ready_m)));
   end
 
   assign pk_l1_line_parked_m2 = |same_line;
   assign pk_l1_store_parked_m2 = |store;
+  assign pk_l1_own_store_m2 = |own_store;
   assign pk_l1_leaving_m = |leaving;
   assign pk_l1_mshr_wait_m = |mshr_wait;
   assign pk_l1_busy_m = |valid_q;

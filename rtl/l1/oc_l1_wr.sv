@@ -15,6 +15,7 @@ module oc_l1_wr
     input  logic                              l1_wr_push_m2,
     input  logic                              l1_wr_excl_m2,
     input  oc_line_addr_t                     l1_wr_line_m2,
+    input  oc_cta_t                           l1_wr_cta_m2,
     input  logic          [OC_LINE_BYTES-1:0] l1_wr_strb_m2,
     input  logic          [    OC_LINE_W-1:0] l1_wr_data_m2,
     input  logic                              l1_wr_hit_m2,
@@ -24,10 +25,13 @@ module oc_l1_wr
     output logic                              wr_l1_ready_live_m2,
     output logic                              wr_l1_excl_ready_m2,
     output logic                              wr_l1_pending_m2,
+    output logic                              wr_l1_own_pending_m2,
     output logic                              wr_l1_busy_m,
     // ---- park queue wake events ----
     output logic                              wr_l1_rsp_a,
     output logic          [        SET_W-1:0] wr_l1_rsp_set_a,
+    output oc_line_addr_t                     wr_l1_rsp_line_a,
+    output oc_cta_t                           wr_l1_rsp_cta_a,
     output logic                              wr_l1_room_a,
     output logic                              wr_l1_excl_pending_a,
     // ---- line invalidate on an error response ----
@@ -99,6 +103,7 @@ module oc_l1_wr
 
   logic          [          PENDING-1:0]            pend_valid_q;
   oc_line_addr_t [          PENDING-1:0]            pend_line_q;
+  oc_cta_t       [          PENDING-1:0]            pend_cta_q;
   logic          [          PENDING-1:0]            pend_hit_q;
   logic          [          PENDING-1:0][SET_W-1:0] pend_set_q;
   logic          [          PENDING-1:0][      1:0] pend_way_q;
@@ -186,16 +191,23 @@ module oc_l1_wr
   assign b_fire = m_axi_bvalid && m_axi_bready && !b_excl;
   assign b_bad = (m_axi_bresp == OC_AXI_SLVERR) || (m_axi_bresp == OC_AXI_DECERR);
 
+  // A killed CTA's exclusive read waits only for the writes of its own CTA.
   always_comb begin
-    wr_l1_pending_m2 = 1'b0;
+    wr_l1_pending_m2     = 1'b0;
+    wr_l1_own_pending_m2 = 1'b0;
     for (int unsigned i = 0; i < PENDING; i++) begin
-      if (pend_valid_q[i] && pend_line_q[i] == l1_wr_line_m2) wr_l1_pending_m2 = 1'b1;
+      if (pend_valid_q[i] && pend_line_q[i] == l1_wr_line_m2) begin
+        wr_l1_pending_m2 = 1'b1;
+        if (pend_cta_q[i] == l1_wr_cta_m2) wr_l1_own_pending_m2 = 1'b1;
+      end
     end
     if (excl_pend_q && excl_line_q == l1_wr_line_m2) wr_l1_pending_m2 = 1'b1;
   end
 
   assign wr_l1_rsp_a = b_fire;
   assign wr_l1_rsp_set_a = pend_set_q[pend_head_q];
+  assign wr_l1_rsp_line_a = pend_line_q[pend_head_q];
+  assign wr_l1_rsp_cta_a = pend_cta_q[pend_head_q];
   assign wr_l1_room_a = buf_pop;
   assign wr_l1_excl_pending_a = excl_pend_q;
 
@@ -228,6 +240,7 @@ module oc_l1_wr
   always_ff @(posedge clk) begin
     if (pend_push) begin
       pend_line_q[pend_tail_q] <= l1_wr_line_m2;
+      pend_cta_q[pend_tail_q]  <= l1_wr_cta_m2;
       pend_hit_q[pend_tail_q]  <= l1_wr_hit_m2;
       pend_set_q[pend_tail_q]  <= l1_wr_set_m2;
       pend_way_q[pend_tail_q]  <= l1_wr_way_m2;
