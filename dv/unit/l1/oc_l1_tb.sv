@@ -39,6 +39,7 @@ module oc_l1_tb;
   oc_l1_req_t                             lsu_l1_req_m1;
   logic                                   l1_lsu_req_ready_m1;
   logic                                   l1_lsu_kept_ready_m1;
+  logic                                   l1_lsu_kept_store_ready_m1;
   logic                                   l1_lsu_rsp_valid_m4;
   oc_l1_rsp_t                             l1_lsu_rsp_m4;
   logic                                   lsu_l1_rsp_ready_m4;
@@ -109,6 +110,7 @@ module oc_l1_tb;
       .lsu_l1_req_m1          (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1    (l1_lsu_req_ready_m1),
       .l1_lsu_kept_ready_m1   (l1_lsu_kept_ready_m1),
+      .l1_lsu_kept_store_ready_m1(l1_lsu_kept_store_ready_m1),
       .l1_lsu_rsp_valid_m4    (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4          (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4    (lsu_l1_rsp_ready_m4),
@@ -219,8 +221,10 @@ module oc_l1_tb;
   // ---- request offer ----
   // As the load-store unit does, a request is offered only in a cycle in
   // which the L1 takes it, on the kept ready alone only for a killed CTA.
+  // A killed CTA's store goes on the kept path only on its own ready.
   assign lsu_l1_req_valid_m1 = req_offer_q && (l1_lsu_req_ready_m1 ||
-      (l1_lsu_kept_ready_m1 && lc_l1_kill_l[lsu_l1_req_m1.cta]));
+      (lc_l1_kill_l[lsu_l1_req_m1.cta] && ((lsu_l1_req_m1.kind == OC_L1_STORE) ?
+      l1_lsu_kept_store_ready_m1 : l1_lsu_kept_ready_m1)));
 
   // ---- memory image ----
   // Words never written hold a hash of their address.
@@ -313,6 +317,7 @@ module oc_l1_tb;
   int unsigned       next_id = 1;
   longint            next_store = 1;
   oc_l1_req_t        send_q            [         $];
+  int                offer_pick = 0;
   int                n_loads = 0;
   int                n_load_rsp = 0;
   int                n_errors_seen = 0;
@@ -342,6 +347,11 @@ module oc_l1_tb;
   longint            atom_answered_at  [int unsigned];
   // Exclusive writes accepted and their responses, oldest first
   int                n_atom_writes = 0;
+  // Exclusive read answers' lines, the last exclusive AR and the last
+  // ordinary B of every line
+  bit [OC_LINE_W-1:0] atom_answer_data [int unsigned];
+  longint            excl_ar_at = 0;
+  longint            b_line_at         [longint unsigned];
   oc_l1_wr_rsp_t     atom_wr_rsps      [         $];
 
   // ---- instruction-cache refills ----
@@ -581,14 +591,21 @@ module oc_l1_tb;
       m_axi_bvalid          <= 1'b0;
     end else begin
       // ---- request port ----
+      // A killed CTA's kept load passes a killed store that waits for its
+      // ready, as the load-store unit's kept lines do.
       if (lsu_l1_req_valid_m1) begin
         if (!l1_lsu_req_ready_m1) n_kept_alone++;
         accept(lsu_l1_req_m1);
-        void'(send_q.pop_front());
+        send_q.delete(offer_pick);
       end
+      offer_pick = 0;
+      if (send_q.size() > 1 && send_q[0].kind == OC_L1_STORE && kill_set[send_q[0].cta]
+          && !l1_lsu_req_ready_m1 && !l1_lsu_kept_store_ready_m1
+          && send_q[1].kind == OC_L1_LOAD && kill_set[send_q[1].cta])
+        offer_pick = 1;
       if (send_q.size() > 0) begin
         req_offer_q   <= 1'b1;
-        lsu_l1_req_m1 <= send_q[0];
+        lsu_l1_req_m1 <= send_q[offer_pick];
       end else begin
         req_offer_q <= 1'b0;
       end
@@ -599,6 +616,7 @@ module oc_l1_tb;
         if (!atom_reads.exists(l1_lsu_atom_rsp_a.lanes))
           fail($sformatf("exclusive read answer for unknown request %0d", l1_lsu_atom_rsp_a.lanes));
         atom_answered_at[l1_lsu_atom_rsp_a.lanes] = cycle;
+        atom_answer_data[l1_lsu_atom_rsp_a.lanes] = l1_lsu_atom_rsp_a.data;
       end
       if (l1_lsu_atom_wr_rsp_valid_a) atom_wr_rsps.push_back(l1_lsu_atom_wr_rsp_a);
       lsu_l1_rsp_ready_m4 <= chance(p_rsp_ready);
@@ -637,6 +655,7 @@ module oc_l1_tb;
         rd.snap = read_snapshot;
         for (int word = 0; word < WORDS; word++) rd.words[word] = mem_read((rd.line << 5) + word);
         if (excl_monitor && m_axi_arid == OC_AXI_ID_EXCL) rd.resp = OC_AXI_EXOKAY;
+        if (m_axi_arid == OC_AXI_ID_EXCL) excl_ar_at = cycle;
         if (m_axi_araddr[6:0] != 0) fail("AR address not line aligned");
         if (m_axi_arlen != 8'd3 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01)
           fail("AR burst is not four INCR beats of 32 bytes");
@@ -765,7 +784,10 @@ module oc_l1_tb;
           end
           mark_line(b.line, 1'b0, 1'b1);
         end
-        if (!b.excl) store_result[b.store] = b;
+        if (!b.excl) begin
+          store_result[b.store] = b;
+          b_line_at[b.line] = cycle;
+        end
       end
       if (!m_axi_bvalid || m_axi_bready) begin
         automatic bit drive_b = bresps.size() > 0 && bresps[0].due <= cycle && chance(p_bvalid);
@@ -1752,6 +1774,151 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- kept exclusive read behind its own CTA's store ----
+  // Killed CTA 2's kept store to X is older than its kept exclusive read of
+  // X. Writes are answered after 400 cycles. With held set, CTA 1 first
+  // holds every MSHR, one on line Y, parks a store to Y behind that fill and
+  // fills the park queue, so CTA 2's store waits in the pass register for a
+  // park slot while the exclusive read comes in on the kept ready. Either
+  // way the exclusive read must be sent after the store's write response
+  // and return the stored words.
+  task automatic kept_atom_after_store(int unsigned split, bit held);
+    int unsigned base = 21000 + split * 100 + 10 * int'(held);
+    longint unsigned line_x = longint'(base) * 64 + 90;
+    longint unsigned line_y = longint'(base) * 64;
+    int unsigned atom_id;
+    longint store_b_at;
+    bit [OC_LINE_W-1:0] stored;
+    slow_memory(held ? 600 : 400);
+    excl_monitor = 1'b1;
+    if (held) begin
+      hold_every_mshr(base, 1);
+      send_q.push_back(store_req(line_y, 1));
+      for (int line = 0; line < 7; line++) begin
+        send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+      end
+      while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+      send_q.push_back(load_req(longint'(base) * 64 + 107, 1));
+    end
+    send_q.push_back(with_seq(store_req(line_x, 2), 5));
+    while (send_q.size() > 0) @(posedge clk);
+    for (int word = 0; word < WORDS; word++) stored[word*32+:32] = ref_read((line_x << 5) + word);
+    rec_set[2] = record_at(10);
+    kill_cta(2);
+    kill_at = cycle;
+    wait_cycles(2);
+    send_q.push_back(with_seq(atom_read_req(line_x, 2), 6));
+    atom_id = send_q[$].lanes;
+    while (!atom_answered_at.exists(atom_id) && cycle < kill_at + 4000) @(posedge clk);
+    store_b_at = b_line_at.exists(line_x) ? b_line_at[line_x] : 0;
+    $display(
+        "split %0d: kept exclusive read behind its own store%s: store answered at %0d, exclusive read sent at %0d, answered %0d cycles after the kill",
+        split, held ? " held in front of m2" : "", store_b_at, excl_ar_at,
+        atom_answered_at.exists(atom_id) ? int'(atom_answered_at[atom_id] - kill_at) : -1);
+    if (!atom_answered_at.exists(atom_id)) begin
+      fail("kept exclusive read behind its own store not answered");
+    end else begin
+      if (store_b_at == 0 || excl_ar_at <= store_b_at)
+        fail("a kept exclusive read was sent before its own CTA's older store was answered");
+      if (atom_answer_data[atom_id] != stored)
+        fail("a kept exclusive read did not return its own CTA's older store");
+    end
+    drain("kept exclusive read behind its own store");
+    kill_set = '0;
+    rec_set = '0;
+    excl_monitor = 1'b0;
+    normal_memory();
+  endtask
+
+  // ---- killed store in m2 beside a full write tracker ----
+  // CTA 1's fifteen stores and killed CTA 2's store fill all sixteen tracker
+  // entries at 1,000 cycles of write latency. Killed CTA 3's store then
+  // finds no entry, a live store waits in the hold register behind it, and
+  // killed CTA 4's kept load of a resident line comes in on the kept ready. The load makes no AXI access and must be answered at
+  // once, so the store must not keep m2 while it waits for tracker room.
+  task automatic killed_store_tracker_full(int unsigned split);
+    int unsigned base = 22000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 60;
+    int unsigned hit_req;
+    int waited;
+    send_q.push_back(load_req(resident, 1));
+    drain("line for the kept hit");
+    slow_memory(1000);
+    for (int line = 0; line < 15; line++) send_q.push_back(store_req(longint'(base) * 64 + line, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(40);
+    rec_set[2] = record_at(10);
+    rec_set[3] = record_at(10);
+    rec_set[4] = record_at(10);
+    kill_cta(2);
+    kill_cta(3);
+    kill_cta(4);
+    kill_at = cycle;
+    send_q.push_back(with_seq(store_req(longint'(base) * 64 + 20, 2), 5));
+    send_q.push_back(with_seq(store_req(longint'(base) * 64 + 21, 3), 5));
+    send_q.push_back(store_req(longint'(base) * 64 + 22, 1));
+    send_q.push_back(with_seq(load_req(resident, 4), 5));
+    hit_req = send_q[$].lanes;
+    while (!answered_at.exists(hit_req)) @(posedge clk);
+    waited = int'(answered_at[hit_req] - accepted_at[hit_req]);
+    $display(
+        "split %0d: kept hit behind a killed store that waits for tracker room answered %0d cycles after acceptance, writes outstanding: %0d",
+        split, waited, bresps.size());
+    if (waited > 20) fail("a killed CTA's kept hit waited behind a killed store in m2");
+    drain("killed store beside a full write tracker");
+    kill_set = '0;
+    rec_set  = '0;
+    normal_memory();
+  endtask
+
+  // ---- kept hit beside a killed store that waits for live stores ----
+  // CTA 1 holds every MSHR at 600 cycles of latency, fills the park queue,
+  // and two of its stores wait in the hold and pass registers for a park
+  // slot. Killed CTA 2's store must be written after them, so it waits
+  // before the port. Killed CTA 3's kept load of a resident line then comes
+  // in on the kept ready and must be answered at once.
+  task automatic kept_hit_beside_store(int unsigned split);
+    int unsigned base = 23000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 300;
+    longint unsigned line_s = longint'(base) * 64 + 301;
+    int unsigned hit_req;
+    longint pushed_at;
+    int waited;
+    send_q.push_back(load_req(resident, 3));
+    drain("line for the kept hit");
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int line = 0; line < 8; line++) begin
+      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+    end
+    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+    send_q.push_back(store_req(longint'(base) * 64 + 200, 1));
+    send_q.push_back(store_req(longint'(base) * 64 + 201, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+    if (l1_lsu_req_ready_m1) fail("kept hit beside a store: the live ready is still set");
+    rec_set[2] = record_at(10);
+    rec_set[3] = record_at(10);
+    kill_cta(2);
+    kill_cta(3);
+    kill_at = cycle;
+    send_q.push_back(with_seq(store_req(line_s, 2), 5));
+    wait_cycles(4);
+    send_q.push_back(with_seq(load_req(resident, 3), 5));
+    hit_req = send_q[$].lanes;
+    pushed_at = cycle;
+    while (!answered_at.exists(hit_req)) @(posedge clk);
+    waited = int'(answered_at[hit_req] - pushed_at);
+    $display(
+        "split %0d: kept hit beside a killed store held behind live stores answered %0d cycles after it was offered, killed store written: %0d",
+        split, waited, aw_at.exists(line_s));
+    if (waited > 20) fail("a killed CTA's kept hit waited for the kept register behind a store");
+    drain("kept hit beside a killed store");
+    kill_set = '0;
+    rec_set  = '0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1830,6 +1997,10 @@ module oc_l1_tb;
       atom_write_gap(1, 1'b0, 1'b0);
       atom_write_gap(1, 1'b1, 1'b0);
       atom_write_gap(1, 1'b1, 1'b1);
+      kept_atom_after_store(1, 1'b0);
+      kept_atom_after_store(1, 1'b1);
+      killed_store_tracker_full(1);
+      kept_hit_beside_store(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
