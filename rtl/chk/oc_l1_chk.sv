@@ -64,7 +64,9 @@ module oc_l1_chk
     input logic                           pk_leaving,
     input logic                           kept_valid_q,
     input logic                           kept_flow,
-    input logic                           kept_block_q,
+    input logic                           kept_block,
+    input logic                           kept_next_valid_q,
+    input oc_cta_t                        kept_next_cta,
     input oc_cta_t                        kept_cta,
     input logic                           m2_load_kept,
     input logic                           wait_valid_q,
@@ -168,12 +170,16 @@ module oc_l1_chk
   a_kept_holds_killed :
   assert property (@(posedge clk) disable iff (!rst_n) kept_valid_q |-> lc_l1_kill_l[kept_cta]);
 
+  a_kept_next_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_next_valid_q |-> kept_valid_q && lc_l1_kill_l[kept_next_cta]);
+
   a_kept_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !kept_valid_q |-> l1_lsu_kept_ready_m1);
+  assert property (@(posedge clk) disable iff (!rst_n) !kept_next_valid_q |-> l1_lsu_kept_ready_m1);
 
   a_kept_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kept_block_q |-> kept_valid_q && !kept_flow && !l1_lsu_req_ready_m1);
+      kept_block |-> kept_valid_q && !l1_lsu_req_ready_m1);
 
   // A kept load or shared pass waits only for killed entries leaving the
   // queue and for m2, never for a live re-entry.
@@ -241,8 +247,10 @@ module oc_l1_chk
   cover property (@(posedge clk) disable iff (!rst_n) lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1);
 
   c_kept_write_waits :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      kept_block_q && (hold_valid_q || pass_valid_q));
+  cover property (@(posedge clk) disable iff (!rst_n) kept_block && (hold_valid_q || pass_valid_q));
+
+  c_kept_two :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_next_valid_q && m2_load_kept);
 
   // ---- request hold register ----
   a_req_ready_hold :

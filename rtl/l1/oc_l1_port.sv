@@ -121,7 +121,14 @@ module oc_l1_port
   logic          [   SET_W-1:0] kept_set_q;
   logic                         kept_take_m1;
   logic                         kept_flow;
-  logic                         kept_block_q;
+  logic                         kept_block;
+  logic                         kept_next_valid_q;
+  oc_l1_req_t                   kept_next_req_q;
+  logic          [   SET_W-1:0] kept_next_set_q;
+  logic                         kept_to_head;
+  logic                         kept_to_next;
+  logic                         kept_shift;
+  logic                         own_kept_next;
   logic                         kept_admit;
   logic                         hold_store;
   logic                         pass_store;
@@ -159,21 +166,28 @@ module oc_l1_port
   // ---- request hold register ----
   // Both readies come from flops, so the load-store unit never waits on the
   // m2 decision and the bank arbitration of the same cycle.
-  assign l1_lsu_req_ready_m1 = (!hold_valid_q || (hold_stuck_q && !pass_valid_q)) && !kept_block_q;
+  assign l1_lsu_req_ready_m1 = (!hold_valid_q || (hold_stuck_q && !pass_valid_q)) && !kept_block;
   assign req_take_m1 = lsu_l1_req_valid_m1 && l1_lsu_req_ready_m1;
 
   // ---- kept register ----
-  // A store taken here holds the live ready low until it enters m2, so that
-  // no younger store passes it and the write responses keep the order of the
-  // port. Every other kept request enters as a load line does. A killed
-  // CTA's store is offered here only on its own ready, which is set only
-  // while the store can enter m2 without waiting for a live store or a park
-  // slot, so a store never holds the kept register for live work.
-  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_valid_q;
+  // Two entries, so that kept lines can follow each other into m2 in every
+  // cycle although the kept ready comes from flops. A store taken here holds
+  // the live ready low until it enters m2, so that no younger store passes it
+  // and the write responses keep the order of the port. Every other kept
+  // request enters as a load line does. A killed CTA's store is offered here
+  // only on its own ready, which is set only while the store can enter m2
+  // without waiting for a live store or a park slot, so a store never holds
+  // the kept register for live work.
+  assign l1_lsu_kept_ready_m1 = l1_lsu_req_ready_m1 || !kept_next_valid_q;
   assign l1_lsu_kept_store_ready_m1 = !kept_valid_q && !hold_store && !pass_store
                                    && (pk_room_two || store_clear);
-  assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_valid_q;
+  assign kept_take_m1 = lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && !kept_next_valid_q;
+  assign kept_to_head = kept_take_m1 && (!kept_valid_q || m2_load_kept);
+  assign kept_to_next = kept_take_m1 && !kept_to_head;
+  assign kept_shift = m2_load_kept && kept_next_valid_q;
   assign kept_flow = kept_req_q.kind != OC_L1_STORE;
+  assign kept_block = (kept_valid_q && !kept_flow)
+                   || (kept_next_valid_q && (kept_next_req_q.kind == OC_L1_STORE));
   assign hold_store = hold_valid_q && (hold_req_q.kind == OC_L1_STORE);
   assign pass_store = pass_valid_q && (pass_req_q.kind == OC_L1_STORE);
 
@@ -276,24 +290,26 @@ module oc_l1_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kept_valid_q <= 1'b0;
-      kept_block_q <= 1'b0;
+      kept_valid_q      <= 1'b0;
+      kept_next_valid_q <= 1'b0;
     end else begin
-      if (kept_take_m1) begin
-        kept_valid_q <= 1'b1;
-        kept_block_q <= lsu_l1_req_m1.kind == OC_L1_STORE;
-      end else if (m2_load_kept) begin
-        kept_valid_q <= 1'b0;
-        kept_block_q <= 1'b0;
-      end
+      kept_valid_q      <= kept_to_head || kept_shift || (kept_valid_q && !m2_load_kept);
+      kept_next_valid_q <= kept_to_next || (kept_next_valid_q && !kept_shift);
     end
   end
 
-  // Kept fields are read only while kept_valid_q is set.
+  // Kept fields are read only while their valid bit is set.
   always_ff @(posedge clk) begin
-    if (kept_take_m1) begin
+    if (kept_to_head) begin
       kept_req_q <= lsu_l1_req_m1;
       kept_set_q <= set_m1;
+    end else if (kept_shift) begin
+      kept_req_q <= kept_next_req_q;
+      kept_set_q <= kept_next_set_q;
+    end
+    if (kept_to_next) begin
+      kept_next_req_q <= lsu_l1_req_m1;
+      kept_next_set_q <= set_m1;
     end
   end
 
@@ -375,7 +391,10 @@ module oc_l1_port
   assign own_hold = own_store(hold_valid_q, hold_req_q.kind, hold_req_q.cta, hold_req_q.line);
   assign own_pass = own_store(pass_valid_q, pass_req_q.kind, pass_req_q.cta, pass_req_q.line);
   assign own_kept = own_store(kept_valid_q, kept_req_q.kind, kept_req_q.cta, kept_req_q.line);
-  assign port_lk_own_store_m2 = own_hold || own_pass || own_kept;
+  assign own_kept_next = own_store(
+      kept_next_valid_q, kept_next_req_q.kind, kept_next_req_q.cta, kept_next_req_q.line
+  );
+  assign port_lk_own_store_m2 = own_hold || own_pass || own_kept || own_kept_next;
 
   // A waiting request reads its tags again every cycle, so it never decides on
   // a tag that m2 rewrote in the cycle it was read.
@@ -426,12 +445,13 @@ module oc_l1_port
   end
 
   // ---- outputs ----
-  assign port_pk_take_m1    = m2_load_park;
+  assign port_pk_take_m1 = m2_load_park;
   assign port_tag_rd_set_m1 = tag_rd_set;
-  assign port_l1_valid_m2   = m2_valid_q;
-  assign port_l1_req_m2     = m2_req_q;
-  assign port_l1_set_m2     = m2_set_q;
-  assign port_l1_tag_m2     = m2_tag_q;
-  assign port_l1_busy_m     = hold_valid_q || pass_valid_q || kept_valid_q || wait_valid_q;
+  assign port_l1_valid_m2 = m2_valid_q;
+  assign port_l1_req_m2 = m2_req_q;
+  assign port_l1_set_m2 = m2_set_q;
+  assign port_l1_tag_m2 = m2_tag_q;
+  assign port_l1_busy_m     = hold_valid_q || pass_valid_q || kept_valid_q || kept_next_valid_q
+                           || wait_valid_q;
 
 endmodule
