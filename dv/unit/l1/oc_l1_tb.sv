@@ -1919,6 +1919,47 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- kept lines back to back ----
+  // With the live ready held low by live misses in the hold and pass
+  // registers, a killed CTA's sixteen kept hits are offered back to back on
+  // the kept ready. They must be taken one a cycle.
+  task automatic kept_lines_back_to_back(int unsigned split);
+    int unsigned base = 24000 + split * 100;
+    int unsigned ids[$];
+    longint first_at;
+    longint last_at;
+    for (int line = 0; line < 8; line++) send_q.push_back(load_req(longint'(base) * 64 + 300 + line, 3));
+    drain("lines for the kept hits");
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int line = 0; line < 8; line++) begin
+      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+    end
+    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
+    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+    if (l1_lsu_req_ready_m1) fail("kept lines back to back: the live ready is still set");
+    rec_set[3] = record_at(10);
+    kill_cta(3);
+    wait_cycles(2);
+    for (int k = 0; k < 16; k++) begin
+      send_q.push_back(with_seq(load_req(longint'(base) * 64 + 300 + k % 8, 3), 5));
+      ids.push_back(send_q[$].lanes);
+    end
+    foreach (ids[i]) while (!answered_at.exists(ids[i])) @(posedge clk);
+    first_at = accepted_at[ids[0]];
+    last_at  = accepted_at[ids[15]];
+    $display("split %0d: 16 kept hits on the kept ready taken in %0d cycles, last answered %0d cycles after the first was taken",
+             split, int'(last_at - first_at) + 1, int'(answered_at[ids[15]] - first_at));
+    if (last_at - first_at > 18) fail("kept lines were not taken one a cycle on the kept ready");
+    drain("kept lines back to back");
+    kill_set = '0;
+    rec_set  = '0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2001,6 +2042,7 @@ module oc_l1_tb;
       kept_atom_after_store(1, 1'b1);
       killed_store_tracker_full(1);
       kept_hit_beside_store(1);
+      kept_lines_back_to_back(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
