@@ -71,6 +71,7 @@ module oc_l1_park_fv
   logic        [  SET_W-1:0] pick_set;
   logic        [COUNT_W-1:0] count;
   logic                      leaving_any;
+  logic                      own_store;
   logic                      mshr_wait;
   logic                      busy;
   oc_l1_wait_e               wait_m2;
@@ -138,6 +139,7 @@ module oc_l1_park_fv
       .l1_pk_line_m2        (m2_req_q.line),
       .pk_l1_line_parked_m2 (line_parked),
       .pk_l1_store_parked_m2(store_parked),
+      .pk_l1_own_store_m2   (own_store),
       .pk_l1_reentry_m2     (reentry),
       .pk_l1_reentry_mshr_m2(reentry_mshr),
       .l1_pk_park_m2        (m2_park),
@@ -162,6 +164,7 @@ module oc_l1_park_fv
       .ev_pk_wr_set_a       (wr_set_i),
       .ev_pk_wr_room_a      (wr_room_i),
       .ev_pk_excl_end_a     (excl_end_i),
+      .wr_pk_ready_m        (1'b1),
       .lc_pk_kill_l         (OC_CTA_SLOTS'(killed_q))
   );
 
@@ -290,8 +293,10 @@ module oc_l1_park_fv
     end
   end
 
-  // Wait outputs are checked in simulation.
+  // Wait outputs and the own-store match are checked in simulation. Write
+  // room is always free here, so a killed store that parked for it leaves
+  // at the kill like any other.
   logic unused;
-  assign unused = ^{reentry_mshr, mshr_wait};
+  assign unused = ^{reentry_mshr, mshr_wait, own_store};
 
 endmodule
