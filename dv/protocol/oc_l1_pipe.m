@@ -13,7 +13,7 @@ const
   QUEUE       : 2;
   PROBES      : 1;
   REQS        : 4;
-  KREQS       : 1;
+  KREQS       : 2;
   ATOMS       : 1;
   RETRY       : 1;
   ERRORS      : 1;
@@ -99,6 +99,7 @@ type
     hit  : boolean;
     way  : way_t;
     sent : boolean;
+    own  : boolean;
   end;
 
   excl_r : record
@@ -108,6 +109,9 @@ type
     old     : age_t;
     retries : 0..RETRY;
     monitor : boolean;
+    kept    : boolean;
+    passed  : boolean;
+    own     : boolean;
   end;
 
   probe_r : record
@@ -149,6 +153,18 @@ var
   loads       : 0..REQS;
   stores      : 0..REQS;
   killed_wait   : 0..KILLED_WAIT+1;
+  -- the exclusive read wait register beside m2, and the age of the killable
+  -- CTA's last store of each line, which its kept atomic must read
+  wait_valid  : boolean;
+  wait_awake  : boolean;
+  wait_req    : request_r;
+  own_last    : array [line_t] of age_t;
+  -- line of the killable CTA's atomic until its sequence ends; the
+  -- load-store unit holds that CTA's later requests of the line meanwhile
+  katom       : 0..LINES;
+  -- the killable CTA's first request was a store; only then may it send a
+  -- second one, a store or an atomic, which keeps the search in time
+  kstore      : boolean;
 
 -- ---- helpers ----
 function is_killed(r : request_r) : boolean;
@@ -197,6 +213,28 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+function own_write_pending(line : line_t) : boolean;
+begin
+  for i : 0..WRITES-1 do
+    if i < write_count & writes[i].line = line & writes[i].own then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- A killed CTA's parked store leaves the queue only once no older store is
+-- parked, and, if it waits for tracker room, once an entry is free or a
+-- write response has woken it.
+function killed_leaves(q : array [qindex_t] of entry_r; qc : qcount_t;
+                       i : qindex_t) : boolean;
+begin
+  return i < qc & is_killed(q[i].req)
+       & !(q[i].req.op = OP_STORE
+           & ((q[i].reason = W_TRACKER & !q[i].awake & write_count = WRITES)
+              | exists j : qindex_t do j < i & q[j].req.op = OP_STORE endexists));
 end;
 
 function excl_on(line : line_t) : boolean;
@@ -287,6 +325,9 @@ begin
   undefine excl.old;
   undefine excl.retries;
   undefine excl.monitor;
+  undefine excl.kept;
+  undefine excl.passed;
+  undefine excl.own;
 end;
 
 procedure remove_entry(i : qindex_t);
@@ -324,7 +365,7 @@ end;
 
 function quiet() : boolean;
 begin
-  return !port_valid & !kport_valid & !m2.valid & !m3.valid & queue_count = 0
+  return !port_valid & !kport_valid & !m2.valid & !m3.valid & queue_count = 0 & !wait_valid
        & write_count = 0 & probe_count = 0 & excl.state = EX_NONE
        & forall m : mshr_t do mshrs[m].state = MSHR_FREE endforall;
 end;
@@ -336,7 +377,10 @@ end;
 ruleset op : op_t; line : line_t; src : src_t do
   rule "request"
     !port_valid & issued < REQS
-    & (src != SRC_LIVE -> (kissued < KREQS & op != OP_ATOMIC))
+    & (src != SRC_LIVE -> kissued < KREQS)
+    & ((op = OP_ATOMIC & src != SRC_LIVE) -> src = SRC_KEPT)
+    & (src != SRC_LIVE -> katom != line)
+    & ((src != SRC_LIVE & kissued > 0) -> (kstore & op != OP_LOAD))
     & (killed -> src != SRC_DROP)
     & (op = OP_ATOMIC -> aissued < ATOMS)
   ==>
@@ -352,10 +396,16 @@ ruleset op : op_t; line : line_t; src : src_t do
     endif;
     port.src        := src;
     if src != SRC_LIVE then
+      if kissued = 0 then
+        kstore := op = OP_STORE;
+      endif;
       kissued := kissued + 1;
     endif;
     if op = OP_ATOMIC then
       aissued := aissued + 1;
+      if src != SRC_LIVE then
+        katom := line;
+      endif;
     endif;
   endrule;
 endruleset;
@@ -367,7 +417,7 @@ endruleset;
 ruleset line : line_t do
   rule "kept request"
     killed & port_valid & !is_killed(port) & !kport_valid
-    & issued < REQS & kissued < KREQS
+    & issued < REQS & kissued = 0
   ==>
   begin
     issued      := issued + 1;
@@ -456,12 +506,14 @@ ruleset resp : resp_t do
     left          : boolean;
     leaving       : boolean;
     kept_first    : boolean;
+    wait_ready    : boolean;
   begin
     q0            := queue;
     qc0           := queue_count;
-    new_in_m2     := m2.valid & !m2.queued & !is_killed(m2.req);
+    new_in_m2     := m2.valid & !m2.queued & (!is_killed(m2.req) | m2.req.op = OP_STORE);
     leaving       := exists i : qindex_t do
-                       i < queue_count & is_killed(queue[i].req) endexists;
+                       killed_leaves(queue, queue_count, i) endexists;
+    wait_ready    := wait_valid & wait_awake;
     n_mshrs       := mshrs;
     n_valid       := valid;
     n_reserved    := reserved;
@@ -516,6 +568,12 @@ ruleset resp : resp_t do
     if resp = RS_EXCL_R then
       if !ghost_free[excl.line] then
         assert memory[excl.line] = excl.old "exclusive read saw a stale value";
+      endif;
+      -- Ages grow in program order, so a read older than the kept atomic's
+      -- own last store of the line shows as a smaller value.
+      if excl.kept then
+        assert memory[excl.line] >= own_last[excl.line]
+          "kept atomic read passed its own CTA's store";
       endif;
       n_excl.state   := EX_OP;
       n_excl.monitor := true;
@@ -651,13 +709,57 @@ ruleset resp : resp_t do
           else
             m2_done := false;
           endif;
+        elsif r.op = OP_ATOMIC then
+          -- Behind a write of its own CTA to the line, the exclusive read
+          -- steps into the wait register and m2 moves on. Otherwise it is
+          -- sent at once, past every other request of its line.
+          if own_write_pending(r.line)
+             | exists i : qindex_t do
+                 i < queue_count & queue[i].req.op = OP_STORE & queue[i].req.line = r.line
+                 & queue[i].req.src != SRC_LIVE endexists then
+            wait_valid := true;
+            wait_awake := false;
+            wait_req   := r;
+          else
+            if hit != WAYS then
+              n_valid[hit] := false;
+            endif;
+            if fm != MSHRS then
+              n_mshrs[fm].noinstall := true;
+            endif;
+            if served & served_line = r.line then
+              n_valid[mshrs[serve_order[0]].way] := false;
+            endif;
+            n_excl.state   := EX_AR;
+            n_excl.line    := r.line;
+            n_excl.value   := r.age;
+            n_excl.old     := ghost[r.line];
+            n_excl.retries := 0;
+            n_excl.monitor := false;
+            n_excl.kept    := true;
+            n_excl.own     := true;
+            n_excl.passed  := write_pending(r.line) | fm != MSHRS;
+            if write_pending(r.line) | fm != MSHRS then
+              ghost_free[r.line] := true;
+            endif;
+            ghost[r.line]  := r.age;
+            n_m3.valid  := true;
+            n_m3.access := ACC_NONE;
+          endif;
+        elsif exists i : qindex_t do
+                i < queue_count & queue[i].req.op = OP_STORE & (!m2.queued | i < mi) endexists then
+          -- stores reach AXI in port order, a killed CTA's included
+          park := true;
+          why  := W_BEHIND;
         else
           if write_count < WRITES then
             n_writes[write_count].line  := r.line;
             n_writes[write_count].value := r.age;
             n_writes[write_count].sent  := false;
+            n_writes[write_count].own   := true;
             n_write_count := write_count + 1;
             ghost[r.line] := r.age;
+            own_last[r.line] := r.age;
             if excl_on(r.line) then
               ghost_free[r.line] := true;
             endif;
@@ -681,7 +783,9 @@ ruleset resp : resp_t do
               n_m3.access := ACC_NONE;
             endif;
           else
-            m2_done := false;
+            -- no tracker entry: park for one, so m2 stays free
+            park := true;
+            why  := W_TRACKER;
           endif;
         endif;
 
@@ -763,7 +867,11 @@ ruleset resp : resp_t do
             n_writes[write_count].line  := r.line;
             n_writes[write_count].value := r.age;
             n_writes[write_count].sent  := false;
+            n_writes[write_count].own   := r.src != SRC_LIVE;
             n_write_count := write_count + 1;
+            if r.src != SRC_LIVE then
+              own_last[r.line] := r.age;
+            endif;
             n_m3.valid := true;
             if hit != WAYS then
               n_writes[write_count].hit := true;
@@ -797,6 +905,9 @@ ruleset resp : resp_t do
             n_excl.old     := ghost[r.line];
             n_excl.retries := 0;
             n_excl.monitor := false;
+            n_excl.kept    := false;
+            n_excl.passed  := false;
+            n_excl.own     := r.src != SRC_LIVE;
             ghost[r.line]  := r.age;
             n_m3.valid  := true;
             n_m3.access := ACC_NONE;
@@ -883,8 +994,12 @@ ruleset resp : resp_t do
           n_excl.monitor := false;
         endif;
       else
-        -- An errored write leaves memory unchanged and drops the line.
+        -- An errored write leaves memory unchanged and drops the line. A
+        -- kept atomic may then read the line from before its own store.
         errors_left := errors_left - 1;
+        if writes[0].own & own_last[writes[0].line] = writes[0].value then
+          own_last[writes[0].line] := 0;
+        endif;
         if n_writes[0].hit then
           n_valid[writes[0].way] := false;
         endif;
@@ -906,6 +1021,16 @@ ruleset resp : resp_t do
         endif;
       endfor;
       n_write_count := n_write_count - 1;
+
+      -- A kept atomic that passed this write left the line's order free
+      -- until the last write of the line has landed.
+      if ghost_free[written_line]
+         & !(n_excl.state != EX_NONE & n_excl.line = written_line)
+         & !exists i : 0..WRITES-1 do
+              i < n_write_count & n_writes[i].line = written_line endexists then
+        ghost[written_line]      := memory[written_line];
+        ghost_free[written_line] := false;
+      endif;
     endif;
 
     if resp = RS_EXOKAY then
@@ -925,13 +1050,18 @@ ruleset resp : resp_t do
       endif;
     endif;
     if excl_end then
-      ghost_free[excl.line] := false;
+      if excl.own then
+        katom := LINES;
+      endif;
       later := false;
       for i : 0..WRITES-1 do
         if i < n_write_count & n_writes[i].line = excl.line then
           later := true;
         endif;
       endfor;
+      if !(excl.passed & later) then
+        ghost_free[excl.line] := false;
+      endif;
       if !later then
         ghost[excl.line] := memory[excl.line];
       endif;
@@ -941,6 +1071,9 @@ ruleset resp : resp_t do
       undefine n_excl.old;
       undefine n_excl.retries;
       undefine n_excl.monitor;
+      undefine n_excl.kept;
+      undefine n_excl.passed;
+      undefine n_excl.own;
     endif;
 
     -- ---- wake events of this cycle ----
@@ -965,6 +1098,9 @@ ruleset resp : resp_t do
         endswitch;
       endif;
     endfor;
+    if wait_valid & written & written_line = wait_req.line then
+      wait_awake := true;
+    endif;
 
     -- ---- m2 input: killed entry, kept register, handed-off miss, woken entry, port ----
     -- The port takes m2 only while a slot is free for it beyond those of the
@@ -974,11 +1110,11 @@ ruleset resp : resp_t do
       clear_m2();
       pick := QUEUE;
       for i : qindex_t do
-        if pick = QUEUE & i < qc0 & !q0[i].moving & is_killed(q0[i].req) then
+        if pick = QUEUE & !wait_ready & killed_leaves(q0, qc0, i) & !q0[i].moving then
           pick := i;
         endif;
       endfor;
-      kept_first := pick = QUEUE & kport_valid & !leaving;
+      kept_first := pick = QUEUE & (wait_ready | (kport_valid & !leaving));
       if freed & !kept_first then
         for i : qindex_t do
           if pick = QUEUE & i < qc0 & !q0[i].moving & q0[i].reason = W_MSHR
@@ -1003,6 +1139,14 @@ ruleset resp : resp_t do
         n_m2.req    := queue[pick].req;
         n_m2.queued := true;
         n_m2.tags   := tag_ram;
+      elsif wait_ready then
+        n_m2.valid  := true;
+        n_m2.req    := wait_req;
+        n_m2.queued := false;
+        n_m2.tags   := tag_ram;
+        wait_valid  := false;
+        wait_awake  := false;
+        undefine wait_req;
       elsif kport_valid & !leaving then
         n_m2.valid  := true;
         n_m2.req    := kport;
@@ -1012,7 +1156,10 @@ ruleset resp : resp_t do
         kport_valid := false;
         undefine kport;
       elsif port_valid & !leaving
-            & ((is_killed(port) & port.op != OP_ATOMIC) | qc0 + (new_in_m2 ? 1 : 0) < QUEUE) then
+            & ((is_killed(port) & port.op != OP_STORE) | qc0 + (new_in_m2 ? 1 : 0) < QUEUE
+               | (is_killed(port) & n_write_count < WRITES
+                  & !exists i : qindex_t do
+                       i < queue_count & queue[i].req.op = OP_STORE endexists)) then
         n_m2.valid  := true;
         n_m2.req    := port;
         n_m2.queued := false;
@@ -1036,7 +1183,7 @@ ruleset resp : resp_t do
 
     -- ---- killed entries wait only for m2 decisions ----
     if killed & exists i : qindex_t do
-         i < queue_count & is_killed(queue[i].req) & !queue[i].moving endexists then
+         killed_leaves(queue, queue_count, i) & !queue[i].moving endexists then
       if m2_done & killed_wait <= KILLED_WAIT then
         killed_wait := killed_wait + 1;
       endif;
@@ -1099,6 +1246,14 @@ begin
   loads       := 0;
   stores      := 0;
   killed_wait   := 0;
+  wait_valid    := false;
+  wait_awake    := false;
+  undefine wait_req;
+  katom         := LINES;
+  kstore        := false;
+  for l : line_t do
+    own_last[l] := 0;
+  endfor;
 endstartstate;
 
 -- ---- ownership ----
@@ -1125,7 +1280,9 @@ invariant "no line held during its exclusive sequence"
   endforall;
 
 invariant "a slot for every request that can park"
-  queue_count + ((m2.valid & !m2.queued) ? (is_killed(m2.req) ? 0 : 1) : 0) <= QUEUE;
+  queue_count + ((m2.valid & !m2.queued)
+                 ? ((is_killed(m2.req) & (m2.req.op != OP_STORE | write_count < WRITES)) ? 0 : 1)
+                 : 0) <= QUEUE;
 
 invariant "killed entries leave the park queue first"
   killed_wait <= KILLED_WAIT;
@@ -1235,8 +1392,18 @@ cover "fill marked not to install"
 cover "exclusive write failed and retried"
   excl.state != EX_NONE & excl.retries = RETRY;
 
+cover "kept atomic waiting behind its own store"
+  wait_valid;
+
+cover "kept atomic sent past another request of its line"
+  excl.state != EX_NONE & excl.kept & excl.passed;
+
+cover "killed store parked for tracker room"
+  exists i : qindex_t do
+    i < queue_count & is_killed(queue[i].req) & queue[i].reason = W_TRACKER endexists;
+
 -- ---- progress ----
 -- Checked once the stream has ended, so that no later request can wake a
 -- parked one that its own event missed.
 liveness "the pipeline drains"
-  issued < REQS | (!port_valid & !kport_valid & !m2.valid & queue_count = 0);
+  issued < REQS | (!port_valid & !kport_valid & !m2.valid & queue_count = 0 & !wait_valid);
