@@ -56,6 +56,7 @@ bind oc_l1 oc_l1_chk #(
     .kept_flow           (u_port.kept_flow),
     .kept_block          (u_port.kept_block),
     .kept_next_valid_q   (u_port.kept_next_valid_q),
+    .kept_swap           (u_port.kept_swap),
     .kept_next_cta       (u_port.kept_next_req_q.cta),
     .kept_cta            (u_port.kept_req_q.cta),
     .m2_load_kept        (u_port.m2_load_kept),

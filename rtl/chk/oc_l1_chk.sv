@@ -66,6 +66,7 @@ module oc_l1_chk
     input logic                           kept_flow,
     input logic                           kept_block,
     input logic                           kept_next_valid_q,
+    input logic                           kept_swap,
     input oc_cta_t                        kept_next_cta,
     input oc_cta_t                        kept_cta,
     input logic                           m2_load_kept,
@@ -248,6 +249,13 @@ module oc_l1_chk
 
   c_kept_write_waits :
   cover property (@(posedge clk) disable iff (!rst_n) kept_block && (hold_valid_q || pass_valid_q));
+
+  // A kept load that waits in m2 for a probe slot gives m2 to the kept head.
+  a_kept_swap_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_swap |-> !m2_go && !m2_park && !m2_swap);
+
+  c_kept_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_swap);
 
   c_kept_two :
   cover property (@(posedge clk) disable iff (!rst_n) kept_next_valid_q && m2_load_kept);

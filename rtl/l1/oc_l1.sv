@@ -125,6 +125,7 @@ module oc_l1
   logic                                         m2_park;
   logic                                         m2_park_want;
   logic                                         m2_defer;
+  logic                                         m2_probe_wait;
   logic                                         m2_defer_want;
   logic                                         m2_done;
   logic                                         port_own_store;
@@ -297,6 +298,7 @@ module oc_l1
       .ctl_port_go_m2            (m2_go),
       .ctl_port_park_m2          (m2_park),
       .ctl_port_defer_m2         (m2_defer),
+      .lk_port_probe_wait_m2     (m2_probe_wait),
       .port_lk_own_store_m2      (port_own_store),
       .wr_port_ready_m           (wr_ready_m2),
       .wr_port_rsp_a             (wr_rsp_event),
@@ -383,6 +385,7 @@ module oc_l1
       .lk_l1_defer_m2      (m2_defer_want),
       .lk_l1_wait_m2       (m2_wait),
       .lk_l1_probe_m2      (m2_probe),
+      .lk_l1_probe_wait_m2 (m2_probe_wait),
       .lk_l1_drop_fill_m2  (m2_drop_fill)
   );
 

@@ -52,6 +52,7 @@ module oc_l1_lookup
     output logic                                 lk_l1_defer_m2,
     output oc_l1_wait_e                          lk_l1_wait_m2,
     output logic                                 lk_l1_probe_m2,
+    output logic                                 lk_l1_probe_wait_m2,
     output logic                                 lk_l1_drop_fill_m2
 );
 
@@ -92,6 +93,7 @@ module oc_l1_lookup
     lk_l1_defer_m2      = 1'b0;
     lk_l1_wait_m2       = WAIT_LINE;
     lk_l1_probe_m2      = 1'b0;
+    lk_l1_probe_wait_m2 = 1'b0;
     lk_l1_drop_fill_m2  = 1'b0;
     case (l1_lk_kind_m2)
       OC_L1_LOAD: begin
@@ -103,8 +105,9 @@ module oc_l1_lookup
             lk_l1_ok_m2     = 1'b1;
             lk_l1_access_m2 = ACC_L1_READ;
           end else begin
-            lk_l1_ok_m2    = pr_lk_ready_m2;
-            lk_l1_probe_m2 = pr_lk_ready_m2;
+            lk_l1_ok_m2         = pr_lk_ready_m2;
+            lk_l1_probe_m2      = pr_lk_ready_m2;
+            lk_l1_probe_wait_m2 = !pr_lk_ready_m2;
           end
         end else if (pk_lk_order_m2) begin
           lk_l1_park_m2 = 1'b1;

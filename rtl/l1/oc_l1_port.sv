@@ -39,6 +39,7 @@ module oc_l1_port
     input  logic                             ctl_port_go_m2,
     input  logic                             ctl_port_park_m2,
     input  logic                             ctl_port_defer_m2,
+    input  logic                             lk_port_probe_wait_m2,
     output logic                             port_lk_own_store_m2,
     output logic          [       SET_W-1:0] port_tag_rd_set_m1,
     output logic                             port_l1_valid_m2,
@@ -93,6 +94,8 @@ module oc_l1_port
   logic                         m2_take;
   logic                         m2_leave;
   logic                         m2_swap;
+  logic                         kept_swap;
+  logic                         m2_probe_wait;
   logic                         m2_withdraw;
   logic                         m2_fresh_global;
   logic                         m2_load_park;
@@ -203,8 +206,13 @@ module oc_l1_port
 
   assign hold_withdraw = withdrawable(hold_req_q.kind, hold_req_q.cta, lc_l1_kill_l);
   assign m2_withdraw = withdrawable(m2_req_q.kind, m2_req_q.cta, lc_l1_kill_l);
+  // A kept load of a killed CTA that waits in m2 for a probe slot waits for
+  // other killed CTAs' probe reads, so it changes places with a killed CTA's
+  // request at the head of the kept register or in the hold register.
+  assign m2_probe_wait = m2_valid_q && lk_port_probe_wait_m2 && !pk_port_reentry_m2;
+  assign kept_swap = m2_probe_wait && kept_valid_q && kept_flow && !pk_port_leaving_m;
   assign m2_swap = m2_valid_q && !m2_leave && !pk_port_reentry_m2 && hold_valid_q && hold_withdraw
-                && !m2_withdraw;
+                && (!m2_withdraw || m2_probe_wait) && !kept_swap;
 
   // ---- admission into m2 ----
   // A request that might park enters only with a park slot sure to be free
@@ -306,6 +314,9 @@ module oc_l1_port
     end else if (kept_shift) begin
       kept_req_q <= kept_next_req_q;
       kept_set_q <= kept_next_set_q;
+    end else if (kept_swap) begin
+      kept_req_q <= m2_req_q;
+      kept_set_q <= m2_set_q;
     end
     if (kept_to_next) begin
       kept_next_req_q <= lsu_l1_req_m1;
@@ -401,7 +412,7 @@ module oc_l1_port
   always_comb begin
     if (m2_load_park) tag_rd_set = pk_port_pick_set_m1;
     else if (m2_load_wait) tag_rd_set = wait_set_q;
-    else if (m2_load_kept) tag_rd_set = kept_set_q;
+    else if (m2_load_kept || kept_swap) tag_rd_set = kept_set_q;
     else if (m2_swap || m2_load_hold) tag_rd_set = hold_set_q;
     else if (m2_load_pass) tag_rd_set = pass_set_q;
     else if (m2_load_port) tag_rd_set = set_m1;
@@ -425,7 +436,7 @@ module oc_l1_port
       m2_req_q <= wait_req;
       m2_set_q <= wait_set_q;
       m2_tag_q <= wait_line_q[OC_LINE_ADDR_W-1:SET_LO_W];
-    end else if (m2_load_kept) begin
+    end else if (m2_load_kept || kept_swap) begin
       m2_req_q <= kept_req_q;
       m2_set_q <= kept_set_q;
       m2_tag_q <= kept_req_q.line[OC_LINE_ADDR_W-1:SET_LO_W];
