@@ -1960,6 +1960,53 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- kept hit beside a kept miss that waits for a probe slot ----
+  // With the live ready held low, killed CTA 2's nine kept misses fill the
+  // eight-entry probe FIFO at 600 cycles of latency, and the ninth waits in
+  // m2 for a slot. Killed CTA 3's kept hit on the kept ready must be
+  // answered at once.
+  task automatic kept_hit_beside_probe_wait(int unsigned split);
+    int unsigned base = 25000 + split * 100;
+    longint unsigned resident = longint'(base) * 64 + 300;
+    int unsigned hit_req;
+    longint pushed_at;
+    int waited;
+    send_q.push_back(load_req(resident, 3));
+    drain("line for the kept hit");
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int line = 0; line < 8; line++) begin
+      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+    end
+    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
+    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+    if (l1_lsu_req_ready_m1) fail("kept hit beside a probe wait: the live ready is still set");
+    rec_set[2] = record_at(10);
+    rec_set[3] = record_at(10);
+    kill_cta(2);
+    kill_cta(3);
+    for (int line = 0; line < 9; line++)
+      send_q.push_back(with_seq(load_req(longint'(base) * 64 + 400 + line, 2), 5));
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(8);
+    send_q.push_back(with_seq(load_req(resident, 3), 5));
+    hit_req = send_q[$].lanes;
+    pushed_at = cycle;
+    while (!answered_at.exists(hit_req)) @(posedge clk);
+    waited = int'(answered_at[hit_req] - pushed_at);
+    $display(
+        "split %0d: kept hit beside a kept miss waiting for a probe slot answered %0d cycles after it was offered",
+        split, waited);
+    if (waited > 20) fail("a killed CTA's kept hit waited behind another killed CTA's probe wait");
+    drain("kept hit beside a probe wait");
+    kill_set = '0;
+    rec_set  = '0;
+    normal_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2043,6 +2090,7 @@ module oc_l1_tb;
       killed_store_tracker_full(1);
       kept_hit_beside_store(1);
       kept_lines_back_to_back(1);
+      kept_hit_beside_probe_wait(1);
     end
     if (ic_requests != ic_done) fail("refills left unanswered");
     if (errors == 0) $display("PASS oc_l1_tb ARRAY_KB=%0d seed=%0d", ARRAY_KB, seed);
