@@ -977,7 +977,8 @@ The L1 is built from the modules in the following table. The top module
 Module             Job
 =================  ============================================================
 oc_l1_port         request port, hold, pass and kept registers, set mapping,
-                   admission into m2 and the m2 request register
+                   admission into m2, the m2 request register and the
+                   exclusive read wait register
 oc_l1_ctl          m2 go and park, the pushes into the miss, write, probe and
                    exclusive units, tag updates and the status outputs
 oc_l1_tags         tag, valid and reserved bits and pseudo-LRU state of every set
@@ -1015,24 +1016,39 @@ bank arbitration of the same cycle. While the held request waits for a park
 slot (section 6.2.1), the ready rises once more and one further request is
 taken into a pass register. If that request never parks (a shared pass, a
 killed CTA's load, or a killed CTA's store while no store is parked, in m2 or
-held), it enters m2 ahead of the held one. Any other request waits there in
+held and the store buffer and write tracker have room), it enters m2 ahead
+of the held one. Any other request waits there in
 order, and the ready stays low until the held request
 has entered m2. When the hold register has a load line or
 shared pass of a killed CTA and m2 waits with any other request that is not a
 parked one, the two change places, so that the killed CTA's request waits
-behind a live CTA's request for at most one cycle.
+behind a live CTA's request for at most one cycle. A killed CTA's kept load
+that waits in m2 for a probe slot changes places in the same way with a
+killed CTA's request at the head of the kept register or in the hold
+register, because only other killed CTAs' probe reads free the slot.
 
 A second ready, the kept ready, is also a flop. It is set with the request
-ready and while a one-entry kept register is empty, and the load-store unit
-offers a request on it alone only for a killed CTA. Such a request goes into
-the kept register. A load line, shared pass or exclusive access there enters
-m2 ahead of parked re-entries and of the hold and pass registers, so a full
-park queue, a full write tracker, live requests held in both registers or
-live entries woken in the park queue never delay it. A store there waits
-until the live stores in the hold and pass registers have entered m2 and
-holds the request ready low meanwhile, so that no younger store passes it
-and the write responses keep the order of the port. It passes the other
-live requests held there.
+ready and while the two-entry kept register has a free entry, and the
+load-store unit offers a request on it alone only for a killed CTA. Such a
+request goes into the kept register, whose entries enter m2 in order. Two
+entries let kept lines offered back to back enter m2 one a cycle, although
+the ready cannot see the entry that leaves in the same cycle. A load line,
+shared pass or exclusive access at the head enters m2 ahead of parked
+re-entries and of the hold and pass registers, so a full park queue, a full
+write tracker, live requests held in both registers or live entries woken in
+the park queue never delay it.
+
+A store must stay behind the live stores held in the hold and pass
+registers, so a killed CTA's store is offered on the kept path only while a
+third flop ready, the kept store ready, is set. It is set while both
+entries of the kept register are empty, no store waits in the hold or pass
+register, and either two park slots are free or no store is parked or in m2
+and the store buffer and write tracker have room. A store taken on it
+enters m2 at the next m2 move, passing the live loads held in front of it,
+and holds the request ready low until then, so that no younger store passes
+it and the write responses keep the order of the port. A killed CTA's store
+that finds the kept store ready low waits before the port, never in the
+kept register, so the kept register is never held for live work.
 
 A load that misses while a write to its line is outstanding parks until the
 write response. A store to a line with an MSHR or a pending serve parks until
@@ -1071,7 +1087,7 @@ access has left, together with the responses queued before it. A served
 response that was offered and refused keeps the port for one more cycle
 first. A killed CTA's hit therefore leaves within a few cycles of m3 however
 many lines wait to be served. A killed CTA's load never parks, and its store
-parks only behind an older parked store (section 6.2.2).
+parks only behind an older parked store or for write room (section 6.2.2).
 
 The L1 unit test (test-l1) fills the serve queue with 64 lines of four
 targets while the response port is held, with the target of a killed CTA in
@@ -1138,7 +1154,8 @@ MSHR       no free MSHR, or older misses wait for one      an MSHR is free and
                                                            the entry is the
                                                            oldest such miss
 write      a store with the store buffer full or fewer     any write response or
-           than two write tracker entries free             store buffer pop
+           than two write tracker entries free (a killed   store buffer pop
+           CTA's store: no entry free)
 =========  ==============================================  =====================
 
 Events are registered and compared with the set of each line-waiting entry, so
@@ -1154,8 +1171,8 @@ A new request whose line has a parked entry parks behind it, and the entry
 remembers every older entry of its line, so one line's entries re-enter in
 order while other lines and shared passes go on. Woken entries re-enter m2
 ahead of the hold register and the request port, the oldest first. Only a
-killed CTA's request in the kept, hold or pass register that m2 admits goes
-ahead of them, together with a live held request in front of a killed one
+killed CTA's request in the exclusive read wait register (section 6.2.2) or
+in the kept, hold or pass register that m2 admits goes ahead of them, together with a live held request in front of a killed one
 in the pass register, so live wake events never delay a killed CTA. The pick
 is made both as if the entry in m2 stays and as if it completes, and the
 outcome of m2 selects between the two, so the next entry of a line follows
@@ -1178,8 +1195,9 @@ A new global request enters m2 only while a slot is sure to be free for it,
 counting the request already in m2. While the queue is full, new requests
 wait in the hold register and the request port, never in m2, so parked
 entries can always re-enter. Shared passes and a killed CTA's loads and
-exclusive reads enter regardless. A killed CTA's store enters regardless only while no store is
-parked or in m2, because it would otherwise park.
+exclusive reads enter regardless. A killed CTA's store enters without a slot
+only while no store is parked or in m2 and the store buffer and write
+tracker have room, which only m2 takes, because it would otherwise park.
 
 6.2.2 Kill, probe reads and kept stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1187,12 +1205,15 @@ parked or in m2, because it would otherwise park.
 The L1 applies the kill rule of the containment section with
 ``lc_l1_kill_l``, ``lc_l1_rec_l`` and ``oc_rec_kept`` on the request's
 sub-core, warp slot and sequence. A killed CTA's load or exclusive access
-never parks. Its store parks only when it comes from the port while an older
-store is parked, and then waits for that store like a live one. At the kill
-its parked loads and exclusive reads, and its parked stores with no older
-store parked, leave the queue through m2, ahead of every live entry and in
-age order, and no new request enters m2 until they have left. Each then
-takes the path of the following table.
+never parks. Its store parks when it comes from the port while an older
+store is parked, and then waits for that store like a live one, or when no
+write tracker entry or store buffer room is free, so that m2 stays free for
+other killed CTAs. At the kill its parked loads and exclusive reads, and its
+parked stores with no older store parked, leave the queue through m2, ahead
+of every live entry and in age order, and no new request enters m2 until
+they have left. A parked store that waits for write room leaves only once a
+tracker entry is free or a write response or buffer pop has woken it. Each
+then takes the path of the following table.
 
 ===============  =============================================================
 Request          Path at m2
@@ -1203,10 +1224,13 @@ other load       answered at once without data and without error, so the
                  load-store unit releases its load-table entry
 store            a hit updates the line, any other store is written to AXI
                  without updating the L1, and a pending fill of its line
-                 installs nothing
-exclusive read   sent once the exclusive reader is free, past every fill,
-                 write and parked request of its line; a hit invalidates the
-                 line, and a pending fill of the line installs nothing
+                 installs nothing. With no tracker entry or buffer room it
+                 parks for one
+exclusive read   behind a store of its own CTA to the line, deferred to the
+                 wait register; otherwise sent once the exclusive reader is
+                 free, past other CTAs' fills, writes and parked requests of
+                 its line. A hit invalidates the line, and a pending fill of
+                 the line installs nothing
 ===============  =============================================================
 
 A probe read is one AXI line read on ``OC_AXI_ID_PROBE``. Its beats are
@@ -1214,13 +1238,15 @@ accepted and discarded, and only the response code (SLVERR or DECERR as for a
 fill) returns to the load's target, so the kept load never waits for an MSHR
 that live misses hold. Probe reads share the ID and return in order, tracked
 by an eight-entry FIFO in flops. A kept load waits in m2 while the FIFO is
-full, which only probe responses end. The read address arbiter
+full, which only probe responses end, and gives m2 to any other killed CTA's
+request in the kept or hold register meanwhile (section 6.2). The read address arbiter
 serves the exclusive read first, then probe reads, then misses. Probe answers
 take the response port ahead of served targets and the response queue.
 
 The last free entry of the 16-entry write tracker is kept for a killed CTA's
-store, so with no older store parked it waits in m2 only for room in the
-two-entry store buffer and never for a live store's write response.
+store, so with no older store parked it is written at once and never waits
+for a live store's write response. Once killed CTAs' stores hold that entry
+too, a further killed store parks for write room instead of holding m2.
 
 A killed CTA's store behind an older parked store of a live CTA waits for
 that store, because the load-store unit matches write responses to its
@@ -1230,16 +1256,33 @@ latency, the serve of the line's targets, and the older store's own
 re-entry and write. An older store that parked for room in the write
 tracker holds the killed store until the oldest outstanding write response.
 Later stores of the killed CTA wait behind it in the same way, and its
-write responses return after those of the older stores. This wait, and a
-kept store's wait for the live stores held in front of it (section 6.2), are
-the places where a killed CTA still waits on live work in the L1.
+write responses return after those of the older stores. This wait ends in
+the killed store's own write, and it is the only place where a killed CTA
+still waits on live work in the L1.
 
 A killed CTA's store or exclusive read, or any exclusive write, sent past a
 fill marks every busy MSHR of its line not to install, and a serve read of
 its set in the same cycle installs nothing, because the mark lands a cycle
 later. The killed CTA's write may then be seen by a live CTA's earlier load
-of the line, which the interface leaves free across CTAs. A killed CTA's exclusive read also passes the CTA's
-own older requests of its line, whose results are discarded.
+of the line, which the interface leaves free across CTAs.
+
+A killed CTA's kept atomic must read the words of its own CTA's older stores
+to the line, because it writes them back. Its exclusive read is therefore
+deferred in m2 while a store of its CTA to the line is in the hold, pass or
+kept register, is parked, or has its write outstanding. The write tracker
+holds the CTA of every write for this. A deferred exclusive read moves into
+a one-entry wait register beside m2, so m2 goes on with other requests, and
+re-enters m2 ahead of every other request after the next write response of
+its CTA to the line, or after any write response in the cycle of the
+deferral, which m2 decided without. It waits only for its own CTA's writes,
+and it still passes other CTAs' requests of the line. One register is
+enough, because the load-store unit sends the next exclusive read only after
+the answer to the last. A store of the killed CTA that is younger than the
+atomic waits in the load-store unit until the atomic's lanes have their
+results, so the exclusive write lands first. The killed CTA's loads are not
+ordered against its own stores and atomics, because their data are
+discarded at write-back and a bus error on them is recorded by sequence
+number, so their order changes nothing that can be seen.
 
 ``oc_l1_park_chk`` asserts the following in every simulation: no parked
 request is lost or duplicated, a slot fills only when free and only while
@@ -1248,7 +1291,7 @@ keeps its slot, a live entry re-enters only with no older entry of its line
 and a leaving entry only with no older leaving entry of its line, a store
 re-enters only with no older parked store, a killed CTA's load or exclusive
 access never parks and its store parks only from the port behind a parked
-store, a probe is
+store or for write room, a probe is
 sent only for a kept load, every probe read returns exactly one response to
 its own target after its last beat with the read's error and zero data, and
 a killed CTA's parked loads and exclusive reads, and its parked stores with
@@ -1310,6 +1353,24 @@ load                          exclusive read and its exclusive write, which is  
                               live atomic, for a kept atomic of a killed CTA
                               with the load's fill installed before the write,
                               and with the fill still out
+kept atomic after its own     a killed CTA's kept store to X, then its kept       exclusive read sent 3
+store                         exclusive read of X, writes answered after 400      cycles after the store's
+                              cycles; again with every MSHR held, a live store    write response in both,
+                              parked on a fill and the park queue full, so the    returning the stored
+                              kept store waits in the pass register               words
+killed store beside a full    15 live and one killed store hold all 16 tracker    kept hit answered 4
+tracker                       entries at 1,000 cycles, a second killed CTA's      cycles after acceptance
+                              store, a live store and a third killed CTA's kept
+                              hit follow
+kept hit beside a waiting     every MSHR held at 600 cycles, the park queue full  kept hit answered 6
+killed store                  and two live stores in the hold and pass            cycles after it was
+                              registers, when one killed CTA's store and another  offered, the killed
+                              killed CTA's kept hit are offered                   store still waiting
+kept lines back to back       as above with live misses in the hold and pass      taken in 16 cycles
+                              registers, then 16 kept hits of a killed CTA
+kept hit beside a probe wait  as above, a killed CTA's nine kept misses fill the  kept hit answered 6
+                              probe FIFO at 600 cycles and the ninth waits in     cycles after it was
+                              m2, then another killed CTA's kept hit              offered
 ============================  ==================================================  ==========================
 
 7 Launch and containment
