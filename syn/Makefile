@@ -25,7 +25,9 @@ PARAMS    ?=
 # part and slices, which are laid out instead, and keep their own
 # definitions below for pnr-synth: oc_dispatch, oc_lsu_ldtable,
 # oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and oc_lsu_atom. Slice 0
-# stands for the others.
+# stands for the others. The L1 park queue and probe FIFO and the
+# load-store kept engine are children of parents that hold only instances,
+# and stand at the end of the list.
 PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
   launch_done l1_bank fetch l1_serve launch_contain icache l1_rsp l1_wr \
@@ -35,7 +37,8 @@ PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   collect_release subcore_port sfu_ctrl lsu_kill lsu_gate lsu_retire \
   lsu_ldtport lsu_fault lsu_l1req_ctrl lsu_l1req_slice l1_port l1_ctl l1_ar \
   l1_access lsu_atom_ctrl lsu_atom_slice lsu_return_ctrl lsu_return_slice \
-  lsu_coalesce_ctrl lsu_coalesce_slice lsu_ldtable_ctrl lsu_ldtable_slice
+  lsu_coalesce_ctrl lsu_coalesce_slice lsu_ldtable_ctrl lsu_ldtable_slice \
+  l1_probe l1_park lsu_kept
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -141,6 +144,8 @@ UNIT_PARAMS_lsu_gate         := NUM_SUBCORES 1
 UNIT_TOP_lsu_retire          := oc_lsu_retire
 UNIT_TOP_lsu_ldtport         := oc_lsu_ldtport
 UNIT_TOP_lsu_fault           := oc_lsu_fault
+UNIT_TOP_lsu_kept            := oc_lsu_kept
+UNIT_PARAMS_lsu_kept         := ARRAY_KB 64
 UNIT_TOP_lsu_l1req_ctrl      := oc_lsu_l1req_ctrl
 # One of the four word slices of the request port
 UNIT_TOP_lsu_l1req_slice     := oc_lsu_l1req_slice
@@ -170,6 +175,10 @@ UNIT_PARAMS_l1_ctl           := SET_W 7
 UNIT_TOP_l1_ar               := oc_l1_ar
 UNIT_TOP_l1_access           := oc_l1_access
 UNIT_PARAMS_l1_access        := SET_W 7
+UNIT_TOP_l1_probe            := oc_l1_probe
+UNIT_PARAMS_l1_probe         := DEPTH 8
+UNIT_TOP_l1_park             := oc_l1_park
+UNIT_PARAMS_l1_park          := SET_W 7 ENTRIES 8
 
 UNIT     ?= fetch
 UNIT_RUN  = pnr-$(UNIT)
@@ -252,7 +261,7 @@ BLOCK_PATH_lsu_arb        := u_lsu.u_arb
 BLOCK_PATH_lsu_cfg        := u_lsu.u_cfg
 BLOCK_PATH_lsu_agu        := u_lsu.u_agu
 BLOCK_PATH_lsu_kept       := u_lsu.u_kept
-BLOCK_PATH_lsu_drop       := u_lsu.u_drop
+BLOCK_PATH_lsu_drop       := u_lsu.u_retire.u_drop
 BLOCK_PATH_lsu_coalesce   := u_lsu.u_coalesce
 BLOCK_PATH_lsu_l1req      := u_lsu.u_l1req
 BLOCK_PATH_lsu_atom       := u_lsu.u_atom
