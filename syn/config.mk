@@ -77,10 +77,11 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
 # global-route estimate (oc_rf_bank, whose clock runs 300 um along its
 # macro columns). With 20 ps the repair of oc_fetch reached the resizer's
 # buffer limit after clock-tree synthesis with every endpoint already above
-# zero.
+# zero. A unit without registers has the same margin, because routing took
+# up to 4.1 ps from the port to port paths of oc_lsu_retire.
 export HOLD_SLACK_MARGIN = 15
-# Buffer limit of the hold repair as a share of the instance count, and the
-# margin of a unit without registers (repair_hold.tcl)
+# Buffer limit of the hold repair as a share of the instance count
+# (repair_hold.tcl)
 export OC_HOLD_BUFFER_PERCENT = 100
 export PRE_CTS_TCL            = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/repair_hold.tcl

@@ -43,6 +43,17 @@ set_output_delay -max $out_delay_max -clock clk [all_outputs]
 # reference, so the minimum output delay is its negative.
 set_output_delay -min [expr {-$in_delay_min}] -clock clk {*}$reference [all_outputs]
 
+# ---- hold through a unit without registers ----
+# Every path of a unit without registers runs from an input to an output,
+# between flops of the neighbouring units. The sending unit's output check
+# already holds its change the clock uncertainty past what the receiving
+# unit assumes, so the uncertainty is not counted again on the way through,
+# where it would ask each feed-through for 50 ps of delay of its own. Setup
+# keeps it, and a unit with registers keeps it on every path.
+if {$reference eq ""} {
+  set_clock_uncertainty -hold 0 [get_clocks clk]
+}
+
 # ---- late load-store response ready ----
 # The load-store unit decides lsu_l1_rsp_ready_m4 late in the cycle (about
 # 1,200 ps after the edge), so the cycle is split at 1,300 ps instead of

@@ -16,13 +16,3 @@ if {[llength [info commands oc_flow_repair_timing_helper]] == 0} {
     oc_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(OC_HOLD_BUFFER_PERCENT)
   }
 }
-
-# ---- units without registers ----
-# The hold margin covers the slack that routing takes from a path whose
-# capture clock runs through the tree. A unit without registers has only
-# port to port paths from the ideal clock, on which routing can only add
-# delay, so it is repaired to zero slack.
-if {[llength [all_registers]] == 0} {
-  puts "No registers, hold margin 0"
-  set ::env(HOLD_SLACK_MARGIN) 0
-}
