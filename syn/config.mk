@@ -82,6 +82,6 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
 export HOLD_SLACK_MARGIN = 15
 # Buffer limit of the hold repair as a share of the instance count
 # (repair_hold.tcl)
-export OC_HOLD_BUFFER_PERCENT = 100
+export OC_HOLD_BUFFER_PERCENT = 400
 export PRE_CTS_TCL            = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/repair_hold.tcl
