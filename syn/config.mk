@@ -80,8 +80,9 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
 # zero. A unit without registers has the same margin, because routing took
 # up to 4.1 ps from the port to port paths of oc_lsu_retire.
 export HOLD_SLACK_MARGIN = 15
-# Buffer limit of the hold repair as a share of the instance count
-# (repair_hold.tcl)
-export OC_HOLD_BUFFER_PERCENT = 400
+# Buffer limit of each hold repair pass as a share of the instance count,
+# and the passes that may follow one stopped at the limit (repair_hold.tcl)
+export OC_HOLD_BUFFER_PERCENT = 100
+export OC_HOLD_REPAIR_PASSES  = 3
 export PRE_CTS_TCL            = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/repair_hold.tcl

@@ -8,15 +8,30 @@
 # register pipeline needs two to three buffers on each direct register to
 # register path to reach the hold margin at the fast corner, so the repair of
 # oc_alu_ctrl stopped at that limit with every endpoint above zero but below
-# the margin. An input that a registered unit passes straight to an output
-# needs about 50 ps of buffers at that corner, four or five of them, so the
-# repair of oc_alu_ctrl, whose lane results pass through it to the
-# write-back unit, stopped again at a limit of 100% with 1,485 buffers and
-# -33.7 ps. The limit is raised to OC_HOLD_BUFFER_PERCENT.
+# the margin. The limit is raised to OC_HOLD_BUFFER_PERCENT.
+#
+# An input that a registered unit passes straight to an output needs about
+# 50 ps of buffers at the fast corner, four or five of them, and oc_alu_ctrl
+# passes the lane results to the write-back unit so. Its repair stopped at
+# the resizer's highest limit (as many buffers as instances) with 1,485
+# buffers at -33.7 ps. A repair that stops at the limit is therefore started
+# again, up to OC_HOLD_REPAIR_PASSES times, and each pass may insert as many
+# buffers as the unit then has instances.
 if {[llength [info commands oc_flow_repair_timing_helper]] == 0} {
   rename repair_timing_helper oc_flow_repair_timing_helper
 
   proc repair_timing_helper {args} {
-    oc_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(OC_HOLD_BUFFER_PERCENT)
+    for {set pass 1} {1} {incr pass} {
+      set failed [catch {
+        oc_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(OC_HOLD_BUFFER_PERCENT)
+      } message]
+      if {!$failed} {
+        return
+      }
+      if {$pass >= $::env(OC_HOLD_REPAIR_PASSES) || ![string match *RSZ-0060* $message]} {
+        error $message
+      }
+      puts "Hold repair pass $pass stopped at the buffer limit, starting pass [expr {$pass + 1}]"
+    }
   }
 }
