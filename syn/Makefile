@@ -59,6 +59,10 @@ UNIT_TOP_launch_intake       := oc_launch_intake
 UNIT_PARAMS_launch_intake    := $(LAUNCH_PARAMS)
 UNIT_TOP_launch_alloc        := oc_launch_alloc
 UNIT_PARAMS_launch_alloc     := $(LAUNCH_PARAMS)
+# The hold repair after clock-tree synthesis adds 7,112 buffers (59% more
+# cell area) on the outputs, and at 40% utilization global routing then
+# left 456 overflows, so the core starts from 25%.
+UNIT_FLOW_launch_alloc       := CORE_UTILIZATION=25
 UNIT_TOP_launch_warps        := oc_launch_warps
 UNIT_PARAMS_launch_warps     := SC_ID 0 NUM_SUBCORES 1 WARP_SLOTS 8
 UNIT_TOP_launch_smem         := oc_launch_smem
@@ -432,12 +436,13 @@ pnr:
 pnr-unit-%:
 	$(MAKE) pnr-unit UNIT=$*
 
-# The commit of the run is kept beside it for the result table.
+# The commit of the run is kept beside it for the result table. A unit's
+# own flow settings (UNIT_FLOW_<unit>) override those of config.mk.
 pnr-unit:
 	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
 	git -C $(REPO) describe --always --dirty --abbrev=7 > $(SYN_BUILD)/$(UNIT_RUN)/commit.txt
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) finish
 	$(MAKE) pnr-timing UNIT=$(UNIT)
 
 # Synthesis alone, to size a unit against the 40,000-cell limit
@@ -451,10 +456,10 @@ pnr-synth:
 pnr-step:
 	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(STEP)
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) $(STEP)
 
 pnr-timing:
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) run \
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) run \
 	  RUN_SCRIPT=$(CURDIR)/report_pnr.tcl RUN_LOG_NAME_STEM=pnr_timing
 
 # Unit and top module of every layout unit, one pair a line
