@@ -514,25 +514,38 @@ The L1 has two readies, both driven from flops in the L1. The live ready
 (``l1_lsu_kept_ready_m1``) is asserted in every cycle in which the live ready
 is, and it can be asserted alone when the L1 can take a killed CTA's request
 but no live one. Every request is offered only in a cycle in which the L1
-takes it, so a request never waits on the port. The port serves three
-candidates in the following order: the exclusive sequencer's request, a line
-of the kept engine and the request in the port register (m5). A request of a
-CTA whose registered kill level is set goes on either ready, and any other
-request only on the live ready. A candidate whose ready is low does not hold
-a later one, so a kept line or a killed CTA's request in the port register
-passes a live exclusive request that the live ready holds. Live requests
-keep their order.
+takes it, so a request never waits on the port. The exclusive sequencer's
+request goes first and a line of the kept engine next. The stream follows,
+with a killed CTA's requests oldest first: the port register (m5), the side
+register and the stage before the port register (m4), and then a live
+request in the port register. A request of a CTA whose registered kill level
+is set goes on either ready, and any other request only on the live ready. A
+candidate whose ready is low does not hold a later one, so a kept line or a
+killed CTA's request in the port register passes a live exclusive request
+that the live ready holds. Live requests keep their order.
 
-A kept load line of a killed CTA in the stage before the port register (m4)
-also goes to the port on the kept ready while the port register holds a
-request that does not leave in that cycle, and it sends its entered event
-from there. A kept load that was already in the coalescer at the kill thus
-passes a live request that the L1 holds. Only kept global load lines pass.
-Their data is discarded and they push nothing into the write tracker, whose
-order must follow the L1's write responses, and a dead load's lanes are
-dropped in the port register. Any other request in an earlier stage still
-waits while the port register holds a live request that the live ready
-holds.
+A killed CTA's request that makes no AXI access of its own never waits in
+the stream for a request ahead of it. While the port register holds a
+request that does not leave, a kept load line or a shared atomic pass of a
+killed CTA in m4 goes to the port on the kept ready and sends its events
+from there. While the port register holds a global line or a live shared
+pass that is not withdrawn, a dead load line, a shared pass other than an
+atomic pass, or a beat without access of a killed CTA retires in m4 as it
+would be withdrawn from the port register (see below), so it waits neither
+for live work nor for another killed CTA's line. The port register is not
+offered in that cycle, so it leaves m4 the event, lane-abort, fault and
+empty-return ports, and no earlier pass of a killed shared store can still
+be in the port register when the store's done event is sent. A kept load
+line that m4 cannot take goes from the coalescer to a one-entry side
+register beside m4, unless m4 holds a line that passes the port register
+itself. The side register offers it to the port on the kept ready and can
+take the next line in the cycle in which its line leaves. The entered event
+of its first line goes ahead of an instruction without access in the port
+register. Kept load lines carry no data and push nothing into the write
+tracker, whose order must follow the L1's write responses, so they may pass
+the stream. A global atomic's marker and the global store lines of a killed
+CTA keep their place, because the sequencer starts only after the marker
+leaves and a store counts the drain from its own write response.
 
 The kill level and the record of every CTA slot are registered at the unit's
 inputs, so the stream's stall chain never starts at those inputs, and every
@@ -572,10 +585,10 @@ follow its passes into the array. Otherwise the drain could end and the
 CTA's rows be given to another CTA while a pass still waits at the L1 port.
 
 With the stream held at the L1 port, a killed instruction therefore leaves
-the coalescer in a few cycles, unless it is a started shared store, a shared
-atomic within a pass pair or a global store. A global store keeps sending
-its lines, each of which has an AXI response, because its store credit is
-returned only by the write tracker.
+the coalescer and m4 in a few cycles, unless it is a global store or a kept
+global atomic. A global store keeps sending its lines, each of which has an
+AXI response, because its store credit is returned only by the write
+tracker.
 
 A load line or shared pass of a dropped instruction that waits in the port
 register is withdrawn from the L1 port. It retires there as a beat without
@@ -583,17 +596,20 @@ access, with its entered event if it is the first beat and the done event if
 it is the last pass of a shared store, and the lanes of a load are dropped
 through the load table, ahead of the coalescer's abort. The L1 ready depends
 only on the L1's own state, so a withdrawn request leaves the L1 unchanged.
-Atomic passes and global store lines are never withdrawn. A line in the stage
-before the port register moves only when the port register empties, so it
-still waits for a live request that the L1 holds there.
+Atomic passes and global store lines are never withdrawn.
 
 The rule is stated in ``oc_lsu_kill_chk``. Every drop source that is held
 leaves within 12 cycles in which the load return path has room for an empty
 return, and a sub-core port that offers a dropped instruction is taken
 within 24 such cycles. The return path is excluded because a sub-core that
-holds its load-return ready stalls every return. ``oc_opcoll_chk`` states
-the collector's part: a ready killed instruction behind a live one is offered
-at once, and nothing else leaves out of issue order.
+holds its load-return ready stalls every return. A killed CTA's load line,
+shared pass or beat without access (not a global atomic's marker) leaves each
+of the coalescer (a kept load line), m4, the side register and the port
+register within 4 cycles in which the kept ready, the lane-abort port, the
+empty return and the fault port are free and neither the sequencer nor the
+kept engine takes the port. ``oc_opcoll_chk`` states the collector's part: a
+ready killed instruction behind a live one is offered at once, and nothing
+else leaves out of issue order.
 
 The recorded warp, its sequence number and the mode in which the record can
 be replaced come from the containment unit with the kill level. An
@@ -697,10 +713,28 @@ holds in the port register. Its four lines pass the live load within 5
 cycles of the kept ready and the load completes (make test-lsu, seeds 1 to 3
 in both configurations).
 
+Six further directed cases hold the live ready low with one live load in the
+port register, or with two in m4 and the port register, kill a CTA while
+its instruction waits behind them and then set the kept ready alone. The
+results are listed in the following table (make test-lsu, seeds 1 to 3, the
+first and fifth case in both configurations). Every live load still waits
+at the end of each case. On the design before the m4 retirement and the
+side register, the first five cases failed (seed 1).
+
+================================== ======== ==================================
+Killed instruction                 Waits in Result, cycles after the kill
+================================== ======== ==================================
+dropped global load, 32 lines      m4       complete in 9, no line at the L1
+dropped shared load, 32 passes     m4       complete in 9, no pass at the L1
+dropped shared store, 32 passes    m4       complete in 4, no pass at the L1
+dropped shared atomic, first pass  m4       pass pair taken, complete in 13
+kept global load, 8 lines          m3       lines taken in 10
+kept global load, 8 lines          m4       lines taken in 9
+================================== ======== ==================================
+
 The following kept instructions still keep their place or wait for live
 work: a global store, spill or atomic, whose writes or exclusive sequence must
-follow the stream, and a global access that was in the coalescer or a later
-stage when the kill arrived. A global store or spill also needs a store
+follow the stream. A global store or spill also needs a store
 credit, which the write tracker returns after the store's last write
 response. A live store takes one of the LSU_STORE_CREDITS (16) of its
 sub-core, and a kept one may also take one of LSU_STORE_KILL_CREDITS (4)
@@ -713,11 +747,10 @@ before any live write response (seeds 1 to 3, both configurations). A kept globa
 in order behind the global atomics ahead of it in the exclusive sequencer,
 which can belong to live CTAs (section 6.1.2). A global store or atomic counts the drain from its
 own AXI responses once it reaches the L1. A killed CTA's request in the port
-register goes on the kept ready, and so does a kept load line from the stage
-before it, but any other request in an earlier stage waits while the port
-register holds a live request that the live ready holds. A global store
-line of a killed CTA also waits at the port register for an atomic line
-hazard, which can belong to a live CTA's atomic. In the collector a kept instruction
+register goes on the kept ready. A global store line of a killed CTA also
+waits at the port register for an atomic line hazard, which can belong to a
+live CTA's atomic, and the killed CTA's loads and shared passes behind it
+leave by m4 and the side register. In the collector a kept instruction
 passes a live one as every killed CTA's instruction does.
 
 The L1 answers the lines of a killed CTA as follows, and the load table takes
@@ -745,7 +778,8 @@ Module                 Job
 ``oc_lsu_drop``        drop unit
 ``oc_lsu_coalesce``    coalescer and shared passes (m3)
 ``oc_lsu_l1req``       L1 request port (m4, m5): its control and four word slices
-``oc_lsu_l1req_ctrl``  line addresses, stage registers, port order and retirement
+``oc_lsu_l1req_ctrl``  line addresses, stage and side registers, port order and
+                       retirement
 ``oc_lsu_l1req_slice`` store words and byte enables of 8 words of a line
 ``oc_lsu_atom``        global-atomic sequencer
 ``oc_lsu_ldtport``     load-table allocation and lane-abort ports
