@@ -24,6 +24,7 @@ module oc_lsu_l1req_ctrl
     output oc_l1_req_t                        lsu_l1_req_m1,
     input  logic                              l1_lsu_req_ready_m1,
     input  logic                              l1_lsu_kept_ready_m1,
+    input  logic                              l1_lsu_kept_store_ready_m1,
     output logic                              lsu_lc_smem_pass_m,
     // global atomic sequencer
     output logic                              l1q_at_enter_m5,
@@ -182,7 +183,9 @@ module oc_lsu_l1req_ctrl
   // ---- exclusive accesses and kept lines share the port ----
   // The sequencer's requests go first, kept load lines next and the stream
   // last. A request of a killed CTA may also go on the kept ready, so it
-  // passes a live request that the live ready holds. A global line of the
+  // passes a live request that the live ready holds. A killed CTA's store
+  // line goes on the kept store ready instead, which the L1 sets only while
+  // the store cannot wait in its kept register behind live stores. A global line of the
   // stream that meets an atomic line without a result waits. A killed CTA's
   // load line does not, because its data is discarded.
   logic [OC_CTA_SLOTS-1:0] kill_q;
@@ -197,7 +200,9 @@ module oc_lsu_l1req_ctrl
 
   assign at_killed = kill_q[at_l1q_req.cta];
   assign at_ready = l1_lsu_req_ready_m1 || (at_killed && l1_lsu_kept_ready_m1);
-  assign stream_ready = l1_lsu_req_ready_m1 || (killed_m5_q && l1_lsu_kept_ready_m1);
+  assign stream_ready = l1_lsu_req_ready_m1 ||
+                        (killed_m5_q && ((out_m5_q.req.kind == OC_L1_STORE) ?
+                                         l1_lsu_kept_store_ready_m1 : l1_lsu_kept_ready_m1));
 
   assign line_kind_m5 = (out_m5_q.req.kind == OC_L1_STORE) ||
                         ((out_m5_q.req.kind == OC_L1_LOAD) && !killed_m5_q);

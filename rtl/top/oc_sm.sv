@@ -164,6 +164,7 @@ module oc_sm
   oc_l1_req_t                                             lsu_l1_req_m1;
   logic                                                   l1_lsu_req_ready_m1;
   logic                                                   l1_lsu_kept_ready_m1;
+  logic                                                   l1_lsu_kept_store_ready_m1;
   logic                                                   l1_lsu_rsp_valid_m4;
   oc_l1_rsp_t                                             l1_lsu_rsp_m4;
   logic                                                   lsu_l1_rsp_ready_m4;
@@ -362,6 +363,7 @@ module oc_sm
       .lsu_l1_req_m1             (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
       .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
+      .l1_lsu_kept_store_ready_m1(l1_lsu_kept_store_ready_m1),
       .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),
@@ -387,6 +389,7 @@ module oc_sm
       .lsu_l1_req_m1             (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
       .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
+      .l1_lsu_kept_store_ready_m1(l1_lsu_kept_store_ready_m1),
       .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),

@@ -45,6 +45,7 @@ module oc_lsu_tb
   oc_l1_req_t                       lsu_l1_req_m1;
   logic                             l1_lsu_req_ready_m1;
   logic                             l1_lsu_kept_ready_m1;
+  logic                             l1_lsu_kept_store_ready_m1;
 
   logic                             l1_lsu_rsp_valid_m4;
   oc_l1_rsp_t                       l1_lsu_rsp_m4;
@@ -83,6 +84,7 @@ module oc_lsu_tb
       .lsu_l1_req_m1             (lsu_l1_req_m1),
       .l1_lsu_req_ready_m1       (l1_lsu_req_ready_m1),
       .l1_lsu_kept_ready_m1      (l1_lsu_kept_ready_m1),
+      .l1_lsu_kept_store_ready_m1(l1_lsu_kept_store_ready_m1),
       .l1_lsu_rsp_valid_m4       (l1_lsu_rsp_valid_m4),
       .l1_lsu_rsp_m4             (l1_lsu_rsp_m4),
       .lsu_l1_rsp_ready_m4       (lsu_l1_rsp_ready_m4),
@@ -1136,6 +1138,8 @@ module oc_lsu_tb
       // On the kept ready alone the stand-in takes only a killed CTA's request.
       if (lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1) begin
         if (!l1_lsu_kept_ready_m1) fail("L1 request offered while neither ready is set");
+        else if ((lsu_l1_req_m1.kind == OC_L1_STORE) && !l1_lsu_kept_store_ready_m1)
+          fail("killed store offered on the kept ready without the kept store ready");
         else if (!lc_all_kill_l[lsu_l1_req_m1.cta])
           fail($sformatf("live CTA %0d offered a request on the kept ready alone", lsu_l1_req_m1.cta
                ));
@@ -1227,12 +1231,15 @@ module oc_lsu_tb
     end
 
     // ---- L1 stand-in outputs ----
-    // The kept ready is set with the live one, and alone in some cycles.
+    // The kept ready is set with the live one, and alone in some cycles. The
+    // kept store ready is set only with the kept ready, as in the L1.
     begin
       automatic bit live_ready = rst_n && ($urandom_range(0, 99) < p_l1_ready);
       automatic bit kept_alone = (p_kept_alone > 0) && ($urandom_range(0, 99) < p_kept_alone);
-      l1_lsu_req_ready_m1  <= live_ready;
-      l1_lsu_kept_ready_m1 <= live_ready || (rst_n && kept_alone);
+      automatic bit store_too = $urandom_range(0, 1) == 1;
+      l1_lsu_req_ready_m1        <= live_ready;
+      l1_lsu_kept_ready_m1       <= live_ready || (rst_n && kept_alone);
+      l1_lsu_kept_store_ready_m1 <= live_ready || (rst_n && kept_alone && store_too);
     end
 
     l1_lsu_atom_rsp_valid_a    <= 1'b0;
