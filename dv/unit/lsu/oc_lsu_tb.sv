@@ -1232,14 +1232,16 @@ module oc_lsu_tb
 
     // ---- L1 stand-in outputs ----
     // The kept ready is set with the live one, and alone in some cycles. The
-    // kept store ready is set only with the kept ready, as in the L1.
+    // kept store ready follows the kept ready. The stand-in's line order
+    // check expects a warp's kept lines in program order, which a kept store
+    // held on its own ready would not keep, so that case is left to the
+    // top-level cases with the L1.
     begin
       automatic bit live_ready = rst_n && ($urandom_range(0, 99) < p_l1_ready);
       automatic bit kept_alone = (p_kept_alone > 0) && ($urandom_range(0, 99) < p_kept_alone);
-      automatic bit store_too = $urandom_range(0, 1) == 1;
       l1_lsu_req_ready_m1        <= live_ready;
       l1_lsu_kept_ready_m1       <= live_ready || (rst_n && kept_alone);
-      l1_lsu_kept_store_ready_m1 <= live_ready || (rst_n && kept_alone && store_too);
+      l1_lsu_kept_store_ready_m1 <= live_ready || (rst_n && kept_alone);
     end
 
     l1_lsu_atom_rsp_valid_a    <= 1'b0;
