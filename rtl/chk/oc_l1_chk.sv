@@ -21,6 +21,7 @@ module oc_l1_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           l1_lsu_req_ready_m1,
     input logic                           l1_lsu_kept_ready_m1,
+    input logic                           l1_lsu_kept_store_ready_m1,
     input logic                           l1_lsu_rsp_valid_m4,
     input oc_l1_rsp_t                     l1_lsu_rsp_m4,
     input logic                           lsu_l1_rsp_ready_m4,
@@ -167,6 +168,17 @@ module oc_l1_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1
       |-> l1_lsu_kept_ready_m1 && lc_l1_kill_l[lsu_l1_req_m1.cta]);
+
+  // A killed CTA's store goes on the kept path only with its own ready, so
+  // it never holds the kept register behind live stores.
+  a_kept_store_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_l1_req_valid_m1 && !l1_lsu_req_ready_m1 && (lsu_l1_req_m1.kind == OC_L1_STORE)
+      |-> l1_lsu_kept_store_ready_m1);
+
+  a_kept_store_ready_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_lsu_kept_store_ready_m1 |-> l1_lsu_kept_ready_m1);
 
   a_kept_holds_killed :
   assert property (@(posedge clk) disable iff (!rst_n) kept_valid_q |-> lc_l1_kill_l[kept_cta]);
