@@ -329,3 +329,15 @@ then moved it into ``rtl/exec/oc_result_queue.sv`` (line 57 at revision
 e0dff5e). The table has a ``# moved:`` comment for each step, and the later
 one is followed. Run alone at revision 10312f6 with
 ``make mutants MUTANT_IDS=M21``, M21 was killed by test-sfu in 26 s.
+
+The write tracker's record of the CTA of each write rewrote the line of M30
+(``rtl/l1/oc_l1_wr.sv``), so that row left the table at revision 23e6857,
+and one control row was drawn in its place with::
+
+   python3 dv/mutants/draw.py --seed "ocotea-sm mutants 5" --control 1 --datapath 0
+
+It is M35 (``rtl/launch/oc_launch_alloc.sv:179``, control, invert_cond,
+test-launch). Run alone at revision 23e6857 with
+``python3 dv/mutants/run_mutants.py --no-baseline M35``, it was killed by
+test-launch in 86 s (a split change that is never applied, so a CTA never
+starts and the testbench's cycle watchdog ends the run).
