@@ -25,7 +25,9 @@ PARAMS    ?=
 # part and slices, which are laid out instead, and keep their own
 # definitions below for pnr-synth: oc_dispatch, oc_lsu_ldtable,
 # oc_lsu_l1req, oc_lsu_coalesce, oc_lsu_return and oc_lsu_atom. Slice 0
-# stands for the others.
+# stands for the others. The L1 park queue and probe FIFO and the
+# load-store kept engine are children of parents that hold only instances,
+# and stand at the end of the list.
 PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   launch_apb l1_excl launch_intake launch_warps launch_alloc bank_arb l1_tags \
   launch_done l1_bank fetch l1_serve launch_contain icache l1_rsp l1_wr \
@@ -35,7 +37,8 @@ PNR_UNITS := rf_bank lsu_event l1_lookup launch_smem lsu_drop dp4a_lane \
   collect_release subcore_port sfu_ctrl lsu_kill lsu_gate lsu_retire \
   lsu_ldtport lsu_fault lsu_l1req_ctrl lsu_l1req_slice l1_port l1_ctl l1_ar \
   l1_access lsu_atom_ctrl lsu_atom_slice lsu_return_ctrl lsu_return_slice \
-  lsu_coalesce_ctrl lsu_coalesce_slice lsu_ldtable_ctrl lsu_ldtable_slice
+  lsu_coalesce_ctrl lsu_coalesce_slice lsu_ldtable_ctrl lsu_ldtable_slice \
+  l1_probe l1_park lsu_kept
 
 LAUNCH_PARAMS := NUM_SUBCORES 1 WARP_SLOTS 8 ARRAY_KB 64
 L1_PARAMS     := SET_W 7 TARGETS 4
@@ -59,6 +62,10 @@ UNIT_TOP_launch_intake       := oc_launch_intake
 UNIT_PARAMS_launch_intake    := $(LAUNCH_PARAMS)
 UNIT_TOP_launch_alloc        := oc_launch_alloc
 UNIT_PARAMS_launch_alloc     := $(LAUNCH_PARAMS)
+# The hold repair after clock-tree synthesis adds 7,112 buffers (59% more
+# cell area) on the outputs, and at 40% utilization global routing then
+# left 456 overflows, so the core starts from 25%.
+UNIT_FLOW_launch_alloc       := CORE_UTILIZATION=25
 UNIT_TOP_launch_warps        := oc_launch_warps
 UNIT_PARAMS_launch_warps     := SC_ID 0 NUM_SUBCORES 1 WARP_SLOTS 8
 UNIT_TOP_launch_smem         := oc_launch_smem
@@ -141,6 +148,8 @@ UNIT_PARAMS_lsu_gate         := NUM_SUBCORES 1
 UNIT_TOP_lsu_retire          := oc_lsu_retire
 UNIT_TOP_lsu_ldtport         := oc_lsu_ldtport
 UNIT_TOP_lsu_fault           := oc_lsu_fault
+UNIT_TOP_lsu_kept            := oc_lsu_kept
+UNIT_PARAMS_lsu_kept         := ARRAY_KB 64
 UNIT_TOP_lsu_l1req_ctrl      := oc_lsu_l1req_ctrl
 # One of the four word slices of the request port
 UNIT_TOP_lsu_l1req_slice     := oc_lsu_l1req_slice
@@ -170,6 +179,10 @@ UNIT_PARAMS_l1_ctl           := SET_W 7
 UNIT_TOP_l1_ar               := oc_l1_ar
 UNIT_TOP_l1_access           := oc_l1_access
 UNIT_PARAMS_l1_access        := SET_W 7
+UNIT_TOP_l1_probe            := oc_l1_probe
+UNIT_PARAMS_l1_probe         := DEPTH 8
+UNIT_TOP_l1_park             := oc_l1_park
+UNIT_PARAMS_l1_park          := SET_W 7 ENTRIES 8
 
 UNIT     ?= fetch
 UNIT_RUN  = pnr-$(UNIT)
@@ -252,7 +265,7 @@ BLOCK_PATH_lsu_arb        := u_lsu.u_arb
 BLOCK_PATH_lsu_cfg        := u_lsu.u_cfg
 BLOCK_PATH_lsu_agu        := u_lsu.u_agu
 BLOCK_PATH_lsu_kept       := u_lsu.u_kept
-BLOCK_PATH_lsu_drop       := u_lsu.u_drop
+BLOCK_PATH_lsu_drop       := u_lsu.u_retire.u_drop
 BLOCK_PATH_lsu_coalesce   := u_lsu.u_coalesce
 BLOCK_PATH_lsu_l1req      := u_lsu.u_l1req
 BLOCK_PATH_lsu_atom       := u_lsu.u_atom
@@ -432,12 +445,13 @@ pnr:
 pnr-unit-%:
 	$(MAKE) pnr-unit UNIT=$*
 
-# The commit of the run is kept beside it for the result table.
+# The commit of the run is kept beside it for the result table. A unit's
+# own flow settings (UNIT_FLOW_<unit>) override those of config.mk.
 pnr-unit:
 	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
 	git -C $(REPO) describe --always --dirty --abbrev=7 > $(SYN_BUILD)/$(UNIT_RUN)/commit.txt
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) finish
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) finish
 	$(MAKE) pnr-timing UNIT=$(UNIT)
 
 # Synthesis alone, to size a unit against the 40,000-cell limit
@@ -451,10 +465,10 @@ pnr-synth:
 pnr-step:
 	@test -n "$(UNIT_TOP_$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$(UNIT_RUN)
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(STEP)
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) $(STEP)
 
 pnr-timing:
-	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) run \
+	$(call FLOW,$(UNIT_RUN),$(UNIT_PARAMS_$(UNIT)),$(UNIT_TOP_$(UNIT))) $(UNIT_FLOW_$(UNIT)) run \
 	  RUN_SCRIPT=$(CURDIR)/report_pnr.tcl RUN_LOG_NAME_STEM=pnr_timing
 
 # Unit and top module of every layout unit, one pair a line
