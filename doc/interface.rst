@@ -291,15 +291,22 @@ ahead of them, live ones included.
 * A global store that has reached the coalescer, described below. Each of
   its lines ends in its own AXI write, and the release bound counts from
   the write responses.
-* The marker of a global atomic in the stage before the port register. A
-  kept atomic's exclusive sequence starts after the marker has left the
-  stream, and the release bound counts from its responses. The marker of a
-  dropped atomic that was there at the kill makes no access, so its wait
-  counts in full (known issue K19).
+* The marker of a kept global atomic. The atomic's exclusive sequence starts
+  after the marker has left the stream, and the release bound counts from
+  the sequence's responses.
+
+A shared atomic that has sent its read pass waits in the coalescer for that
+pass's data before it sends its write pass. A killed CTA's started pass
+pair goes to the L1 on the kept ready, so this wait never depends on live
+work.
 
 A load line or shared pass of a dropped instruction that waits at the L1
 request port is withdrawn from it. The request valid may therefore fall
-without a handshake, but only for a killed CTA's request.
+without a handshake, but only for a killed CTA's request. While the port
+register holds a request that waits, the stage before it passes a kept load
+line or a killed CTA's shared atomic pass to the port on the kept ready, and
+retires without access a dead load line, a killed CTA's other shared passes
+and beats without access, and the marker of a dropped global atomic.
 
 An instruction whose lines or passes have started towards the L1 is cut
 short as follows.
@@ -480,9 +487,8 @@ the place, and only the cycles that its condition names. The checker named
 in the last column asserts the bound in every simulation. A wait that can
 last as long as live work ends in an AXI access of the waiting CTA's own. It
 is named with that access and has no checker, because the release bound
-counts from the access's response. The only request without an AXI access
-of its own that can wait for live work is the marker of a dropped global
-atomic (known issue K19). A killed CTA's request can also wait for another
+counts from the access's response. No request without an AXI access of its
+own waits for live work. A killed CTA's request can still wait for another
 killed CTA's probe reads, which are not its own (known issue K49).
 
 ==================== ============================== ==================================== ==================
@@ -514,12 +520,10 @@ kept engine          engine                         free, per place, and 6 cycle
                                                     busy with another killed CTA's kept
                                                     lines that wait in the L1 for probe
                                                     entries (known issue K49)
-Load-store m4, store a global store line or a       live work, until the request ahead   none
-line or atomic       global atomic's marker of the  of it leaves. A store line then
-marker               CTA: the request in the port   makes its own write and a kept
-                     register                       atomic its exclusive sequence. A
-                                                    dropped atomic's marker makes no
-                                                    access (known issue K19)
+Load-store m4, store a global store line or the     own AXI access: until the request    none
+line or atomic       marker of a kept global        ahead of it leaves, which can wait
+marker               atomic: the request in the     for live work, then its own write or
+                     port register                  exclusive sequence
 Load-store port      a global store line of the     own AXI access: until the L1 holds   none
 register, store line CTA: the live ready or the     no store in its hold and pass
                      kept store ready, and a global registers and has park or write room
