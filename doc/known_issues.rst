@@ -122,37 +122,35 @@ K14   Two L1 review findings are built only in SR11 (served targets and hits sha
                                                cycles on average and in 14 at most, against 4 cycles when idle. On
                                                the 128 KB array, where that slice has a macro of its own, it takes 5
                                                cycles at most.
-K17   Killed CTAs' global store lines and      A killed CTA's load lines, shared passes and instructions without
-      atomic markers can still wait behind     access leave the collector and the load-store unit without waiting for
-      live work.                               live work. In the stage before the port register they pass a held
-                                               request on the L1's kept ready or retire there, and a kept load line
-                                               that this stage cannot take waits in a side register beside it and
-                                               goes on the kept ready from there. The L1 takes these requests into a
-                                               two-entry kept register, ahead of the hold and pass registers and of
-                                               parked live re-entries (interface specification, sections 5.2 and
-                                               5.2.1). A killed CTA's global store line keeps its place in the
-                                               stream, waits in the port register for the live ready or the kept
-                                               store ready and for another CTA's global atomic of its line, and can
-                                               then wait in the park queue behind an older live store or for write
-                                               room. Each of these waits ends in the store's own write, from whose
-                                               response the release bound counts. A global atomic's marker also keeps
-                                               its place (K19). make test-lsu has directed cases of killed and kept
-                                               beats behind held live loads, and oc_lsu_kill_chk bounds every stream
-                                               stage for a killed CTA's load lines, shared passes and beats without
-                                               access. kill_behind_store_line_kept and kill_behind_kept_store_line
-                                               have a killed CTA's load behind such a kept store line.
+K17   Killed CTAs' global stores and kept      A killed CTA's load lines, shared passes and instructions without
+      atomics can still wait behind live work. access leave the collector and the load-store unit without waiting for
+                                               live work. In the stage before the port register they pass a held
+                                               request on the L1's kept ready or retire there, as does the marker of
+                                               a dropped global atomic, and a kept load line that this stage cannot
+                                               take waits in a side register beside it and goes on the kept ready
+                                               from there. The L1 takes these requests into a two-entry kept
+                                               register, ahead of the hold and pass registers and of parked live re-
+                                               entries (interface specification, sections 5.2 and 5.2.1). A killed
+                                               CTA's global store line keeps its place in the stream, waits in the
+                                               port register for the live ready or the kept store ready and for a
+                                               global atomic of its line, and can then wait in the park queue behind
+                                               an older live store or for write room. The marker of a kept global
+                                               atomic keeps its place behind the port register's request, and its
+                                               sequence waits behind the global atomics ahead of it in the exclusive
+                                               sequencer, which can be live. Each of these waits ends in an AXI
+                                               access of the CTA's own, from whose response the release bound counts.
+                                               make test-lsu has directed cases of killed and kept beats behind held
+                                               live loads, and oc_lsu_kill_chk bounds every stream stage for a killed
+                                               CTA's load lines, shared passes and beats without access.
+                                               kill_behind_store_line_kept and kill_behind_kept_store_line have a
+                                               killed CTA's load behind a kept store line that waits, and both pass.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of live warps behind it until the sequencer takes one. A
-                                               killed CTA's instructions pass it (kill_behind_sequencer and its hit,
-                                               shared and pnr cases). The marker of a global atomic that is in the
-                                               stage before the load-store unit's port register when its CTA is
-                                               killed stays there behind the port register's request, which can be a
-                                               live store line blocked on another CTA's atomic of its line or a live
-                                               request that the L1's live ready holds. A dropped atomic's queue entry
-                                               returns its lanes only after its marker has left, so the CTA's drain
-                                               then waits for that live work, found by reading the design and shown
-                                               by no test (interface specification, section 5.2.1).
+                                               killed CTA's instructions do not wait for it (kill_behind_sequencer
+                                               and its hit, shared and pnr cases). A kept global atomic of a killed
+                                               CTA waits for room at the sequencer as a live one does, and that wait
+                                               ends in its own exclusive accesses (K17).
 K20   Some records and images are compared     The model compares only the tag and cause of a KILLED record. The
       only in part.                            spilled image of a stack region is not compared, and the model refuses
                                                a case that checks one. gatom_kill_wait and gatom_kill_queued check
@@ -445,11 +443,14 @@ K30   A killed CTA's request could wait for    A killed CTA's load line or share
                                                offered on the kept path only on a third flop ready, the kept store
                                                ready, which is set only while the store can enter m2 at once.
                                                Otherwise the store waits in the port register and ends in its own
-                                               write. kill_port_live_hold and its inference and pnr cases, which
-                                               drained in 1,692, 1,661 and 1,728 cycles, and 19 of the 20 kill_behind
-                                               cases that failed the drain bound pass (make test). The twentieth,
-                                               kill_behind_probe_fifo_hit, waits for another killed CTA's probe reads
-                                               (K49). make test-lsu and make test-l1 have directed cases for each
-                                               place. The waits for live work that remain end in the CTA's own AXI
-                                               access, except that of K19 (interface specification, section 5.2.1).
+                                               write. The marker of a dropped global atomic in the stage before the
+                                               port register retires there while the port register holds a request
+                                               that waits. kill_port_live_hold and its inference and pnr cases, which
+                                               drained in 1,692, 1,661 and 1,728 cycles, drain in 10 cycles each,
+                                               kill_behind_port_atomic, whose CTA was released 1,667 cycles after its
+                                               kill, passes, and so does every kill_behind case that failed the drain
+                                               bound except kill_behind_probe_fifo_hit, whose hit waits for another
+                                               killed CTA's probe reads (K49). make test-lsu and make test-l1 have
+                                               directed cases for each place. The waits for live work that remain end
+                                               in the CTA's own AXI access (interface specification, section 5.2.1).
 ===== ======================================== ======================================================================
