@@ -147,10 +147,10 @@ K17   Killed CTAs' global stores and kept      A killed CTA's load lines, shared
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
       stream.                                  sequencer, so a third waits in the coalescer and holds the later
                                                instructions of live warps behind it until the sequencer takes one. A
-                                               killed CTA's instructions do not wait for it (kill_behind_sequencer
-                                               and its hit, shared and pnr cases). A kept global atomic of a killed
-                                               CTA waits for room at the sequencer as a live one does, and that wait
-                                               ends in its own exclusive accesses (K17).
+                                               killed CTA's loads and shared accesses, dropped or kept, do not wait
+                                               for it (kill_behind_sequencer and its hit, shared and pnr cases).
+                                               Where a kept global atomic of a killed CTA waits for the sequencer,
+                                               the wait ends in its own exclusive accesses (K17).
 K20   Some records and images are compared     The model compares only the tag and cause of a KILLED record. The
       only in part.                            spilled image of a stack region is not compared, and the model refuses
                                                a case that checks one. gatom_kill_wait and gatom_kill_queued check
