@@ -64,22 +64,20 @@ finish.
   APB4. An older instruction of the faulting warp still runs, because its
   fault can replace the record, and a failed address check drops the warp's
   later memory instructions before they reach the L1. A kill during
-  admission cuts the CTA's zeroing short. A killed CTA's load lines and
-  shared passes pass held live requests in the load-store unit, the L1 takes
-  its requests on readies of their own, ahead of parked live requests, and
-  they take return credits, load-table entries and store credits kept for
-  killed work. A kept load that misses sends a probe read instead of taking
-  an MSHR, and a killed CTA's kept stores and atomics keep its warp's
-  program order on a line. A killed CTA's global stores and kept atomics
-  can still wait behind live work, but each wait ends in an AXI access of
-  the CTA's own, from whose response the 64-cycle release bound counts. The
-  marker of a dropped global atomic that is in the load-store stream at the
-  kill can wait behind a held live request (known issue K19), and a killed
-  CTA's kept request can wait for another killed CTA's probe reads (known
+  admission cuts the CTA's zeroing short. The load lines and shared passes
+  of a killed CTA pass held live requests in the load-store unit, the L1
+  takes its requests on readies of their own, ahead of parked live requests,
+  and they take return credits, load-table entries and store credits kept
+  for killed work. A kept load that misses sends a probe read instead of
+  taking an MSHR, and kept stores and atomics keep their warp's program
+  order on a line. Global stores and kept atomics of a killed CTA can still
+  wait behind live work, but each such wait ends in an AXI access of the CTA
+  itself, from whose response the 64-cycle release bound counts. A kept
+  request can still wait for the probe reads of another killed CTA (known
   issue K49).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
-  containment (known issues K19 and K49) and sign-off (known issues K3 and
-  K4) are not complete.
+  containment (known issue K49) and sign-off (known issues K3 and K4) are
+  not complete.
 
 The instruction set, ports, registers and microarchitecture are specified in
 `doc/` (reStructuredText). The register header is `sw/oc_sm_regs.h`.
