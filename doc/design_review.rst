@@ -202,7 +202,7 @@ PR6   medium   Wake and re-entry add about two cycles       A released MSHR goes
 ==============================
 
 The cases in the following table were found by top-level cases, directed and
-random, run against the containment rules after the park queue and the kept
+random, and by reading the design, after the park queue and the kept
 register were built. Each is a killed CTA that waited for live work, or a
 kept access that left its warp's program order. The fix column gives what
 was built, and the last column the tests that cover the case. A top-level
@@ -216,9 +216,9 @@ CR1   high     CTA K loops on a hit of one line. A live     A killed CTA's load 
                MSHR and fill the park queue and the hold    port register goes on the kept ready past a  top-kill_behind_port and
                and pass registers, and its last line waits  held port register or retires there, and a   top-kill_behind_store_line cases;
                in the load-store unit's port register. K is kept line that this stage cannot take waits  test-lsu (killed and kept beats behind
-               killed through KILL_TAG, and its next load   in a side register beside it. The marker of  held live loads); the stream bound of
-               line waits one stage before the port for the a dropped global atomic still waits there    oc_lsu_kill_chk
-               live ready. K is released 1,692 cycles after (known issue K19).
+               killed through KILL_TAG, and its next load   in a side register beside it.                held live loads); the stream bound of
+               line waits one stage before the port for the                                              oc_lsu_kill_chk
+               live ready. K is released 1,692 cycles after
                the kill. Shared passes wait in the same
                place, and behind a live store line that
                waits for another CTA's atomic.
@@ -237,9 +237,9 @@ CR3   high     A killed CTA's kept load of 32 lines misses. A kept load that wai
                kept hit behind it waits for those probe     still waits in the load-store unit's kept
                reads, which are not its own, and that CTA   engine behind the first CTA's kept lines
                is released 1,642 cycles after its fault.    (known issue K49).
-CR4   medium   Two kept loads of 20 hit lines each are      The kept register has two entries, and the   top-rand_long_inference_4016; test-l1
-               offered one line a cycle while the live      kept ready is set while the second is free,  (16 kept hits back to back, taken in 16
-               ready is low. The one-entry kept register,   so kept lines enter m2 one a cycle.          cycles)
+CR4   medium   Two kept loads of 20 hit lines each are      The kept register has two entries, and the   test-l1 (16 kept hits back to back,
+               offered one line a cycle while the live      kept ready is set while the second is free,  taken in 16 cycles);
+               ready is low. The one-entry kept register,   so kept lines enter m2 one a cycle.          top-rand_long_inference_4016 (62 cycles)
                whose ready is a flop, takes a line every
                other cycle, and the CTA drains in 65 cycles
                (rand_long_inference_4016).
@@ -250,4 +250,12 @@ CR5   high     A warp stores to its own words, runs         A killed CTA's exclu
                sent before the store's write response, the  of the line. It still passes other CTAs'
                store's write lands after the exclusive      requests of the line.
                write, and the atomic's update is lost.
+CR6   high     A one-warp CTA runs ATOM.G0.ADD in a loop    The marker of a dropped global atomic in the top-kill_behind_port_atomic
+               beside the held live line of CR1 and is      stage before the port register retires there
+               killed through KILL_TAG while its next       while the port register holds a request that
+               marker waits in the stage before the port    waits, and enters its queue entry, which
+               register. The dropped atomic's queue entry   then returns the lanes without an access. A
+               returns its lanes only after the marker has  kept atomic's marker keeps its place.
+               left, and the CTA is released 1,667 cycles
+               after the kill.
 ===== ======== ============================================ ============================================ ========================================
