@@ -198,15 +198,15 @@ PR6   medium   Wake and re-entry add about two cycles       A released MSHR goes
                bandwidth instead of about 98%.
 ===== ======== ============================================ ============================================ ========================================
 
-5 Containment behind live work
-==============================
+5 Containment behind other work
+===============================
 
 The cases in the following table were found by top-level cases, directed and
 random, and by reading the design, after the park queue and the kept
-register were built. Each is a killed CTA that waited for live work, or a
-kept access that left its warp's program order. The fix column gives what
-was built, and the last column the tests that cover the case. A top-level
-test named here may still be a known failure.
+register were built. Each is a killed CTA that waited for work not its
+own, or a kept access that left its warp's program order. The fix column
+gives what was built, and the last column the tests that cover the case. A
+top-level test named here may still be a known failure.
 
 ===== ======== ============================================ ============================================ ========================================
 ID    Severity Failing case                                 Fix                                          Covered by
