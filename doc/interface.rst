@@ -275,8 +275,8 @@ fault is reported and recorded as usual, and the warp's older instructions,
 kept ones included, run on.
 
 A killed CTA's load lines, shared passes and instructions without access,
-dropped or kept, never wait for a live CTA's instruction. Wherever one of
-them waits before the L1, in a load-store collector unit, in the load-store
+dropped or kept, and the markers of its dropped global atomics never wait
+for a live CTA's instruction. Wherever one of them waits before the L1, in a load-store collector unit, in the load-store
 unit's request stream or at its port, it leaves within a few cycles, even
 while the requests ahead of it are held. A dropped load only needs room for
 its empty last return on its sub-core's load-return port. A killed CTA's
@@ -304,9 +304,10 @@ A load line or shared pass of a dropped instruction that waits at the L1
 request port is withdrawn from it. The request valid may therefore fall
 without a handshake, but only for a killed CTA's request. While the port
 register holds a request that waits, the stage before it passes a kept load
-line or a killed CTA's shared atomic pass to the port on the kept ready, and
+line or a killed CTA's shared atomic pass to the port on the kept ready. It
 retires without access a dead load line, a killed CTA's other shared passes
-and beats without access, and the marker of a dropped global atomic.
+and beats without access, and the marker of a dropped global atomic, whose
+lanes then return without an access.
 
 An instruction whose lines or passes have started towards the L1 is cut
 short as follows.
