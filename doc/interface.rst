@@ -486,11 +486,11 @@ kill are listed in the following table with their bounds. A bound counts
 clock cycles from the later of the kill and the instruction's arrival at
 the place, and only the cycles that its condition names. The checker named
 in the last column asserts the bound in every simulation. A wait that can
-last as long as live work ends in an AXI access of the waiting CTA's own. It
-is named with that access and has no checker, because the release bound
-counts from the access's response. No request without an AXI access of its
-own waits for live work. A killed CTA's request can still wait for another
-killed CTA's probe reads, which are not its own (known issue K49).
+last as long as live work ends in an AXI access of the waiting CTA, and the
+release bound counts from that access's response, so the table names the
+access and no checker bounds the wait. No request without an AXI access of
+its own waits for live work. A killed CTA's request can still wait for the
+probe reads of another killed CTA (known issue K49).
 
 ==================== ============================== ==================================== ==================
 Place                Waits for                      Bound                                Checker
