@@ -804,9 +804,9 @@ While every entry is held by a waiting request or by a new request that may
 still wait, the next global request waits in front of the lookup. One more
 request is taken behind it. If that request never waits in the queue (a
 shared pass, a killed CTA's load or exclusive read, or a killed CTA's store
-while no store is parked, in m2 or held and the store buffer and write
-tracker have room) it enters the lookup ahead of the held one, and otherwise the L1 takes no further request
-until the held one enters.
+while no store is parked, in the lookup or held and the store buffer and
+write tracker have room) it enters the lookup ahead of the held one, and
+otherwise the L1 takes no further request until the held one enters.
 Waiting entries can always be looked up again, so the queue never blocks
 itself. A killed CTA's loads and exclusive reads never wait in the queue,
 its stores wait only behind an older waiting store or for write room, and
