@@ -291,8 +291,11 @@ module oc_lsu_l1req_ctrl
   // pass, so it waits neither for live work nor for another killed CTA's
   // line. m5 is not offered in that cycle, which leaves it the event, abort,
   // fault and empty-return ports. m5 then never holds an earlier pass of a
-  // killed shared store, whose done event must follow it. A global atomic's
-  // marker stays, because the sequencer starts only after it leaves m5.
+  // killed shared store, whose done event must follow it. A kept global
+  // atomic's marker stays, because the sequencer starts its sequence only
+  // after the marker leaves m5. A dropped atomic's marker leaves from m4 and
+  // enters its sequencer entry there, which then returns its lanes without
+  // an access. m5 holds an access then, so no older marker is left to enter.
   logic dead_line_m4;
   logic killed_pass_m4;
   logic killed_noacc_m4;
@@ -307,7 +310,7 @@ module oc_lsu_l1req_ctrl
   assign killed_pass_m4 = valid_m4_q && killed_m4_q && (beat_m4_q.path == LSU_PATH_SHARED) &&
                           !beat_m4_q.atomic;
   assign killed_noacc_m4 = valid_m4_q && killed_m4_q && (beat_m4_q.path == LSU_PATH_NONE) &&
-                           !beat_m4_q.gatom;
+                           (!beat_m4_q.gatom || dead_m4_q);
   assign held_m5 = valid_m5_q && access_m5 && !withdraw_ok_m5 &&
                    !(killed_m5_q && (out_m5_q.path == LSU_PATH_SHARED));
   assign withdraw_ok_m4 = (dead_line_m4 || killed_pass_m4 || killed_noacc_m4) && held_m5;
@@ -443,7 +446,7 @@ module oc_lsu_l1req_ctrl
   assign l1q_ret_fire_m5 = (retire_m5 && !access_m5 && out_m5_q.load) ||
                            (withdraw_m4 && noacc_m4 && beat_m4_q.load);
   assign l1q_ret_sc_m5 = noacc_m4 ? beat_m4_q.id.sc : out_m5_q.id.sc;
-  assign l1q_at_enter_m5 = retire_m5 && out_m5_q.gatom;
+  assign l1q_at_enter_m5 = (retire_m5 && out_m5_q.gatom) || (withdraw_m4 && beat_m4_q.gatom);
 
   always_comb begin
     l1q_ret_m5          = '0;
