@@ -250,7 +250,7 @@ CR5   high     A warp stores to its own words, runs         A killed CTA's exclu
                sent before the store's write response, the  of the line. It still passes other CTAs'
                store's write lands after the exclusive      requests of the line.
                write, and the atomic's update is lost.
-CR6   high     A one-warp CTA runs ATOM.G0.ADD in a loop    The marker of a dropped global atomic in the top-kill_behind_port_atomic
+CR6   high     A one-warp CTA runs ATOM.G0.ADD in a loop    The marker of a dropped global atomic in the top-kill_behind_port_atomic (12 cycles)
                beside the held live line of CR1 and is      stage before the port register retires there
                killed through KILL_TAG while its next       while the port register holds a request that
                marker waits in the stage before the port    waits, and enters its queue entry, which

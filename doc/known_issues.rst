@@ -447,10 +447,10 @@ K30   A killed CTA's request could wait for    A killed CTA's load line or share
                                                port register retires there while the port register holds a request
                                                that waits. kill_port_live_hold and its inference and pnr cases, which
                                                drained in 1,692, 1,661 and 1,728 cycles, drain in 10 cycles each,
-                                               kill_behind_port_atomic, whose CTA was released 1,667 cycles after its
-                                               kill, passes, and so does every kill_behind case that failed the drain
-                                               bound except kill_behind_probe_fifo_hit, whose hit waits for another
-                                               killed CTA's probe reads (K49). make test-lsu and make test-l1 have
-                                               directed cases for each place. The waits for live work that remain end
-                                               in the CTA's own AXI access (interface specification, section 5.2.1).
+                                               kill_behind_port_atomic drains in 12 cycles against 1,667 before, and
+                                               every kill_behind case that failed the drain bound passes except
+                                               kill_behind_probe_fifo_hit, whose hit waits for another killed CTA's
+                                               probe reads (K49). make test-lsu and make test-l1 have directed cases
+                                               for each place. The waits for live work that remain end in the CTA's
+                                               own AXI access (interface specification, section 5.2.1).
 ===== ======================================== ======================================================================
