@@ -129,8 +129,8 @@ K17   Killed CTAs' global stores and kept      A killed CTA's load lines, shared
                                                a dropped global atomic, and a kept load line that this stage cannot
                                                take waits in a side register beside it and goes on the kept ready
                                                from there. The L1 takes these requests into a two-entry kept
-                                               register, ahead of the hold and pass registers and of parked live re-
-                                               entries (interface specification, sections 5.2 and 5.2.1). A killed
+                                               register, ahead of the hold and pass registers and of parked live
+                                               re-entries (interface specification, sections 5.2 and 5.2.1). A killed
                                                CTA's global store line keeps its place in the stream, waits in the
                                                port register for the live ready or the kept store ready and for a
                                                global atomic of its line, and can then wait in the park queue behind
@@ -138,10 +138,10 @@ K17   Killed CTAs' global stores and kept      A killed CTA's load lines, shared
                                                atomic keeps its place behind the port register's request, and its
                                                sequence waits behind the global atomics ahead of it in the exclusive
                                                sequencer, which can be live. Each of these waits ends in an AXI
-                                               access of the CTA's own, from whose response the release bound counts.
-                                               make test-lsu has directed cases of killed and kept beats behind held
-                                               live loads, and oc_lsu_kill_chk bounds every stream stage for a killed
-                                               CTA's load lines, shared passes and beats without access.
+                                               access of the CTA itself, from whose response the release bound
+                                               counts. make test-lsu has directed cases of killed and kept beats
+                                               behind held live loads, and oc_lsu_kill_chk bounds every stream stage
+                                               for a killed CTA's load lines, shared passes and beats without access.
                                                kill_behind_store_line_kept and kill_behind_kept_store_line have a
                                                killed CTA's load behind a kept store line that waits, and both pass.
 K19   A third waiting global atomic holds the  Two global atomics wait in a queue in front of the exclusive
