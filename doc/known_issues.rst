@@ -140,7 +140,7 @@ K17   Killed CTAs' global stores and kept      A killed CTA's load lines, shared
                                                sequencer, which can be live. Each of these waits ends in an AXI
                                                access of the CTA itself, from whose response the release bound
                                                counts. make test-lsu has directed cases of killed and kept beats
-                                               behind held live loads, and oc_lsu_kill_chk bounds every stream stage
+                                               behind held live loads, and oc_lsu_kill_chk bounds the stream stages
                                                for a killed CTA's load lines, shared passes and beats without access.
                                                kill_behind_store_line_kept and kill_behind_kept_store_line have a
                                                killed CTA's load behind a kept store line that waits, and both pass.
