@@ -1020,8 +1020,8 @@ CTA's loads take every live credit, kills that CTA, and checks that the 36
 returns leave within the return path's share (microarchitecture
 specification, section 6.1.1). Its "kill kept" case checks that a kept
 shared load retires without a pass and that a kept four-line global load
-passes a live 32-pass load. The cases that still fail are listed in known
-issue K30.
+passes a live 32-pass load. Known issue K30, now closed, names the cases
+that failed and the mends that made them pass.
 
 4.1 Park queue and kept requests
 --------------------------------
@@ -1180,6 +1180,10 @@ register               kill_behind_port_shared_load_pnr,
                        kill_behind_port_kept_shared_load_pnr,
                        kill_behind_port_kept_shared_atomic,
                        kill_behind_port_shared_load_inference
+L1 request port, a     kill_behind_port_atomic                75 line misses at 2,000 cycles, the last held
+dropped global                                                in the port register
+atomic's marker behind
+the live request
 L1 kept register,      kill_behind_kept_store,                72 line misses at 2,000 cycles take every MSHR
 store, behind live     kill_behind_kept_store_line,           and fill the park queue, and two store lines
 stores in the hold and kill_behind_kept_store_shared,         wait in the hold and pass registers
