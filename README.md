@@ -134,20 +134,20 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tests that pass | 175 of 178 unit and top-level tests in the clean-clone CI run of commit eb90d96 (2,457 s on eight cores beside a layout run), every top-level case from random initial state with its own seed; kill_port_live_hold fails on the drain bound (known issue K30), and kept_credit_wait and kept_credit_wait_inference do not complete under their seeds (known issue K47), all three listed as known failures | `make test` |
+| Tests that pass | 214 of 215 unit and top-level tests in the clean-clone CI run of commit ad561f2 (1,697 s for the whole run on eight cores beside layout and synthesis runs), every top-level case from random initial state with its own seed; kill_behind_probe_fifo_hit fails on the drain bound (known issue K49) and is listed as a known failure | `make test` |
 | Random kernels on many seeds | 420 seeds (1071 to 1210 in each configuration, commit a20418a): all passed, largest drain 47 cycles. Earlier: 210 seeds (1001 to 1070), 208 passed, and the two failures are kept as cases and now pass (known issues K30 and K42) | `make long` |
 | Long mixed-tenant cases | tenant_mix_1 and tenant_mix_2 pass on the merged tree with the park queue | `make long` |
 | Proofs | scoreboard, SIMT stack (depth 21 at a reduced size), operand delivery and MSHRs (depth 10) pass | `make formal` |
-| Mutants | 29 killed, M06 survived and is waived (proved equivalent) | `make mutants` |
+| Mutants | 29 killed, M06 survived and is waived (proved equivalent), in the same CI run; M35 replaced M30, whose line changed | `make mutants` |
 | Waived mutant M06 | proved equivalent to the original by eqy (992 partitions) | `make mutants-equiv` |
-| Coverage over make test | lines 99.6%, branches 98.6% of the points in procedural code (goal 90%), 91 of 91 cover properties hit, over the files of the same run with the three listed known failures left out; make coverage fails below the goal | `make coverage` |
+| Coverage over make test | lines 99.6%, branches 98.7% of the points in procedural code (goal 90%), 95 of 95 cover properties hit, over the files of the same CI run with the one listed known failure left out; make coverage fails below the goal | `make coverage` |
 | FP32, FP16x2 and FP64 results bit-exact with softfloatpy | 0 mismatches | `make test-alu test-variant` |
 | SFU error, worst case | rcp 0.52, rsqrt 0.53, sqrt 0.51, log2 0.51, exp2 1.13 ulp; sin and cos 2^-23.2 | `make test-sfu` |
 | Shared access passes | 1 conflict-free, 2 at stride 2 | `make test-lsu` |
 | L1 R acceptance, 64 misses of four targets, latency 256 | 98.4% to 99.6% on both arrays in every split (target 98%); 100.0% with 96 lines of four targets, more than the MSHRs | `make test-l1-rate`, `make test-l1` |
 | Misses in flight, whole block | 64 reads outstanding on the AXI port | `make top-vadd` |
 | FP32 lane occupancy, dependent FMA, 8 warps per sub-core | 94.7% (target 90%) | `make top-fma_loop` |
-| Drain after kill, every passing top-level case of make test | at most 63 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`, rand_long_inference_4016 under its own seed); fault_drain_mshr_full drains in 17 cycles and the kill_admission cases in 10; kill_port_live_hold drains in 1,692 cycles (known issue K30) | `make test` |
+| Drain after kill, every passing top-level case of make test | at most 62 cycles after the later of the kill and the last AXI response (bound 64, checked by `oc_drain_chk`, rand_long_inference_4016), in the same CI run; kill_port_live_hold drains in 10 cycles in each of its three configurations, kill_behind_port_atomic in 12, the other passing kill_behind cases in 6 to 16, fault_drain_mshr_full in 17 and the kill_admission cases in 10; kill_behind_probe_fifo_hit drains in 1,642 cycles (known issue K49) | `make test` |
 | Hits of a live CTA beside another CTA's misses that hold every MSHR at 600 cycles, with a fifth target waiting | answered in 4.0 cycles on average and 4 at most; a chain of 100 dependent hits takes 115.4 cycles per hit, against 63.0 alone | `make test-l1`, `make top-hits_under_misses` |
 | Load returns with one sub-core's return port held for 20,000 cycles | the other three sub-cores take 19,998 to 19,999 returns over seeds 1 to 3 | `make test-lsu` |
 | Clean CTAs' load rate beside a register-bank flood on sub-core 0 | 6.97 bytes per cycle, against 7.11 without the flood | `make top-ret_flood` |
@@ -155,7 +155,7 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Operand delivery | every operand once, within 24 cycles (proof at 4 units x 3 slots x 4 banks) | `make formal-collect` |
 | MSHR responses | none lost or duplicated, a killed CTA's target answered ahead of the serve order, bounded proof at depth 10 (2 MSHRs, 2 targets, 2 beats) | `make formal-l1` |
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
-| L1 protocol models | message model 1,950,161 states (earlier run), pipeline model with the park queue, kept requests and the kept register 1,896,443 states in 244 s, no error (reduced sizes, known issue K41) | `make model` |
+| L1 protocol models | message model 1,950,161 states in 62 s, pipeline model with the park queue, the two-entry kept register, kept atomics, the exclusive read wait register and killed stores parked for write room 3,723,167 states in 243 s, no error (reduced sizes, known issue K41) | `make model` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
 | Whole block, bottom-up, compute build | at commit a20418a, with the earlier output constraint: 43 of 63 blocks synthesized, 37 timed with the others as black boxes, worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed, and not run on the current RTL (known issue K3) | `make synth` |
 | Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
