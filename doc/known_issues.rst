@@ -450,7 +450,10 @@ K30   A killed CTA's request could wait for    A killed CTA's load line or share
                                                kill_behind_port_atomic drains in 12 cycles against 1,667 before, and
                                                every kill_behind case that failed the drain bound passes except
                                                kill_behind_probe_fifo_hit, whose hit waits for another killed CTA's
-                                               probe reads (K49). make test-lsu and make test-l1 have directed cases
-                                               for each place. The waits for live work that remain end in the CTA's
-                                               own AXI access (interface specification, section 5.2.1).
+                                               probe reads (K49). make test-lsu has directed cases for the stream
+                                               stages and make test-l1 for the kept register, the kept store ready
+                                               and the probe wait. The kept store ready's load-store side and the
+                                               dropped marker are shown by the top-level cases only. The waits for
+                                               live work that remain end in the CTA's own AXI access (interface
+                                               specification, section 5.2.1).
 ===== ======================================== ======================================================================
