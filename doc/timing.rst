@@ -515,8 +515,10 @@ A block is named in ``syn/Makefile`` by a glob of its instance paths below
 oc_sm. The first instance stands for all the instances of its glob, so one
 netlist serves, for example, the 64 FP32 lanes. The issue unit, the warp
 setup of the launch unit and the sub-core carry the sub-core number as a
-parameter, so each sub-core has its own block of each. The blocks are
-listed in the following table.
+parameter, so each sub-core has its own block of each. A module without a
+block of its own is synthesized inside its parent block, for example the
+MSHR file inside l1_fill and the L1 request port and park queue inside l1.
+The blocks are listed in the following table.
 
 =================== ===========================================================
 Level               Blocks
@@ -537,11 +539,19 @@ numbers and the port lists of its child blocks. The hash of the checkpoint,
 ``syn/constraint.sdc`` and the part of ``syn/config.mk`` ahead of its
 floorplan section names the block's run folder
 (``build/syn/blocks/<block>-<hash>``), and a stamp in that folder marks a
-finished netlist. A later run therefore synthesizes only the blocks whose
-logic or child ports changed, and a change of a layout setting keeps every
-netlist. Every Yosys run can be taken through a lock file
-(``SYNTH_LOCK``), one block at a time, so the flow can share a machine with
-other synthesis runs.
+finished netlist. A block whose hash is unchanged keeps its netlist, and a
+change of a layout setting keeps every netlist. Note that the checkpoint
+also holds the names that Yosys numbers over the whole elaboration
+(``$procmux$<n>`` and the like) and the order of its modules, so a change
+elsewhere in the design can change the checkpoint of a block whose logic
+is the same. The inference build kept none of the 63 netlists of the
+compute build, although fetch and sfu_lane have the same logic in both.
+Commit ad561f2 changed only the control part of the load-store request
+port from commit 23e6857, and its run kept the 21 sub-core blocks that the
+run of 23e6857 had finished. Any change of ``syn/constraint.sdc``
+synthesizes every block again. Every Yosys run can be taken through a lock
+file (``SYNTH_LOCK``), one block at a time, so the flow can share a machine
+with other synthesis runs.
 
 4.6.1 Timing over child models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,161 +572,196 @@ boundary is timed in the first parent that holds both ends, through the
 models of the blocks it crosses, and oc_sm times the paths between the
 units.
 
-The time to write a model grows with the block's input bits. With
-``lsu_arb`` (13,143 input bits, 56,631 cells) the model had not been
-written after 12 minutes, so a block's model is written only when its
-parent has a netlist. With
-``ALLOW_MISSING=1`` a child without a netlist or model is a black box that
-has the ports of its checkpoint and no timing arcs, so no path through it
-is timed. ``syn/report_blocks.py`` merges the reports, lists each black
-box and prints the twenty worst distinct paths with the blocks each
-crosses. The bits of one bus and the four sub-core copies of one path are
-listed once.
+The time to write a model grows with the block's input bits, so a block's
+model is written only when its parent has a netlist. The model of dispatch
+(57,274 cells, 26,495 input bits after port buffering) took 37 minutes,
+that of lsu_arb (56,631 cells) 24 minutes and that of launch_barrier
+(95,849 cells) 14 minutes. With ``ALLOW_MISSING=1`` a child without a
+netlist or model is a black box that has the ports of its checkpoint and no
+timing arcs, so no path through it is timed.
+``syn/report_blocks.py`` merges the reports, lists each black box and
+prints the twenty worst distinct paths with the blocks each crosses. The
+bits of one bus and the four sub-core copies of one path are listed once.
 
-4.6.2 Run of the compute build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.6.2 Runs
+~~~~~~~~~~
 
-The compute build was run on commit a20418a on a machine shared with up to
-eight other synthesis runs waiting on the same lock, the layout runs and
-the test builds. The time and memory of each step are given in the
-following table.
+The runs of this release were made with ``make -C syn synth BUILDS=<build>
+NUM_CORES=1 SYNTH_LOCK=<lock>`` on commits c720a5a, 23e6857 and ad561f2, on
+the machine shared with three layout runs, test builds and a CI run. The
+lock held one Yosys run at a time, so the blocks of one build waited while
+a block of another ran. The first build folder was empty. The inference
+build and the run of commit 23e6857 kept no earlier netlist, and the run of
+commit ad561f2 kept the 21 netlists of commit 23e6857. At commit c720a5a
+``synth-cut`` stopped after 34 s with ``block lsu_drop: no instance at u_lsu.u_drop``, because oc_lsu_drop had
+moved into oc_lsu_retire. The runs of that commit were therefore made with
+``BLOCK_PATH_lsu_drop=u_lsu.u_retire.u_drop`` on the command line, and the
+later commits have that path in ``syn/Makefile``. The steps are given in the
+following table. Wall time is that of the step and peak memory that of its
+largest process. Steps marked going had not ended when this page was
+written.
 
-=================== ================ ========= ========= =======================
-Step                Target           Wall time Peak      Result
+========= ========= ================ ========= ========= ======================
+Commit    Build     Target           Wall time Peak      Result
                                                memory
-=================== ================ ========= ========= =======================
-Elaboration and cut ``synth-cut``    644 s     1.05 GB   63 checkpoints
-Block synthesis     ``synth-blocks`` 3 to      0.40 GB   9 blocks synthesized,
-                                     138 s               34 netlists kept
-                                     per block
-Timing              ``synth-timing`` 984 s     0.92 GB   37 blocks timed
-                                     (sum of
-                                     blocks)
-=================== ================ ========= ========= =======================
+========= ========= ================ ========= ========= ======================
+c720a5a   compute   ``synth-cut``    348 s     1.04 GB   63 checkpoints
+c720a5a   compute   ``synth-blocks`` 58 min    0.50 GB   63 blocks synthesized,
+                                                         none failed
+c720a5a   compute   ``synth-timing`` going     3.13 GB   44 of 63 blocks timed
+                                     from                (section 4.6.3),
+                                     06:34               timing lsu_kept
+c720a5a   inference ``synth-cut``    596 s     1.02 GB   63 checkpoints
+c720a5a   inference ``synth-blocks`` 72 min    0.51 GB   63 blocks synthesized,
+                                                         none failed, none kept
+                                                         from the compute build
+c720a5a   inference ``synth-timing`` going     0.59 GB   14 of 63 blocks timed,
+                                     from                writing the model of
+                                     08:00               dispatch
+23e6857   compute   ``synth-cut``    478 s     1.04 GB   63 checkpoints
+23e6857   compute   ``synth-blocks`` stopped   0.40 GB   21 of 63 blocks
+                                     after               synthesized, stopped
+                                     29 min              when ad561f2
+                                                         superseded the RTL
+ad561f2   compute   ``synth-cut``    439 s     1.04 GB   63 checkpoints
+ad561f2   compute   ``synth-blocks`` going               21 blocks kept, the
+                                     from                others in progress
+                                     08:12
+ad561f2   inference all              not                 waits for the
+                                     started             compute blocks
+========= ========= ================ ========= ========= ======================
 
-Thirty-four blocks had the same checkpoint as a netlist of the previous
-run. That run hashed the whole of ``syn/config.mk``, whose layout settings
-have changed since, so those netlists were moved to the run folders of the
-new hash instead of being synthesized again. The nine blocks synthesized
-were fetch, ibuffer, writeback, dispatch, sfu_lane, sm, lsu, l1 and
-lsu_wrtrack, one at a time through the lock. ibuffer waited 83 minutes for
-it. The run was stopped with 43 of the 63 blocks synthesized. The eleven
-launch parts, icache, lsu_agu, lsu_coalesce, lsu_l1req, lsu_atom,
-lsu_ldtable, lsu_return, l1_tags and l1_fill have no netlist.
+The Yosys runs of the compute blocks at commit c720a5a took 3,443 s in all.
+The longest were lsu_atom (209,362 cells, 460 s, 0.50 GB), launch_contain
+(33,637 cells, 344 s) and launch_barrier (95,849 cells, 316 s). The 63
+netlists hold 1,850,594 cells, one netlist for each block however many
+instances it has. The inference blocks took 3,382 s and hold 1,810,346
+cells.
 
-The timing step ran with ``ALLOW_MISSING=1`` when 37 blocks had a netlist,
-before dispatch, sfu_lane, lsu_wrtrack and the parents lsu, l1 and sm were
-synthesized. A second timing step was stopped while it wrote the model of
-dispatch. The timing of the 37 blocks is given in the following table. The
-time and memory are those of the OpenROAD run of each block.
+4.6.3 Timing of the compute build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================== ========= ========== ========== ========= ==================
-Block               Cells     WNS (ps)   Time (s)   Peak (GB) Black boxes
-=================== ========= ========== ========== ========= ==================
-fetch               16,241    +544.3     39         0.29
+The timing of the compute build at commit c720a5a is given in the following
+table for the 44 blocks that were timed when this page was written. No block
+was a black box. The cells are those of the netlist before buffering, and
+the time and memory are those of the OpenROAD run of each block. "No path"
+marks a block without a path that starts and ends inside it.
+
+=================== ========= ========== ========== =========
+Block               Cells     WNS (ps)   Time (s)   Peak (GB)
+=================== ========= ========== ========== =========
+fetch               16,241    +544.3     40         0.29
 decode              359       no path    2          0.20
-ibuffer             19,722    +1873.6    19         0.41
-scoreboard          22,750    +1719.7    27         0.34
+ibuffer             19,722    +1873.6    27         0.41
+scoreboard          22,750    +1719.7    34         0.34
 pred_file           13,309    +1816.4    13         0.28
-simt_stack          31,349    +1043.7    61         0.38
-warp_sched          4,135     +1246.2    7          0.22
-issue0 to issue3    37,552    +142.5     58 to 62   0.59
-bank_arb            8,562     +1547.2    6          0.24
-rf_bank             16        no path    5          0.22
-unit_wide           42,653    +2028.8    54         0.50
-unit_narrow         21,810    +2028.8    31         0.37
-opcoll              407       +1374.8    26         0.53      dispatch
-alu_lane            20,834    +940.5     21         0.28
+simt_stack          31,482    +1044.6    72         0.38
+warp_sched          4,135     +1246.2    8          0.22
+issue0 to issue3    37,551 to +142.5     59 to 72   0.59
+                    37,552
+bank_arb            8,562     +1547.2    7          0.24
+rf_bank             16        no path    6          0.22
+unit_wide           42,653    +2028.8    65         0.50
+unit_narrow         21,810    +2028.8    33         0.37
+dispatch            57,274    +1932.1    2,226      1.10
+opcoll              407       +1374.8    59         1.75
+alu_lane            20,980    +938.2     22         0.28
 alu                 751       +2182.7    4          0.22
-sfu                 11,906    +1716.3    5          0.25      sfu_lane
-variant_lane        29,937    +618.6     24         0.32
-variant             21,386    +394.7     10         0.30
-writeback           31,126    +893.6     38         0.57
-subcore0 to         7,556     +312.0     18 to 22   0.92
+sfu_lane            36,861    +598.3     22         0.36
+sfu                 11,888    +564.1     6          0.25
+variant_lane        29,793    +595.6     22         0.32
+variant             27,304    +555.8     13         0.33
+writeback           40,715    +787.8     35         0.45
+subcore0 to         7,556     -216.6     30 to 34   0.76
 subcore3
-launch              1,612     no path    3          0.24      all eleven parts
-lsu_arb             56,631    +1270.5    196        0.61
-lsu_cfg             34,725    +2243.1    13         0.34
-lsu_kept            25,387    +934.7     16         0.33
-lsu_drop            1,396     no path    2          0.20
-lsu_event           281       +2250.4    2          0.20
-l1_lookup           330       no path    2          0.20
-l1_wr               17,283    +1963.6    7          0.28
-l1_excl             3,856     +1978.5    5          0.22
-l1_bank             29,875    +2035.0    15         0.37
-l1_rsp              10,889    +1408.0    10         0.27
-=================== ========= ========== ========== ========= ==================
+launch_intake       5,298     +1638.4    4          0.22
+launch_alloc        7,669     +1745.5    17         0.26
+launch_warps0 to    9,582 to  +1379.6    6          0.25
+launch_warps3       9,747
+launch_smem         1,606     +1707.4    4          0.20
+launch_barrier      95,849    +622.6     812        0.70
+launch_contain      33,637    +1140.9    75         0.39
+launch_done         11,708    +1140.2    19         0.26
+launch_apb          3,200     +1727.6    5          0.21
+launch              1,612     +575.3     5          0.30
+icache              30,777    +300.8     19         0.35
+lsu_arb             56,631    +1270.5    1,416      0.66
+lsu_cfg             34,725    +2243.1    19         0.35
+lsu_agu             53,599    +386.1     542        3.13
+=================== ========= ========== ========== =========
 
-The cells are those of the netlist before buffering. "No path" marks a
-block without a path that starts and ends inside it. The worst slack of the
-timed blocks is +142.5 ps, and no path is negative, so no path was sent
-for a fix. The twenty worst distinct paths (``make -C syn synth-timing
-ALLOW_MISSING=1``) are given in the following table.
+The twenty worst distinct paths (``syn/report_blocks.py``) are given in the
+following table.
 
 ==== ======== ============== ============================== ===================
 No.  Slack    Block          Start and end                  Blocks crossed
      (ps)
 ==== ======== ============== ============================== ===================
-1    +142.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+1    -216.6   subcore0 to 3  ALU request ``co_alu_req_c``   opcoll, alu
+                             of the operand collector into
+                             the ALU
+2    +142.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_class_q``              issue
-2    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+3    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_held_q``               issue
-3    +312.0   subcore0 to 3  ``de_fe_ibuf_free_d`` of the   issue, fetch
-                             issue unit into fetch
-4    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+4    +300.8   icache         ``lk_line_f1_q`` to            icache, miss unit,
+                             ``line_valid_q``               icache
+5    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-5    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
+6    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
                                                             issue
-6    +350.7   subcore0 to 3  ``wb_is_release_valid_w`` of   writeback, issue
-                             writeback into the issue unit
-7    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+7    +349.6   icache         ``lk_line_f1_q`` to            icache, miss unit,
+                             ``line_pend_q``                icache
+8    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``ss_wslot_q``                 issue
-8    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+9    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-9    +394.7   variant        FP64 lane 1 to the result      variant_lane,
-                             queue ``entry_q``              variant control
-10   +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+10   +386.1   lsu_agu        ``agu_dr_m2`` to ``acc_m2_q``  lsu_agu
+11   +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-11   +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+12   +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_ovf_q``                 issue
-12   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+13   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_fault_q``               issue
-13   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+14   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_instr``                 issue
-14   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
+15   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
                                                             issue
-15   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+16   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-16   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+17   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_coll_q``                issue
-17   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
-18   +556.4   fetch          ``warp_cta_q`` to              fetch
-                             ``fe_ic_req_f0``
-19   +618.6   variant_lane   ``norm_q`` to ``lzc_q``        variant_lane
-20   +622.3   issue0 to 3    ``issue_slot`` to the warp     issue, warp_sched
-                             scheduler
+18   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
+19   +555.8   variant        FP64 lane 2 to the result      variant_lane,
+                             queue ``entry_q``              variant control
+20   +556.4   fetch          ``warp_cta_q`` to              fetch
+                             ``fe_ic_req_f0``               
 ==== ======== ============== ============================== ===================
 
-The issue paths leave the picked slot register of the issue unit through a
-buffer tree (635 ps), pass the warp scheduler's grant (912 ps through its
-model) and end in the issue registers, except path 20, which ends at the
-warp scheduler's input. Paths 3 and 6 run between two units of a sub-core.
-The I-buffer release leaves the issue model 473 ps after the clock, and
-the fetch model gives it 1,665 ps of setup. The writeback path leaves its
-model after 1,488 ps. The writeback path into the operand collector
-(``wb_rf_wr_mask_w``), which the previous run reported at -993.7 ps over
-unbuffered ports, has +669.6 ps.
+Path 1 fails in every sub-core, with a total negative slack of -73.7 ns in
+each. The ALU request leaves the operand collector's model 1,173 ps after
+the clock edge, from the dispatch stage, and the ALU's model needs it
+1,493 ps ahead of the next edge. Each of the two units meets the port
+budgets of section 2 alone, but together they need 2,717 ps with the
+clock uncertainty. In the earlier run of commit a20418a dispatch was a
+black box in the timing, so the path was not timed. It has to be cut
+in the RTL and has not been. The issue paths leave the picked slot register
+of the issue unit, pass the warp scheduler's grant and end in the issue
+registers. The icache paths run from the lookup line register through the
+miss unit into the line state.
 
-4.6.3 Not run
+4.6.4 Not run
 ~~~~~~~~~~~~~
 
-The blocks without a netlist or timing are black boxes in the run above,
-so no path through them was timed. oc_sm was not timed, so no path between
-the units of oc_sm was timed, and the load-store unit and L1 round trip of
-section 4.4 does not appear. The inference build was not run. The peak
-memory of every step stayed below 1.1 GB, far below the 20 GB limit of a
-whole-block run, but the largest blocks (lsu_atom, launch_barrier,
-lsu_coalesce) were not reached.
+The timing of the compute build at commit c720a5a had timed three of the
+twelve load-store blocks and none of the L1 blocks, lsu, l1 and sm when this
+page was written, so no path inside the others or between the units of
+oc_sm was timed, and the load-store unit and L1 round trip of section 4.4
+does not appear. The
+timing of the inference build at commit c720a5a had timed only its first
+blocks. No run of commit ad561f2 had reached its timing, so no figure of
+this section is of the final RTL. The runs of the final RTL were still
+going and have to end before the block can be signed off.
 
 5 Changes made for timing
 =========================
@@ -1782,7 +1827,7 @@ at cycle 0. This was seen on the RTL as well (seeds 1 to 4 of
 7.5 Runs
 --------
 
-The runs made so far are given in the following table. The oc_fetch
+The runs of earlier releases are given in the following table. The oc_fetch
 netlist is that of ``make -C syn synth TOP=oc_fetch PARAMS="WARP_SLOTS 8"``
 (12,213 cells, the parameters it has in the reduced configuration). The
 oc_variant netlist is that of the run of section 4.1 (compute build,
@@ -1855,6 +1900,15 @@ configuration, because Icarus needs about 18.5 GB to compile it (section
 7.3), which the shared machine does not have beside the layouts. None of
 the three forms of the cells measured there takes it below 10 GB.
 
+Neither ``gls-top`` nor ``gls-reset`` was run on the netlist of the
+reduced configuration in this release, so the gate-level test and the reset
+check of the current RTL do not exist. That netlist took 2 hours 58 minutes
+of Yosys at 3.78 GB when it was last made (section 4.4), and the pieces of
+``gls-top`` took 1 hour 44 minutes more. The synthesis of this release ran
+one Yosys process at a time through the lock of section 4.6, and the
+bottom-up runs held it throughout, so the netlist was not synthesized
+before this page was written.
+
 7.6 Layout units
 ----------------
 
@@ -1881,75 +1935,59 @@ on its reset flops (15,040 unknown values in 64 cycles), while the lanes
 passed, because their valid flops load the zero inputs on the first clock
 edge.
 
-The result of the run is given in the following table. Each netlist is
-that of the unit's layout run in section 6.2 or 6.3, or of ``make -C syn
-pnr-synth UNIT=<unit>`` where the unit had no layout run. Netlist gives the
-commit of its run, and the units without a commit in their run folder were
-synthesized from the RTL of commit 1d3999b. Outputs is the number of
-control outputs checked, and Flops the number of reset flops checked in a
-unit without a control output. The run was made with ``BUILD`` naming a
-folder that links each unit's latest run.
+The target was run on the netlists of the layout runs of this release that
+had ended when this page was written, with ``BUILD`` naming a folder of
+copies of those netlists, one folder for each tree that runs were made
+from. The result is given in the following table. Netlist gives the commit
+of the layout run, and Layout whether that run reached the end of the
+flow (finished), stopped on an error of the flow (failed) or was stopped
+from outside (stopped). The RTL of every unit in the table is the same at
+commit ad561f2. Where a unit was laid out from two trees with the same RTL,
+both netlists gave the same result, and one row is given. Outputs is the number of control outputs
+checked, and Flops the number of reset flops checked in a unit without a
+control output.
 
-=============== ======= ===== ======= ================================================
-Unit            Outputs Flops Netlist Result
-=============== ======= ===== ======= ================================================
-rf_bank         0       0     2cbfae0 none, macros and port multiplexers only, no flop
-lsu_event       3       0     23dc827 pass
-l1_lookup       1       0     2cbfae0 pass
-launch_smem     4       0     7fa1134 pass
-lsu_drop        1       0     23dc827 pass
-dp4a_lane       0       1     1d3999b pass
-launch_apb      5       0     e618446 pass
-launch_intake   3       0     1d3999b pass
-launch_warps    6       0     1d3999b pass
-launch_alloc    3       0     1d3999b pass
-bank_arb        2       0     1d3999b pass
-launch_done     6       0     1d3999b pass
-l1_bank         4       0     349a211 pass
-fetch           2       0     1d3999b pass
-launch_contain  2       0     df2d818 pass
-icache          5       0     1d3999b pass
-alu_lane        0       15    6ab903b pass
-collector_unit  0       235   9e205d1 pass
-issue           9       0     9e205d1 pass
-fp64_lane       1       0     0f33d64 pass
-writeback       8       0     6389842 pass
-sfu_lane        1       0     935f87b pass
-launch_member   0       0     e618446 none, combinational, outputs are warp masks
-launch_sources  1       0     2cbfae0 pass
-alu_ctrl        6       0     2cbfae0 pass
-fp64_ctrl       3       0     2cbfae0 pass
-dp4a_ctrl       3       0     2cbfae0 pass
-collect_alloc   1       0     e618446 pass
-collect_release 4       0     e618446 pass
-subcore_port    3       0     e618446 pass
-lsu_kill        1       0     23dc827 pass
-lsu_gate        1       0     23dc827 pass
-lsu_fault       4       0     23dc827 pass
-=============== ======= ===== ======= ================================================
+=============== ======= ===== ======= ======== ============================================
+Unit            Outputs Flops Netlist Layout   Result
+=============== ======= ===== ======= ======== ============================================
+rf_bank         0       0     c720a5a finished none, macros and port multiplexers only, no flop
+lsu_event       3       0     c720a5a finished pass
+l1_lookup       1       0     50fda77 finished pass
+launch_smem     4       0     c720a5a finished pass
+lsu_drop        1       0     c720a5a finished pass
+dp4a_lane       0       1     c720a5a finished pass
+launch_apb      5       0     c720a5a finished pass
+launch_intake   3       0     c720a5a finished pass
+launch_warps    6       0     c720a5a finished pass
+launch_alloc    3       0     c720a5a failed   pass
+bank_arb        2       0     c720a5a finished pass
+l1_tags         2       0     c720a5a finished pass
+launch_done     6       0     c720a5a finished pass
+launch_member   0       0     c720a5a finished none, combinational, outputs are warp masks
+launch_sources  1       0     c720a5a failed   pass
+alu_ctrl        6       0     08985a6 finished pass
+collect_alloc   1       0     c720a5a finished pass
+collect_release 4       0     c720a5a finished pass
+lsu_gate        1       0     c720a5a finished pass
+lsu_retire      1       0     c720a5a finished pass
+lsu_ldtport     3       0     c720a5a finished pass
+lsu_fault       4       0     c720a5a finished pass
+l1_port         5       0     50fda77 failed   pass
+l1_ctl          6       0     50fda77 finished pass
+l1_probe        4       0     50fda77 finished pass
+l1_park         2       0     50fda77 stopped  pass
+lsu_kept        4       0     50fda77 failed   pass
+=============== ======= ===== ======= ======== ============================================
 
-The other 30 units of the layout list had no netlist when the target was
-run (the L1 and load-store parts not yet laid out, launch_barrier,
-dispatch_ctrl, dispatch_slice, sfu_ctrl and the parts of the load-store
-slices), so they were listed as ``no-netlist``. In the first run the check took
-``m_axis_done_tdata`` of oc_launch_done for a control output, because the
-name holds the word done, and its payload bits were unknown after reset as
-the design allows. The control word is now taken from the last word of the
+Of the 27 units, 25 pass and 2 have neither a control output nor a reset
+flop. The other units of the layout list had no ended layout run and were
+listed as ``no-netlist``, so they were not checked in this release. Among
+them are the load-store request port's control part and slice, which
+change at commit ad561f2. In an earlier run of the check, the payload bits
+of ``m_axis_done_tdata`` of oc_launch_done were taken for a control output,
+because the name holds the word done, and were unknown after reset as the
+design allows. The control word is now taken from the last word of the
 name before the stage suffix.
-
-The target was run again on the netlists of the units whose layout at
-commit 9014e48 passed (section 6.2), with ``BUILD`` naming a folder that
-links only those runs, so every other unit was listed as ``no-netlist``.
-The result is given in the following table.
-
-=============== ======= ===== ======= ======
-Unit            Outputs Flops Netlist Result
-=============== ======= ===== ======= ======
-lsu_event       3       0     9014e48 pass
-=============== ======= ===== ======= ======
-
-The check was not run on the netlist of l1_wr, which passed its layout
-after the run, because the machine then had less than 8 GB free.
 
 8 Not run
 =========
