@@ -615,9 +615,11 @@ c720a5a   inference ``synth-cut``    596 s     1.02 GB   63 checkpoints
 c720a5a   inference ``synth-blocks`` 72 min    0.51 GB   63 blocks synthesized,
                                                          none failed, none kept
                                                          from the compute build
-c720a5a   inference ``synth-timing`` going     0.59 GB   14 of 63 blocks timed,
-                                     from                writing the model of
-                                     08:00               dispatch
+c720a5a   inference ``synth-timing`` stopped   0.59 GB   15 of 63 blocks timed,
+                                     after               stopped in the model
+                                     17 min              of dispatch, because
+                                                         ad561f2 superseded the
+                                                         RTL
 23e6857   compute   ``synth-cut``    478 s     1.04 GB   63 checkpoints
 23e6857   compute   ``synth-blocks`` stopped   0.40 GB   21 of 63 blocks
                                      after               synthesized, stopped
@@ -758,8 +760,8 @@ twelve load-store blocks and none of the L1 blocks, lsu, l1 and sm when this
 page was written, so no path inside the others or between the units of
 oc_sm was timed, and the load-store unit and L1 round trip of section 4.4
 does not appear. The
-timing of the inference build at commit c720a5a had timed only its first
-blocks. No run of commit ad561f2 had reached its timing, so no figure of
+timing of the inference build at commit c720a5a was stopped after its first
+15 blocks. No run of commit ad561f2 had reached its timing, so no figure of
 this section is of the final RTL. The runs of the final RTL were still
 going and have to end before the block can be signed off.
 
