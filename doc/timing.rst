@@ -608,9 +608,9 @@ Commit    Build     Target           Wall time Peak      Result
 c720a5a   compute   ``synth-cut``    348 s     1.04 GB   63 checkpoints
 c720a5a   compute   ``synth-blocks`` 58 min    0.50 GB   63 blocks synthesized,
                                                          none failed
-c720a5a   compute   ``synth-timing`` going     3.13 GB   44 of 63 blocks timed
+c720a5a   compute   ``synth-timing`` going     3.13 GB   48 of 63 blocks timed
                                      from                (section 4.6.3),
-                                     06:34               timing lsu_kept
+                                     06:34               timing lsu_atom
 c720a5a   inference ``synth-cut``    596 s     1.02 GB   63 checkpoints
 c720a5a   inference ``synth-blocks`` 72 min    0.51 GB   63 blocks synthesized,
                                                          none failed, none kept
@@ -644,7 +644,7 @@ cells.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The timing of the compute build at commit c720a5a is given in the following
-table for the 44 blocks that were timed when this page was written. No block
+table for the 48 blocks that were timed when this page was written. No block
 was a black box. The cells are those of the netlist before buffering, and
 the time and memory are those of the OpenROAD run of each block. "No path"
 marks a block without a path that starts and ends inside it.
@@ -690,6 +690,10 @@ icache              30,777    +300.8     19         0.35
 lsu_arb             56,631    +1270.5    1,416      0.66
 lsu_cfg             34,725    +2243.1    19         0.35
 lsu_agu             53,599    +386.1     542        3.13
+lsu_kept            25,356    +907.3     13         0.33
+lsu_drop            1,396     no path    2          0.21
+lsu_coalesce        82,325    +168.8     74         0.65
+lsu_l1req           54,252    +1257.6    50         0.58
 =================== ========= ========== ========== =========
 
 The twenty worst distinct paths (``syn/report_blocks.py``) are given in the
@@ -704,40 +708,42 @@ No.  Slack    Block          Start and end                  Blocks crossed
                              the ALU
 2    +142.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_class_q``              issue
-3    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+3    +168.8   lsu_coalesce   ``co_ret_abort_lanes_m3`` to   control part,
+                             ``co_at_m3`` of the control    slices, control
+                             part                           part
+4    +170.8   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_held_q``               issue
-4    +300.8   icache         ``lk_line_f1_q`` to            icache, miss unit,
+5    +177.4   lsu_coalesce   ``co_ret_abort_lanes_m3`` to   control part,
+                             ``co_ret_abort_lanes_m3``      slices, control
+                                                            part
+6    +300.8   icache         ``lk_line_f1_q`` to            icache, miss unit,
                              ``line_valid_q``               icache
-5    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+7    +316.2   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-6    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
+8    +344.0   issue0 to 3    ``issue_slot`` to ``credit_q`` issue, warp_sched,
                                                             issue
-7    +349.6   icache         ``lk_line_f1_q`` to            icache, miss unit,
+9    +349.6   icache         ``lk_line_f1_q`` to            icache, miss unit,
                              ``line_pend_q``                icache
-8    +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+10   +351.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``ss_wslot_q``                 issue
-9    +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+11   +384.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``issue_slot``                 issue
-10   +386.1   lsu_agu        ``agu_dr_m2`` to ``acc_m2_q``  lsu_agu
-11   +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+12   +386.1   lsu_agu        ``agu_dr_m2`` to ``acc_m2_q``  lsu_agu
+13   +406.7   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-12   +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+14   +409.5   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_ovf_q``                 issue
-13   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+15   +430.3   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_fault_q``               issue
-14   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+16   +433.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_instr``                 issue
-15   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
+17   +434.0   issue0 to 3    ``issue_slot`` to ``issue_d``  issue, warp_sched,
                                                             issue
-16   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+18   +454.9   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_exec``                  issue
-17   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
+19   +473.4   issue0 to 3    ``issue_slot`` to              issue, warp_sched,
                              ``pick_coll_q``                issue
-18   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
-19   +555.8   variant        FP64 lane 2 to the result      variant_lane,
-                             queue ``entry_q``              variant control
-20   +556.4   fetch          ``warp_cta_q`` to              fetch
-                             ``fe_ic_req_f0``               
+20   +544.3   fetch          ``warp_cta_q`` to ``req_q``    fetch
 ==== ======== ============== ============================== ===================
 
 Path 1 fails in every sub-core, with a total negative slack of -73.7 ns in
@@ -750,12 +756,13 @@ black box in the timing, so the path was not timed. It has to be cut
 in the RTL and has not been. The issue paths leave the picked slot register
 of the issue unit, pass the warp scheduler's grant and end in the issue
 registers. The icache paths run from the lookup line register through the
-miss unit into the line state.
+miss unit into the line state. The coalescer paths start at the abort lanes
+of its control part and cross its slices twice.
 
 4.6.4 Not run
 ~~~~~~~~~~~~~
 
-The timing of the compute build at commit c720a5a had timed three of the
+The timing of the compute build at commit c720a5a had timed seven of the
 twelve load-store blocks and none of the L1 blocks, lsu, l1 and sm when this
 page was written, so no path inside the others or between the units of
 oc_sm was timed, and the load-store unit and L1 round trip of section 4.4
