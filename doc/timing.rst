@@ -1055,7 +1055,7 @@ The logic that oc_launch, oc_alu and oc_variant held themselves has moved
 into parts of their own, and oc_dispatch and the operand collector have
 been split into parts as well. These parts stand at the end of the layout
 list. Their cell counts are those of their layout runs on the RTL of commit
-e618446 (section 6.2), and those of dispatch_ctrl and dispatch_slice are
+e618446, and those of dispatch_ctrl and dispatch_slice are
 from ``make -C syn pnr-synth``. They are given in the following table.
 
 ================ ==================== ================================ =======
@@ -1080,22 +1080,22 @@ oc_sfu, oc_lsu, oc_lsu_l1req and oc_l1 now hold only instances, and the
 logic they held is in the parts of the following table. oc_lsu_l1req,
 another of the six units past 40,000 cells, is laid out as its control part
 and one of its four word slices. The cell counts are those of the parts'
-layout runs (section 6.2), and n/r marks a part that was not synthesized
-alone.
+layout runs (section 6.2, commits 23dc827 and later), and n/r marks a part
+that was not synthesized alone.
 
 ================ ==================== ================================ =======
 Unit             Top module           Parameters                       Cells
 ================ ==================== ================================ =======
-sfu_ctrl         oc_sfu_ctrl          none                             n/r
+sfu_ctrl         oc_sfu_ctrl          none                             11,864
 lsu_kill         oc_lsu_kill          none                             545
-lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   621
+lsu_gate         oc_lsu_gate          NUM_SUBCORES=1                   44
 lsu_retire       oc_lsu_retire        none, with oc_lsu_drop inside    1,695
-lsu_ldtport      oc_lsu_ldtport       none                             668
+lsu_ldtport      oc_lsu_ldtport       none                             705
 lsu_fault        oc_lsu_fault         none                             889
 lsu_l1req_ctrl   oc_lsu_l1req_ctrl    none                             n/r
 lsu_l1req_slice  oc_lsu_l1req_slice   FIRST_WORD=0, WORDS=8            n/r
 l1_port          oc_l1_port           SET_W=7, PARK_ENTRIES=8          n/r
-l1_ctl           oc_l1_ctl            SET_W=7                          n/r
+l1_ctl           oc_l1_ctl            SET_W=7                          705
 l1_ar            oc_l1_ar             none                             n/r
 l1_access        oc_l1_access         SET_W=7                          n/r
 ================ ==================== ================================ =======
@@ -1138,132 +1138,164 @@ their halos between them (section 6.3).
 6.2 Results
 -----------
 
-The units were laid out small units first, two at a time with two threads
-each (``NUM_CORES=2``), on cores shared with the test and synthesis runs of
-the same machine, so the runtimes are long for the cell counts. Each row of
-the following table was produced by ``make -C syn pnr-unit UNIT=<unit>
-NUM_CORES=2`` (``NUM_CORES=3`` for the rows of commit 9014e48) at the
-commit in the row and read by ``syn/report_pnr.py``.
-The commits from 93dc6bb to ebbb1b4 differ only in ``syn/Makefile``, in the
-macro placement of a block without standard cells and in the pin spacing
-(section 6.3), and their RTL is that of commit 0985092. oc_fetch and
-oc_icache were laid out with three threads, started at commit ce4a404 and
-continued from placement at commit 7faa66b (section 6.3), whose RTL of both
-units, configuration and constraints are those of commit 0985092. The
-commits 543594f and 459591b have the same RTL and flow configuration. They
-differ in the unit list and in the budget of ``lsu_l1_rsp_ready_m4``
-(section 6.4), a port that only l1_rsp has. Commit edfd29e has the flow
-configuration of 459591b and newer RTL, in which oc_l1, oc_l1_serve and
-oc_lsu_return have changed. Commit 6ab903b has the flow configuration of
-edfd29e. From commit 7fa1134 on, the pins keep two tracks apart and a core
-is sized for its ports and macros (sections 6.1 and 6.3), and the hold
-margin is 10 ps from commit 935f87b and 15 ps from commit 0f33d64.
-The rows from commit e618446 on were run up to four at a time, each with
-two threads, and a unit was started only while the machine's free memory
-held its expected peak and 4 GB more. Commit e618446 has the flow
-configuration of commit 4552287 (macro columns and clock leaves of at most
-two macros, section 6.3). Commit 2cbfae0 adds the hold repair limits
-of ``syn/repair_hold.tcl`` and commit 349a211 the macro clustering of the
-clock tree (section 6.3). The RTL of the units in the rows of these three
-commits is that of commit e618446. A unit whose RTL changed on another
-branch in this release was laid out from a merge of that branch with the
-flow, and the row gives the merge. Commit 23dc827 merges the load-store
-unit at commit 92e35b5 with the flow at commit 609f261, whose
-configuration is that of commit 349a211 with the taller core of section
-6.3. Of its rows lsu_drop and lsu_gate had more ports than a square core
-holds, and their cores were 3.5 and 8 times as tall as wide (12.9 by 35.2
-um and 16.4 by 103.6 um). Commit 40534f0 merges the same load-store
-commit with the flow at commit f1c5c6c, whose configuration is that of
-commit 349a211. The merges are not part of either branch.
-The rows of commit 9014e48 have the minimum output delay of section 6.4
-and were run at most three at a time. Every row of an earlier commit was
-laid out with a minimum output delay of 0 ps from the ideal clock edge,
-which does not hold the unit's outputs to what the receiving unit assumes,
-and its Result reads pass (out 0 ps).
-``syn/report_pnr.py`` takes the commit from ``commit.txt``, which
-``pnr-unit`` writes beside the run. Slacks are in picoseconds. Area is the
-cell area after synthesis, with the RAM macros. Minutes is the sum of the
-elapsed times of the flow steps, and Peak GB is the largest resident memory
-of a step. The bank_arb row keeps the figures that were recorded for its
-run, and n/r marks those that were not.
+The units were laid out small units first, up to three at a time with two
+threads each (``NUM_CORES=2``), on a machine whose eight cores were shared
+with test and synthesis runs (load average 9 to 15), so the runtimes are
+long for the cell counts. A unit was started only while the machine's free
+memory held its expected peak and 4 GB more. Each row of the following
+table was produced by ``make -C syn pnr-unit UNIT=<unit> NUM_CORES=2`` at
+the commit in the row and read by ``syn/report_pnr.py``, which takes the
+commit from ``commit.txt`` beside the run. Slacks are in picoseconds. Area
+is the cell area after synthesis, with the RAM macros. Minutes is the sum
+of the elapsed times of the flow steps, and Peak GB is the largest resident
+memory of a step.
 
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
-Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result          Commit
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
-rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1468.1  +5.4    0   0        19      3.2     pass (out 0 ps) 2cbfae0
-lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1184.6  +42.9   +1326.1  +12.6   0   0        2       1.0     pass            9014e48
-collect_alloc   pnr-unit none                                                      113    10       +1164.5  +39.1   +1317.8  +18.4   0   0        1       1.0     pass (out 0 ps) e618446
-launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass (out 0 ps) e618446
-launch_sources  pnr-unit NUM_SUBCORES=1                                            297    22       +1436.5  +6.6    +1443.9  +3.1    0   0        2       1.0     pass (out 0 ps) 2cbfae0
-l1_lookup       pnr-unit TAG_W=36                                                  317    40       +981.9   +88.8   +1236.2  +40.9   0   0        7       1.0     pass (out 0 ps) 2cbfae0
-collect_release pnr-unit none                                                      338    46       +1179.2  +28.3   +1321.1  +11.6   0   0        3       1.3     pass (out 0 ps) e618446
-lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass (out 0 ps) 23dc827
-lsu_gate        pnr-unit NUM_SUBCORES=1                                            621    56       +566.0   +97.6   +1063.3  +47.1   0   0        3       1.1     pass (out 0 ps) 23dc827
-lsu_ldtport     pnr-unit none                                                      668    66       +942.8   +78.5   +1188.8  +38.2   0   0        5       1.4     pass (out 0 ps) 40534f0
-lsu_fault       pnr-unit none                                                      889    104      +1131.8  +49.1   +1297.1  +13.3   0   0        5       1.3     pass (out 0 ps) 23dc827
-launch_smem     pnr-unit ARRAY_KB=64                                               1,045  127      +1404.8  +13.6   +1702.2  +2.4    0   0        8       2.7     pass (out 0 ps) 7fa1134
-alu_ctrl        pnr-unit none                                                      1,343  173      +1013.4  +39.1   +1221.2  +10.3   0   0        10      2.2     pass (out 0 ps) 2cbfae0
-lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +860.2   +88.1   +1182.7  +42.7   0   0        3       1.1     pass (out 0 ps) 23dc827
-lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        6       1.5     pass (out 0 ps) 40534f0
-launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +554.1   +34.2   +1014.7  +8.8    0   0        9       1.9     pass (out 0 ps) e618446
-dp4a_lane       pnr-unit inference build                                           3,027  374      +948.8   +22.7   +1494.1  +3.5    0   0        14      1.7     pass (out 0 ps) edfd29e
-l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass (out 0 ps) 2cbfae0
-launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.9  +21.4   +1661.8  +2.0    0   0        123     1.9     pass (out 0 ps) 93dc6bb
-launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,506  709      +681.4   +15.4   +1090.8  +1.5    0   0        39      2.2     pass (out 0 ps) edfd29e
-launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 6,219  807      +921.4   +18.7   +1213.5  +1.9    0   0        119     5.0     pass (out 0 ps) 543594f
-bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  n/r      n/r      n/r     n/r      +0.8    0   0        52      3.3     pass (out 0 ps) edfd29e
-launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +376.4   +51.9   +950.7   +4.3    0   0        147     4.1     pass (out 0 ps) 543594f
-l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +109.3   +56.8   +754.7   +9.9    0   0        50      4.7     pass (out 0 ps) 2cbfae0
-sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass (out 0 ps) 74b10f3
-dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass (out 0 ps) 2cbfae0
-fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass (out 0 ps) 7faa66b
-icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (out 0 ps) 7faa66b
-launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (out 0 ps) df2d818
-l1_wr           pnr-unit SET_W=7                                                   17,182 2,481    +740.5   +47.2   +1116.9  +5.9    0   0        71      6.8     pass            9014e48
-l1_rsp          pnr-unit none                                                      16,725 2,460    +412.4   +50.4   +571.2   +7.1    0   0        191     7.5     pass            9014e48
-alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (out 0 ps) 6ab903b
-fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (out 0 ps) 0f33d64
-=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= =============== =======
+Commit c720a5a has the constraints and flow configuration of sections 2 and
+6.1 without three changes, which the next commits add. Commit c320185 takes
+the clock uncertainty out of the hold check of a unit without registers and
+gives such a unit the common hold margin (section 6.4), commit 08985a6
+starts the hold repair again when it stops at its buffer limit, and commit
+3ecaeb7 starts the core of launch_alloc from 25% utilization (section 6.3).
+A unit with registers whose hold repair stays below the limit is laid out
+in the same way at each of them. Commit 50fda77 merges the containment
+mends of the load-store unit and the L1 with the flow of commit 3ecaeb7.
 
-The units of the layout list without a row did not finish a layout run
-from the current configuration. fp64_ctrl (commit 2cbfae0) passed
-clock-tree synthesis with 6,176 hold buffers and global routing, and its
-detailed router was stopped at 4.0 GB when the machine had less than 3 GB
-left. Its RTL and that of dp4a_ctrl, whose row is of commit 2cbfae0, have
-since changed on the execution branch (the shared result queue).
-subcore_port failed twice (section 6.3). l1_bank passed clock-tree
-synthesis at commit 349a211 (section 6.3) and was not routed. l1_tags
-(commit 2cbfae0) and sfu_ctrl (commit 74b10f3, the execution branch at
-commit adc23dd merged with the flow at commit f1c5c6c, a merge that is not
-in the history, with the RTL of oc_sfu_ctrl and oc_result_queue of commit
-6e2a436) finished after the queue had stopped starting runs and pass.
-lsu_l1req_slice (commit 40534f0) was stopped in its detailed router with
-12,542 violations left, to free the machine for the landing. writeback (from the same merge as sfu_ctrl), collector_unit, issue,
-sfu_lane, launch_barrier, dispatch_ctrl, dispatch_slice, the L1 parts
-l1_serve, l1_rsp, l1_wr and l1_mshr, the new L1 children, and the
-load-store parts lsu_wrtrack, lsu_agu, lsu_arb, lsu_cfg, lsu_l1req_ctrl
-and the control parts and slices of the atomic sequencer, return unit,
-coalescer and load table were still waiting for memory or for their
-branch. The rows of launch_smem, launch_intake, launch_warps,
-launch_alloc, bank_arb, launch_done, fetch, icache, launch_contain,
-alu_lane, fp64_lane and dp4a_lane are from earlier commits and were not
-repeated.
+Rows of earlier commits are kept for the units that have no finished run at
+these commits, and their Result reads pass (earlier). Each of them except
+the rows of commit 9014e48 was laid out with a minimum output delay of 0 ps
+from the ideal clock edge, which does not hold the unit's outputs to what
+the receiving unit assumes (section 6.4), and reads (out 0 ps) as well.
+Commit 9014e48 has the minimum output delay of section 6.4 and a single
+pass of the hold repair, and both of its rows are of units with registers.
+oc_fetch and oc_icache were laid out with three threads, started at commit
+ce4a404 and continued from placement at commit 7faa66b, whose RTL of both
+units, configuration and constraints are those of commit 0985092. From
+commit 7fa1134 on, the pins keep two tracks apart and a core is sized for
+its ports and macros (sections 6.1 and 6.3), and the hold margin is 15 ps
+from commit 0f33d64. Commit 2cbfae0 adds the hold repair limit of
+``syn/repair_hold.tcl`` (section 6.3). A unit whose RTL changed on another
+branch was laid out from a merge of that branch with the flow, and the row
+gives the merge. Commit 23dc827 merges the load-store unit at commit
+92e35b5 with the flow at commit 609f261, and commit 74b10f3 merges the
+execution branch at commit adc23dd with the flow at commit f1c5c6c. These
+two merges are not in the history. The RTL of l1_excl, l1_rsp, alu_lane,
+fp64_lane and dp4a_ctrl has changed since their rows, and that of lsu_kill,
+l1_excl and l1_wr changes with the containment mends.
 
-The layout list was queued again at commit 9014e48. Of its runs,
-lsu_event passed, and l1_serve was stopped by the machine's out-of-memory
-handler in detailed routing (section 6.3) and queued again. l1_wr passed.
-dispatch_ctrl stopped in clock-tree synthesis at the hold repair's buffer
-limit (section 6.3). l1_rsp passed in 191 minutes, and the other units of
-the queue had not started. The load-table index of the L1 request and
-response widened by one bit after commit 9014e48, so the row of l1_rsp is
-of RTL that has changed since.
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
+Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result                   Commit
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
+rf_bank         pnr-unit one of the 4 register-file banks                          16     4,403    +1365.2  +33.0   +1594.5  +5.4    0   0        15      3.3     pass                     c720a5a
+lsu_gate        pnr-unit NUM_SUBCORES=1                                            44     4        +1028.1  +74.5   +1251.7  +6.6    0   0        2       1.0     pass                     c720a5a
+lsu_event       pnr-unit NUM_SUBCORES=1                                            76     10       +1184.6  +42.9   +1326.1  +12.6   0   0        1       1.0     pass                     c720a5a
+collect_alloc   pnr-unit none                                                      113    10       +1164.6  +56.2   +1317.8  +1.7    0   0        1       1.0     pass                     c720a5a
+launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass                     c320185
+l1_lookup       pnr-unit TAG_W=36                                                  321    40       +931.6   +87.8   +1216.8  +40.8   0   0        2       1.1     pass                     50fda77
+collect_release pnr-unit none                                                      338    46       +1223.8  +28.9   +1346.6  +11.6   0   0        3       1.4     pass                     c720a5a
+lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass (earlier, out 0 ps) 23dc827
+lsu_ldtport     pnr-unit none                                                      705    61       +859.1   +70.1   +1138.4  +33.3   0   0        7       1.6     pass                     c320185
+l1_ctl          pnr-unit SET_W=7                                                   705    63       +653.1   +48.6   +1079.9  +14.4   0   0        4       1.2     pass                     50fda77
+lsu_fault       pnr-unit none                                                      889    104      +1200.6  +49.1   +1337.4  +10.1   0   0        4       1.3     pass                     c720a5a
+launch_smem     pnr-unit ARRAY_KB=64                                               1,041  127      +1423.3  +29.1   +1712.2  +11.1   0   0        4       1.4     pass                     c720a5a
+alu_ctrl        pnr-unit none                                                      1,343  173      +1068.8  +41.1   +1251.9  +4.4    0   0        14      2.3     pass                     08985a6
+lsu_drop        pnr-unit SOURCES=6                                                 1,396  111      +867.2   +87.1   +1180.8  +42.4   0   0        3       1.1     pass                     c320185
+lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        9       1.4     pass                     c320185
+launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +691.1   +33.3   +1093.6  +10.4   0   0        15      2.9     pass                     c720a5a
+dp4a_lane       pnr-unit inference build                                           3,027  374      +919.9   +41.8   +1478.5  +14.2   0   0        7       1.7     pass                     c720a5a
+l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass (earlier, out 0 ps) 2cbfae0
+l1_probe        pnr-unit DEPTH=8                                                   4,651  580      +973.8   +29.2   +1510.1  +7.8    0   0        11      2.1     pass                     50fda77
+launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.7  +40.7   +1674.5  +7.9    0   0        22      2.5     pass                     c720a5a
+launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,757  735      +854.0   +36.7   +1182.2  +8.6    0   0        26      2.6     pass                     c720a5a
+bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  1,038    +807.6   +28.9   +1202.3  +12.7   0   0        39      3.3     pass                     c720a5a
+l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +307.6   +56.8   +866.2   +9.9    0   0        54      4.7     pass                     c720a5a
+launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +442.7   +40.0   +1078.4  +7.8    0   0        50      4.8     pass                     c720a5a
+sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass (earlier, out 0 ps) 74b10f3
+dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass (earlier, out 0 ps) 2cbfae0
+fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass (earlier, out 0 ps) 7faa66b
+launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (earlier, out 0 ps) df2d818
+icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (earlier, out 0 ps) 7faa66b
+l1_rsp          pnr-unit none                                                      16,725 2,460    +412.4   +50.4   +571.2   +7.1    0   0        191     7.5     pass (earlier)           9014e48
+l1_wr           pnr-unit SET_W=7                                                   17,182 2,481    +740.5   +47.2   +1116.9  +5.9    0   0        71      6.8     pass (earlier)           9014e48
+alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (earlier, out 0 ps) 6ab903b
+fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (earlier, out 0 ps) 0f33d64
+=============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
+
+The units of the layout list without a row of these commits had not
+finished a layout run at them, or stopped. launch_sources stopped twice in
+clock-tree synthesis at the hold repair's buffer limit (section 6.3) and
+has no routed figure. It passed at commit 2cbfae0 with +3.1 ps of hold
+slack at the fast corner under the earlier rule. launch_alloc stopped in
+global routing at commit c720a5a (section 6.3). Its second attempt, at
+commit 3ecaeb7, was queued and not started, and its earlier pass (commit
+543594f, out 0 ps) is of RTL that has changed since.
+
+When this table was made, l1_wr (commit 50fda77), whose earlier row is
+kept, was in detailed routing, and l1_park and l1_port (commit 50fda77) in
+global routing. They have 65,588 and 46,602 cells after synthesis and
+received 23,907 and 18,079 hold buffers after clock-tree synthesis.
+
+The other units of the list were queued and not started: lsu_kept,
+lsu_l1req_ctrl, lsu_coalesce_ctrl, lsu_l1req_slice, sfu_ctrl, fetch,
+dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl, launch_contain,
+dispatch_slice, alu_lane, fp64_ctrl, fp64_lane, icache, l1_mshr,
+lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
+lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg, lsu_return_ctrl,
+lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit, subcore_port,
+dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access, lsu_kill and
+lsu_coalesce_slice, whose RTL the containment mends change, were not queued
+at these commits. The units of both lists that have a row in the table have
+only their earlier one.
 
 6.3 Failed attempts and run time
 --------------------------------
 
-The small units took far longer than their cell counts suggest
-(launch_smem, 1,045 cells, 52 minutes, and l1_excl, 3,845 cells, 156
-minutes, in section 6.2). Their step logs were no longer on the machine,
+The attempts of this release that did not pass are given in the following
+table, with the step in which each stopped and its cause. The earlier
+attempts follow it.
+
+=============== ======= ============= ============================================= ==============
+Unit            Commit  Stopped in    Cause                                         Next attempt
+=============== ======= ============= ============================================= ==============
+launch_member   c720a5a routed        -2.4 ps of hold slack at the fast corner on   passed at
+                                      an input to output path, after a repair to    c320185
+                                      zero slack
+lsu_drop        c720a5a routed        -2.9 ps of hold slack at the fast corner, as  passed at
+                                      launch_member                                 c320185
+lsu_ldtport     c720a5a routed        -2.1 ps of hold slack at the fast corner, as  passed at
+                                      launch_member                                 c320185
+lsu_retire      c720a5a routed        -4.1 ps of hold slack at the fast corner, as  passed at
+                                      launch_member                                 c320185
+launch_sources  c720a5a clock-tree    292 outputs that are wires from its inputs at c320185
+                        synthesis     -46.9 ps, hold repair stopped at the
+                                      resizer's buffer limit (RSZ-0060) after 101
+                                      buffers
+launch_sources  c320185 clock-tree    every output at +3.1 ps against the 15 ps     none, two
+                        synthesis     margin, one buffer each needed, and a unit of attempts
+                                      4 instances gets at most 100 buffers
+                                      (RSZ-0060)
+alu_ctrl        c720a5a clock-tree    wires from lane_ctrl_result_e4 to             93c7ac2
+                        synthesis     alu_wb_rsp_e4 at -46.9 ps, hold repair
+                                      stopped at the limit of 100% after 1,485
+                                      buffers at -33.7 ps (RSZ-0060)
+alu_ctrl        93c7ac2 clock-tree    a buffer limit of 400% is refused by the      passed at
+                        synthesis     resizer (STA-0576), so no repair ran          08985a6
+launch_alloc    c720a5a global        456 overflows after 7,112 hold buffers (59%   at 3ecaeb7,
+                        routing       more cell area) at 43% utilization (GRT-0116) queued and not
+                                                                                    started
+=============== ======= ============= ============================================= ==============
+
+The second attempt of launch_sources shows the limit of the hold margin
+on a unit that holds only wires. Its paths start at +3.1 ps, so each of
+its 292 outputs needs one buffer to reach the margin of 15 ps, and the
+resizer allows a unit of four instances 100 buffers in a pass. The repeated
+passes of commit 08985a6 would give it three such passes, and it was not
+laid out a third time. The attempt of alu_ctrl at commit 93c7ac2 asked for
+a buffer limit of 400% of the instance count, which the resizer refuses (it
+takes 0 to 100), so the run stopped at the start of the hold repair.
+
+The small units took far longer than their cell counts suggest in earlier
+runs (launch_smem, 1,045 cells, 52 minutes at commit 93dc6bb, and l1_excl,
+3,845 cells, 156 minutes). Their step logs were no longer on the machine,
 so launch_smem was laid out again with the configuration of that time, at
 commit 1d3999b. Every step up to global routing took 2.3 minutes in all.
 The detailed router was down to 2 violations after its third iteration and
@@ -1440,8 +1472,8 @@ The first attempt of oc_launch_alloc stopped in the pin placement, because
 its 2,282 ports exceed the 1,976 places that its die offers at the pin
 placer's default spacing of two tracks. The configuration then let pins sit
 on every track (``PLACE_PINS_ARGS``), and the second attempt, at commit
-543594f, passed (section 6.2). That setting has since been replaced by the
-core sized for the ports (above).
+543594f, passed under the earlier output rule. That setting has since
+been replaced by the core sized for the ports (above).
 
 The first attempts of oc_fetch and oc_icache used a virtual clock for the
 minimum input delay and stopped in the hold repair after clock-tree
@@ -1475,16 +1507,26 @@ and its paths run from input ports (50 ps after the ideal edge) to output
 ports (0 ps), so each needs 15 ps of its own delay for the margin.
 
 ``syn/repair_hold.tcl`` is sourced before clock-tree synthesis and before
-global routing (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It lets the
-repair insert as many buffers as the unit has instances
-(``OC_HOLD_BUFFER_PERCENT``, 100), and it repairs a unit without registers
-to zero hold slack instead of the margin. The margin covers the slack that
-routing takes from a path whose capture clock runs through the tree, and a
-path between ports of the ideal clock can only gain delay in routing. The
-sign-off check is unchanged (no negative slack after routing at WC and
-BC). A unit that never reached the limit is repaired exactly as before. At
-commit 2cbfae0 alu_ctrl passed with 333 hold buffers and launch_sources
-with none (section 6.2).
+global routing (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``). It lets each
+repair pass insert as many buffers as the unit has instances
+(``OC_HOLD_BUFFER_PERCENT``, 100, the resizer's highest value), and it
+starts the repair again when a pass stops at that limit, up to three passes
+(``OC_HOLD_REPAIR_PASSES``). A second pass counts its buffers from zero
+against the instance count that the first pass left. The sign-off check is
+unchanged (no negative slack after routing at WC and BC), and a unit that
+never reaches the limit is repaired exactly as with one pass. At commit
+2cbfae0 alu_ctrl passed with 333 hold buffers and launch_sources with none,
+under the earlier minimum output delay of 0 ps.
+
+Up to commit c720a5a a unit without registers was repaired to zero hold
+slack instead of the margin, because a path between ports of the ideal
+clock was taken to gain delay in routing. At commit c720a5a launch_member,
+lsu_drop, lsu_ldtport and lsu_retire were routed with -2.4, -2.9, -2.1 and
+-4.1 ps of hold slack at the fast corner, on paths from an input through
+two or three cells to an output (for example ``l1q_ret_m5[901]`` to
+``empty_ret_m5[901]`` in oc_lsu_retire). The repair after global routing
+had left no path of the four units below zero. Such a unit now has the margin of every other
+unit.
 
 The memory of the detailed router rises through the first quarter or so of
 its first iteration and then stays, and the first iteration holds the peak
@@ -1560,10 +1602,30 @@ delay holds the sending unit to the same time, so an output may change no
 earlier than 50 ps plus the clock uncertainty of 50 ps after the sender's
 own reference register is clocked. The skew between the reference
 registers of the two units is not modelled, and the uncertainty in the
-sender's check covers up to 50 ps of it. A unit without registers takes both
-delays from the ideal clock edge, so each of its paths from an input to an
-output needs 50 ps of delay of its own. The maximum budgets are not
+sender's check covers up to 50 ps of it. The maximum budgets are not
 affected.
+
+A unit without registers (among those laid out, launch_member,
+launch_sources, lsu_drop, lsu_gate, lsu_ldtport, lsu_retire, collect_alloc
+and l1_lookup) takes both delays from the ideal clock edge, and every one of its paths runs
+from an input to an output, between a flop of the sending neighbour and a
+flop of the receiving one. The sending neighbour's own output check keeps
+its outputs from changing until the clock uncertainty after the 50 ps that
+the receiver assumes, so the skew between the two is covered there, and a
+path through the unit between them only adds its own delay. The hold check
+of such a unit is therefore made without the clock uncertainty
+(``set_clock_uncertainty -hold 0`` when the unit has no register), so an
+output must change no earlier than 50 ps after the edge, given inputs that
+change no earlier than 50 ps after it. With the uncertainty counted a
+second time each feed-through needed 50 ps of delay of its own, and the 292
+outputs of oc_launch_sources, which are wires from its inputs, failed hold
+by 46.9 ps. Setup keeps the uncertainty, and a unit with registers keeps it
+on every path, including the paths that it passes straight from an input
+to an output. The check of a unit without registers now requires the same
+arrival as the earlier rule of a 0 ps minimum output delay with the
+uncertainty, and launch_member gave the same routed slacks under both
+(+43.8 ps at the fast corner, at commit e618446 and at commit c320185 of
+section 6.2).
 
 The rule adds hold buffers on the paths to the outputs. Six small units
 were laid out with the earlier minimum output delay of 0 ps from the ideal
@@ -1619,6 +1681,50 @@ After clock-tree synthesis they inserted 6,399 and 9,344 hold buffers
 register inputs together. l1_wr (commit 9014e48) inserted 5,245 hold buffers for
 3,619 endpoints and passed with +5.9 ps at the fast corner.
 dispatch_ctrl reached the buffer limit of the hold repair (section 6.3).
+
+A registered unit that passes an input straight to an output needs about
+50 ps of hold buffers on that path at the fast corner, four or five of
+them. oc_alu_ctrl passes the lane results to the write-back unit in this way
+(``lane_ctrl_result_e4`` to ``alu_wb_rsp_e4``), and launch_warps
+(``al_wp_init_pc_l`` to ``lc_sc_warp_init_l``) and launch_alloc
+(``in_al_desc_l`` to ``lc_all_cta_cfg_l``) have such wires too, at -46.9 ps
+before the repair. The hold
+repair after clock-tree synthesis in the runs of section 6.2 is given in the
+following table. Placed is the instance count after detailed placement,
+Endpoints the endpoints below the margin when the repair started, Worst the
+worst hold slack then, and Buffers the hold buffers of every pass together.
+
+=============== ======= ======= ========= ======== =======
+Unit            Commit  Placed  Endpoints Worst    Buffers
+                                          (ps)
+=============== ======= ======= ========= ======== =======
+lsu_gate        c720a5a 72      1         -2.5     1
+lsu_event       c720a5a 107     22        -35.1    41
+collect_alloc   c720a5a 121     60        -44.0    102
+launch_member   c320185 344     0         none     0
+collect_release c720a5a 478     91        -40.3    175
+l1_lookup       50fda77 546     0         none     0
+alu_ctrl        08985a6 1,013   871       -46.9    3,535
+l1_ctl          50fda77 1,050   37        -41.7    121
+launch_smem     c720a5a 1,105   106       -35.8    160
+lsu_fault       c720a5a 1,391   117       -38.9    362
+lsu_ldtport     c320185 1,573   0         none     0
+lsu_drop        c320185 1,654   0         none     0
+rf_bank         c720a5a 2,354   750       -37.0    1,856
+dp4a_lane       c720a5a 3,026   118       -38.7    217
+launch_apb      c720a5a 3,544   412       -36.1    676
+lsu_retire      c320185 4,037   0         none     0
+l1_probe        50fda77 4,621   757       -9.4     1,098
+launch_intake   c720a5a 5,963   1,031     -35.8    2,374
+launch_warps    c720a5a 6,315   792       -46.9    1,403
+bank_arb        c720a5a 8,814   107       -44.9    327
+l1_tags         c720a5a 11,121  1,540     -42.8    2,326
+launch_done     c720a5a 12,708  1,953     -15.8    3,384
+=============== ======= ======= ========= ======== =======
+
+A unit without registers had no endpoint below the margin at commit
+c320185, where at commit c720a5a the repair had inserted up to 942 buffers
+(lsu_retire) and still ended near zero.
 
 One port has its own maximum budgets. The load-store unit decides its
 response ready to the L1 (``lsu_l1_rsp_ready_m4``) late in the cycle, at
