@@ -1523,11 +1523,11 @@ Up to commit c720a5a a unit without registers was repaired to zero hold
 slack instead of the margin, because a path between ports of the ideal
 clock was taken to gain delay in routing. At commit c720a5a launch_member,
 lsu_drop, lsu_ldtport and lsu_retire were routed with -2.4, -2.9, -2.1 and
--4.1 ps of hold slack at the fast corner, on paths from an input through
-two or three cells to an output (for example ``l1q_ret_m5[901]`` to
-``empty_ret_m5[901]`` in oc_lsu_retire). The repair after global routing
-had left no path of the four units below zero. Such a unit now has the margin of every other
-unit.
+-4.1 ps of hold slack at the fast corner, on paths from an input through an
+input buffer, a gate and an output buffer to an output (for example
+``l1q_ret_m5[901]`` to ``empty_ret_m5[901]`` in oc_lsu_retire). The repair
+after global routing had left no path of the four units below zero. Such a
+unit now has the margin of every other unit.
 
 The memory of the detailed router rises through the first quarter or so of
 its first iteration and then stays, and the first iteration holds the peak
