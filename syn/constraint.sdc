@@ -46,10 +46,11 @@ set_output_delay -min [expr {-$in_delay_min}] -clock clk {*}$reference [all_outp
 # ---- hold through a unit without registers ----
 # Every path of a unit without registers runs from an input to an output,
 # between flops of the neighbouring units. The sending unit's output check
-# already holds its change the clock uncertainty past what the receiving
-# unit assumes, so the uncertainty is not counted again on the way through,
-# where it would ask each feed-through for 50 ps of delay of its own. Setup
-# keeps it, and a unit with registers keeps it on every path.
+# already keeps its outputs from changing until the clock uncertainty after
+# the time that the receiving unit assumes, so the uncertainty is not
+# counted again on the way through, where it would ask each feed-through
+# for 50 ps of delay of its own. Setup keeps it, and a unit with registers
+# keeps it on every path.
 if {$reference eq ""} {
   set_clock_uncertainty -hold 0 [get_clocks clk]
 }

@@ -12,11 +12,11 @@
 #
 # An input that a registered unit passes straight to an output needs about
 # 50 ps of buffers at the fast corner, four or five of them, and oc_alu_ctrl
-# passes the lane results to the write-back unit so. Its repair stopped at
-# the resizer's highest limit (as many buffers as instances) with 1,485
-# buffers at -33.7 ps. A repair that stops at the limit is therefore started
-# again, up to OC_HOLD_REPAIR_PASSES times, and each pass may insert as many
-# buffers as the unit then has instances.
+# passes the lane results to the write-back unit in this way. Its repair
+# stopped at the resizer's highest limit (as many buffers as instances)
+# with 1,485 buffers at -33.7 ps. A repair that stops at the limit is
+# therefore started again, up to OC_HOLD_REPAIR_PASSES passes, and each pass
+# may insert as many buffers as the unit then has instances.
 if {[llength [info commands oc_flow_repair_timing_helper]] == 0} {
   rename repair_timing_helper oc_flow_repair_timing_helper
 
