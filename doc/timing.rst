@@ -1231,21 +1231,23 @@ commit 3ecaeb7, was queued and not started, and its earlier pass (commit
 
 l1_park and l1_port (commit 50fda77) were stopped with a signal early in
 global routing, after clock-tree synthesis had inserted 23,907 and 18,079
-hold buffers. They have 65,588 and 46,602 cells after synthesis. When this
-table was made, l1_wr (commit 50fda77), whose earlier row is kept, was in
-detailed routing, and lsu_kept (commit 50fda77) and lsu_l1req_ctrl (commit
-a6f9940, the load-store request port after commit 50fda77) had started.
+hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
+(commit 50fda77) stopped in the floorplan (section 6.3). When this table
+was made, l1_wr (commit 50fda77), whose earlier row is kept, was in
+detailed routing, and lsu_l1req_ctrl and lsu_coalesce_ctrl (commit a6f9940,
+which follows commit 50fda77 with a change to the load-store request port)
+had started.
 
-The other units of the list were queued and not started: lsu_coalesce_ctrl,
-lsu_l1req_slice, sfu_ctrl, fetch, dp4a_ctrl, lsu_ldtable_slice,
-lsu_ldtable_ctrl, launch_contain, dispatch_slice, alu_lane, fp64_ctrl,
-fp64_lane, icache, l1_mshr, lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp,
-lsu_return_slice, lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg,
-lsu_return_ctrl, lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit,
-subcore_port, dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access,
-lsu_kill and lsu_coalesce_slice, whose RTL the containment mends change,
-were not queued at these commits. The units of both lists that have a row
-in the table have only their earlier one.
+The other units of the list were queued and not started: lsu_l1req_slice,
+sfu_ctrl, fetch, dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl,
+launch_contain, dispatch_slice, alu_lane, fp64_ctrl, fp64_lane, icache,
+l1_mshr, lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
+lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg, lsu_return_ctrl,
+lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit, subcore_port,
+dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access, lsu_kill and
+lsu_coalesce_slice, whose RTL the containment mends change, were not queued
+at these commits. The units of both lists that have a row in the table have
+only their earlier one.
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1283,6 +1285,10 @@ alu_ctrl        93c7ac2 clock-tree    a buffer limit of 400% is refused by the  
 launch_alloc    c720a5a global        456 overflows after 7,112 hold buffers (59%   at 3ecaeb7,
                         routing       more cell area) at 43% utilization (GRT-0116) queued and not
                                                                                     started
+lsu_kept        50fda77 floorplan     OpenROAD stopped on a segmentation fault in   not started
+                                      the timing engine, while seeding an input     again
+                                      delay, after removing 8,775 unused instances;
+                                      not traced
 =============== ======= ============= ============================================= ==============
 
 The second attempt of launch_sources shows the limit of the hold margin
