@@ -1234,9 +1234,9 @@ global routing, after clock-tree synthesis had inserted 23,907 and 18,079
 hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
 (commit 50fda77) stopped in the floorplan (section 6.3). When this table
 was made, l1_wr (commit 50fda77), whose earlier row is kept, was in
-detailed routing, and lsu_l1req_ctrl and lsu_coalesce_ctrl (commit a6f9940,
-which follows commit 50fda77 with a change to the load-store request port)
-had started.
+detailed routing, lsu_l1req_ctrl was in clock-tree synthesis and
+lsu_coalesce_ctrl in placement (commit ad561f2, a later merge of the
+load-store unit with the flow of commit 50fda77).
 
 The other units of the list were queued and not started: lsu_l1req_slice,
 sfu_ctrl, fetch, dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl,
