@@ -1166,21 +1166,21 @@ the rows of commit 9014e48 was laid out with a minimum output delay of 0 ps
 from the ideal clock edge, which does not hold the unit's outputs to what
 the receiving unit assumes (section 6.4), and reads (out 0 ps) as well.
 Commit 9014e48 has the minimum output delay of section 6.4 and a single
-pass of the hold repair, and both of its rows are of units with registers.
-oc_fetch and oc_icache were laid out with three threads, started at commit
-ce4a404 and continued from placement at commit 7faa66b, whose RTL of both
-units, configuration and constraints are those of commit 0985092. From
-commit 7fa1134 on, the pins keep two tracks apart and a core is sized for
-its ports and macros (sections 6.1 and 6.3), and the hold margin is 15 ps
-from commit 0f33d64. Commit 2cbfae0 adds the hold repair limit of
+pass of the hold repair, and its row is of a unit with registers. oc_fetch
+and oc_icache were laid out with three threads, started at commit ce4a404
+and continued from placement at commit 7faa66b, whose RTL of both units,
+configuration and constraints are those of commit 0985092. From commit
+7fa1134 on, the pins keep two tracks apart and a core is sized for its
+ports and macros (sections 6.1 and 6.3), and the hold margin is 15 ps from
+commit 0f33d64. Commit 2cbfae0 adds the hold repair limit of
 ``syn/repair_hold.tcl`` (section 6.3). A unit whose RTL changed on another
 branch was laid out from a merge of that branch with the flow, and the row
 gives the merge. Commit 23dc827 merges the load-store unit at commit
 92e35b5 with the flow at commit 609f261, and commit 74b10f3 merges the
 execution branch at commit adc23dd with the flow at commit f1c5c6c. These
 two merges are not in the history. The RTL of l1_excl, l1_rsp, alu_lane,
-fp64_lane and dp4a_ctrl has changed since their rows, and that of lsu_kill,
-l1_excl and l1_wr changes with the containment mends.
+fp64_lane and dp4a_ctrl has changed since their rows, and that of lsu_kill
+and l1_excl changes with the containment mends.
 
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
 Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result                   Commit
@@ -1215,7 +1215,7 @@ fetch           pnr-unit WARP_SLOTS=8                                           
 launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (earlier, out 0 ps) df2d818
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (earlier, out 0 ps) 7faa66b
 l1_rsp          pnr-unit none                                                      16,725 2,460    +412.4   +50.4   +571.2   +7.1    0   0        191     7.5     pass (earlier)           9014e48
-l1_wr           pnr-unit SET_W=7                                                   17,182 2,481    +740.5   +47.2   +1116.9  +5.9    0   0        71      6.8     pass (earlier)           9014e48
+l1_wr           pnr-unit SET_W=7                                                   19,034 2,668    +730.0   +43.0   +1114.3  +11.1   0   0        61      6.8     pass                     50fda77
 alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (earlier, out 0 ps) 6ab903b
 fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (earlier, out 0 ps) 0f33d64
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
@@ -1233,15 +1233,14 @@ l1_park and l1_port (commit 50fda77) were stopped with a signal early in
 global routing, after clock-tree synthesis had inserted 23,907 and 18,079
 hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
 (commit 50fda77) stopped in the floorplan (section 6.3). When this table
-was made, l1_wr (commit 50fda77), whose earlier row is kept, was in
-detailed routing, lsu_l1req_ctrl was in clock-tree synthesis and
-lsu_coalesce_ctrl in placement (commit ad561f2, a later merge of the
+was made, lsu_l1req_ctrl and lsu_coalesce_ctrl were in global routing and
+lsu_l1req_slice had started (commit ad561f2, a later merge of the
 load-store unit with the flow of commit 50fda77).
 
-The other units of the list were queued and not started: lsu_l1req_slice,
-sfu_ctrl, fetch, dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl,
-launch_contain, dispatch_slice, alu_lane, fp64_ctrl, fp64_lane, icache,
-l1_mshr, lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
+The other units of the list were queued and not started: sfu_ctrl, fetch,
+dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl, launch_contain,
+dispatch_slice, alu_lane, fp64_ctrl, fp64_lane, icache, l1_mshr,
+lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
 lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg, lsu_return_ctrl,
 lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit, subcore_port,
 dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access, lsu_kill and
@@ -1727,6 +1726,7 @@ launch_warps    c720a5a 6,315   792       -46.9    1,403
 bank_arb        c720a5a 8,814   107       -44.9    327
 l1_tags         c720a5a 11,121  1,540     -42.8    2,326
 launch_done     c720a5a 12,708  1,953     -15.8    3,384
+l1_wr           50fda77 19,466  3,695     -43.2    5,327
 =============== ======= ======= ========= ======== =======
 
 A unit without registers had no endpoint below the margin at commit
