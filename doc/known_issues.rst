@@ -13,76 +13,95 @@ they do not fail CI. Numbers of issues that were closed are not reused.
 ===== ======================================== ======================================================================
 No.   Issue                                    Reason
 ===== ======================================== ======================================================================
-K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corner, before placement and after
-      have no figure since their last change,  pre-placement buffering (make -C syn synth-unit TOP=unit). oc_lsu at
-      and the whole block is not timed.        full size (742,719 cells, load-store branch commit b69017a, the last
-                                               of its RTL changes before the merge that were timed) has -616 ps
-                                               before and -859 ps after buffering, against -1,038 ps at commit
-                                               7ecbbc8. The atomic line hazard is now registered a cycle ahead, and
-                                               the worst path runs from the kept engine's window check through the
-                                               drop unit, the return unit and the m5 retirement into the choice of
-                                               the line that the atomic sequencer compares. A second attempt, which
-                                               chose that line from flops only, failed make test-lsu (a line passed a
-                                               global atomic) and was not kept. The return order FIFOs follow at -591
-                                               ps. oc_lsu_return_ctrl, the return path's control part, has -45 ps
-                                               after buffering at the layout configuration's parameters
-                                               (NUM_SUBCORES=1, make -C syn pnr-synth), on the return buffer address
-                                               that now leaves it for the slices' macros, and +247 ps at full size.
-                                               oc_writeback has +443.3 ps after buffering at full size (commit
-                                               0305432) and oc_opcoll +661.6 ps (commit c0f4cd1), because the
-                                               register-file write ports of write-back now start at flops.
-                                               oc_launch_barrier has +366 ps buffered at commit 7c9c444 (two
-                                               attempts), above the 300 ps margin. oc_issue has +423 ps (commit
-                                               2e6afac), oc_variant (compute) +338 ps and oc_alu +421 ps from their
-                                               last runs, before their own logic moved into child modules. The
-                                               bottom-up make synth of section 4.6 of Ocotea-SM Synthesis and Timing
-                                               (compute build, commit a20418a) has netlists of 43 of the 63 blocks,
-                                               and timed 37 of them with ports and nets buffered and the others as
-                                               black boxes. Its worst slack is +142.5 ps, from the issue slot through
-                                               the warp scheduler's grant, with no negative path. The -993.7 ps
-                                               write-back to collector figure of the earlier run came from unbuffered
-                                               ports and is now +669.6 ps. oc_sm as a whole, the inference build and
-                                               the paths between the load-store unit and the L1 were not timed,
-                                               because 20 blocks, among them every load-store block past 40,000
-                                               cells, l1_tags and l1_fill, have no netlist. The netlist of the
-                                               reduced configuration (make -C syn synth TOP=oc_sm RUN=pnr, commit
-                                               0985092) had -1,480 ps after pre-placement buffering, on a round trip
-                                               through the load-store unit's and the L1's handshakes that has since
-                                               been cut in the L1, and was not synthesized again.
-K4    make pnr has passed for 3 of the 63      The layout configuration synthesizes to 1,799,342 cells, 45 times the
+K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corner, before placement and after pre-
+      have no figure since their last change,  placement buffering (make -C syn synth-unit TOP=unit). oc_lsu at full
+      and the whole block is not timed.        size (742,719 cells, load-store branch commit b69017a, the last of its
+                                               RTL changes before the merge that were timed) has -616 ps before and
+                                               -859 ps after buffering, against -1,038 ps at commit 7ecbbc8. The
+                                               atomic line hazard is now registered a cycle ahead, and the worst path
+                                               runs from the kept engine's window check through the drop unit, the
+                                               return unit and the m5 retirement into the choice of the line that the
+                                               atomic sequencer compares. A second attempt, which chose that line
+                                               from flops only, failed make test-lsu (a line passed a global atomic)
+                                               and was not kept. The return order FIFOs follow at -591 ps.
+                                               oc_lsu_return_ctrl, the return path's control part, has -45 ps after
+                                               buffering at the layout configuration's parameters (NUM_SUBCORES=1,
+                                               make -C syn pnr-synth), on the return buffer address that now leaves
+                                               it for the slices' macros, and +247 ps at full size. oc_writeback has
+                                               +443.3 ps after buffering at full size (commit 0305432) and oc_opcoll
+                                               +661.6 ps (commit c0f4cd1), because the register-file write ports of
+                                               write-back now start at flops. oc_launch_barrier has +366 ps buffered
+                                               at commit 7c9c444 (two attempts), above the 300 ps margin. oc_issue
+                                               has +423 ps (commit 2e6afac), oc_variant (compute) +338 ps and oc_alu
+                                               +421 ps from their last runs, before their own logic moved into child
+                                               modules. The bottom-up make synth of section 4.6 of Ocotea-SM
+                                               Synthesis and Timing synthesized all 63 blocks of the compute and the
+                                               inference build at commit c720a5a, with the drop unit's block path
+                                               given on the command line (since corrected in syn/Makefile). Its
+                                               timing of the compute build had timed 48 of the 63 blocks, with no
+                                               black box, when this entry was written, and its worst path is the ALU
+                                               request from the operand collector's dispatch stage into the ALU of
+                                               every sub-core at -216.6 ps, because the request leaves dispatch 1,173
+                                               ps after the clock edge and the ALU needs it 1,493 ps before the next.
+                                               The path was not timed before, because dispatch was a black box, and
+                                               it needs an RTL change, which was not made. The issue paths follow at
+                                               +142.5 ps, the coalescer at +168.8 ps and the instruction cache at
+                                               +300.8 ps. Five of the load-store blocks, the L1 blocks, lsu, l1,
+                                               oc_sm and the paths between its units, among them the load-store unit
+                                               and L1 round trip, were not timed, and no run of the current RTL
+                                               (commit ad561f2) had reached its timing. The netlist of the reduced
+                                               configuration (make -C syn synth TOP=oc_sm RUN=pnr, commit 0985092)
+                                               had -1,480 ps after pre-placement buffering, on a round trip through
+                                               the load-store unit's and the L1's handshakes that has since been cut
+                                               in the L1, and was not synthesized again.
+K4    make pnr has passed for 23 of the 66     The layout configuration synthesizes to 1,799,342 cells, 45 times the
       units of its list under the current      size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      constraints, make synth has not          Synthesis and Timing, section 6). Every output's minimum delay is now
-      completed bottom-up, and gls-reset has   the negative of the receiver's 50 ps minimum input delay, from the
-      not run on the netlist of the reduced    same reference register, so each unit is held to what its neighbour
-      configuration.                           assumes (section 6.4). Under these constraints lsu_event, l1_rsp and
-                                               l1_wr pass make -C syn pnr-unit (commit 9014e48): routed, no router
-                                               violation, no negative setup or hold slack at WC and BC. dispatch_ctrl
-                                               stopped after clock-tree synthesis when its hold repair reached the
-                                               buffer limit with every endpoint at +7.5 ps, below the 15 ps margin.
-                                               l1_serve was stopped in detailed routing by the machine's
-                                               out-of-memory handler. Re-timing the post-CTS placements of six units
-                                               laid out with the earlier 0 ps output rule adds 16 to 1,066 hold
-                                               buffers each (section 6.4). The other 30 rows of section 6.2 were laid
-                                               out with that earlier rule, and those of launch_alloc, launch_smem,
-                                               launch_warps, l1_lookup, l1_excl, l1_rsp, lsu_gate, lsu_ldtport,
-                                               alu_lane, fp64_lane and dp4a_ctrl are of RTL that has changed since.
-                                               The remaining units were not started. Routing takes about 0.3 GB per
-                                               1,000 cells, and more where the core is sized for its ports, and
-                                               output-heavy units need far more hold buffers under the output rule.
-                                               Every unit of the list synthesizes to fewer than 40,000 cells, and
-                                               every parent holds only instances (K38). The input delays start at the
-                                               clock pin of a register of the unit, and the skew between that
-                                               register and the others is not modelled. A flat make synth of oc_sm
-                                               (compute) does not finish on the project's machine (stopped before ABC
-                                               mapping after 2 h 3 min at 10.12 GB), so make synth cuts oc_sm into 63
-                                               blocks and synthesizes and times them bottom-up (K3, section 4.6), and
-                                               it was not run on the current RTL. make gls-top passed on an earlier
-                                               netlist of the reduced configuration (section 7.2) and was not run on
-                                               the current RTL. make gls-reset-units passes on lsu_event at commit
-                                               9014e48 and passed on 33 units at earlier commits (section 7.6).
-                                               gls-reset was not run on the reduced configuration's netlist, because
-                                               Icarus needs about 18.5 GB to compile it and its compile cannot be
-                                               split.
+      constraints, two units exceed the list's Synthesis and Timing, section 6). Every output's minimum delay is the
+      cell limit, make synth has not completed negative of the receiver's 50 ps minimum input delay, from the same
+      bottom-up on the current RTL, and gls-   reference register, and a unit without registers is checked for hold
+      top and gls-reset have not run on the    without the clock uncertainty, which the sending unit's own check
+      current RTL.                             already holds (section 6.4). Under these constraints rf_bank,
+                                               lsu_gate, lsu_event, collect_alloc, launch_member, l1_lookup,
+                                               collect_release, lsu_ldtport, l1_ctl, lsu_fault, launch_smem,
+                                               alu_ctrl, lsu_drop, lsu_retire, launch_apb, dp4a_lane, l1_probe,
+                                               launch_intake, launch_warps, bank_arb, l1_tags, launch_done and l1_wr
+                                               pass make -C syn pnr-unit at the commits of section 6.2: routed, no
+                                               router violation, no negative setup or hold slack at WC and BC.
+                                               launch_sources, whose outputs are wires from its inputs, stopped twice
+                                               at the hold repair's buffer limit (a miss after two attempts),
+                                               launch_alloc stopped in global routing after 7,112 hold buffers, with
+                                               its second attempt not started, and lsu_kept stopped in the floorplan
+                                               on a segmentation fault of OpenROAD (section 6.3). l1_park synthesizes
+                                               to 65,588 cells and l1_port to 46,602 (commit 50fda77), past the
+                                               40,000 cells that the list allows, and both were stopped in global
+                                               routing, because their detailed routers would not fit in the machine's
+                                               memory. They need a reduced size or a split, which was not made.
+                                               lsu_l1req_ctrl, lsu_coalesce_ctrl and lsu_l1req_slice, whose RTL
+                                               changed last, had not finished when this entry was written. The other
+                                               35 units have no layout at these commits. Of them, sfu_ctrl,
+                                               dp4a_ctrl, fetch, launch_contain, icache, alu_lane, fp64_lane, l1_excl
+                                               and lsu_kill keep earlier passes under the earlier 0 ps output rule,
+                                               and l1_rsp an earlier pass under the current output rule, and l1_excl,
+                                               l1_rsp, alu_lane, fp64_lane and dp4a_ctrl are of RTL that has changed
+                                               since. Routing takes about 0.3 GB per 1,000 placed cells, hold buffers
+                                               included, and more where the core is sized for its ports. The input
+                                               delays start at the clock pin of a register of the unit, and the skew
+                                               between that register and the others is not modelled. A flat make
+                                               synth of oc_sm (compute) does not finish on the project's machine
+                                               (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so make
+                                               synth cuts oc_sm into 63 blocks and synthesizes and times them bottom-
+                                               up (K3, section 4.6), and its timing has not ended on the current RTL.
+                                               make gls-top and gls-reset were not run on the current RTL, because
+                                               the netlist of the reduced configuration (about 3 hours of Yosys) was
+                                               not synthesized, as the synthesis runs took one Yosys run at a time
+                                               and the bottom-up runs held that turn throughout. make gls-top passed
+                                               on the netlist of commit 0985092 (section 7.5). make gls-reset-units
+                                               passes on 25 of the 27 layout units whose layout run of the release
+                                               had ended, whose RTL is that of commit ad561f2, and rf_bank and
+                                               launch_member have neither a control output nor a reset flop. The
+                                               other units had no netlist of the release and were not checked. gls-
+                                               reset on the reduced configuration's netlist needs about 18.5 GB for
+                                               the Icarus compile, which cannot be split.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

@@ -1157,6 +1157,13 @@ l1_access        oc_l1_access         SET_W=7                          n/r
 The logic of the other parent modules themselves (oc_sm, oc_subcore and
 oc_opcoll) is not in any unit.
 
+The L1 park queue (l1_park, oc_l1_park with SET_W=7 and ENTRIES=8), the
+probe FIFO (l1_probe, oc_l1_probe with DEPTH=8) and the load-store kept
+engine (lsu_kept, oc_lsu_kept with ARRAY_KB=64) were children of parents
+that hold only instances without a unit of their own, and joined the list
+at commit fe42648. l1_park synthesizes to 65,588 cells and l1_probe to
+4,651 (commit 50fda77), and lsu_kept was not synthesized alone.
+
 Every unit starts from a core utilization of 40% and a square core.
 Before the floorplan, ``syn/die_size.tcl`` (``PRE_FLOORPLAN_TCL``) changes
 the core of the units that need more edge or macro room. The rules are given
@@ -1233,8 +1240,7 @@ gives the merge. Commit 23dc827 merges the load-store unit at commit
 92e35b5 with the flow at commit 609f261, and commit 74b10f3 merges the
 execution branch at commit adc23dd with the flow at commit f1c5c6c. These
 two merges are not in the history. The RTL of l1_excl, l1_rsp, alu_lane,
-fp64_lane and dp4a_ctrl has changed since their rows, and that of lsu_kill
-and l1_excl changes with the containment mends.
+fp64_lane and dp4a_ctrl has changed since their rows.
 
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
 Unit            Target   Parameters                                                Cells  Area um2 Setup WC Hold WC Setup BC Hold BC DRC Unrouted Minutes Peak GB Result                   Commit
@@ -1283,8 +1289,9 @@ global routing at commit c720a5a (section 6.3). Its second attempt, at
 commit 3ecaeb7, was queued and not started, and its earlier pass (commit
 543594f, out 0 ps) is of RTL that has changed since.
 
-l1_park and l1_port (commit 50fda77) were stopped with a signal early in
-global routing, after clock-tree synthesis had inserted 23,907 and 18,079
+l1_park and l1_port (commit 50fda77) were stopped early in global routing,
+because their detailed routers were expected to need about 18 and 13 GB
+beside the CI run of the same machine, after clock-tree synthesis had inserted 23,907 and 18,079
 hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
 (commit 50fda77) stopped in the floorplan (section 6.3). When this table
 was made, lsu_l1req_ctrl and lsu_coalesce_ctrl were in global routing and
@@ -1298,8 +1305,8 @@ lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
 lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg, lsu_return_ctrl,
 lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit, subcore_port,
 dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access, lsu_kill and
-lsu_coalesce_slice, whose RTL the containment mends change, were not queued
-at these commits. The units of both lists that have a row in the table have
+lsu_coalesce_slice were held back for the containment mends, which then
+left their RTL unchanged, and were not queued at these commits. The units of both lists that have a row in the table have
 only their earlier one.
 
 6.3 Failed attempts and run time

@@ -157,8 +157,8 @@ beside each. `doc/known_issues.rst` lists what does not work yet, and
 | Park queue | no parked request lost, duplicated or reordered within its line, a killed CTA's entries leave first, bounded proof at depth 14 (2 entries) | `make formal-l1` |
 | L1 protocol models | message model 1,950,161 states in 62 s, pipeline model with the park queue, the two-entry kept register, kept atomics, the exclusive read wait register and killed stores parked for write room 3,723,167 states in 243 s, no error (reduced sizes, known issue K41) | `make model` |
 | Worst slack at 2.5 ns, slow corner, before placement, buffered | oc_launch_barrier +366 ps, oc_writeback +443 ps, oc_opcoll +662 ps, oc_alu +421 ps, oc_variant (compute) +338 ps, oc_issue +423 ps; oc_lsu -859 ps (known issue K3); each at the commit that the synthesis and timing document gives | `make -C syn synth-unit TOP=...` |
-| Whole block, bottom-up, compute build | at commit a20418a, with the earlier output constraint: 43 of 63 blocks synthesized, 37 timed with the others as black boxes, worst +142.5 ps, no negative path; oc_sm, the inference build and the load-store to L1 paths not timed, and not run on the current RTL (known issue K3) | `make synth` |
-| Gate-level netlist test | rand_pnr_1 matches the model on the netlist of the reduced configuration (1,799,342 cells, 63 pieces, an earlier RTL), 4.99 GB in the largest process; reset from unknown values checked in Icarus on the linked netlists of 33 layout units, which leave reset with every control output (or, without one, every reset register) known, 2 have neither; not run on the whole reduced configuration (known issue K4) | `make gls-top`, `make gls-reset-units` |
+| Whole block, bottom-up | commit c720a5a: all 63 blocks synthesized in both builds (compute 1,850,594 cells in 63 netlists, 58 min, 0.50 GB peak; inference 1,810,346 cells); compute timing of 48 blocks, worst -216.6 ps on the operand collector's ALU request into the ALU (known issue K3); five of the load-store blocks, the L1 blocks, lsu, l1 and oc_sm not timed; the current RTL (ad561f2) not yet timed | `make synth` |
+| Gate-level netlist test | reset from unknown values checked in Icarus on the netlists of the 27 layout units of this release with an ended layout run (RTL as at commit ad561f2): 25 pass, rf_bank and launch_member have neither a control output nor a reset flop; gls-top and gls-reset not run on the current RTL (known issue K4), gls-top last passed on the netlist of commit 0985092 | `make gls-reset-units`, `make gls-top` |
 
 `make pnr` lays out the reduced configuration (oc_sm with NUM_SUBCORES=1,
 WARP_SLOTS=8, ARRAY_KB=64, 1,799,342 cells after synthesis) unit by
@@ -166,65 +166,68 @@ unit, because it is far beyond the 40,000 cells that the flow routes on one
 machine. Every unit uses `syn/config.mk` and `syn/constraint.sdc` with the
 parameters it has in that configuration, and a unit past about 40,000 cells
 is laid out as one of its lanes, as its parts or with fewer slots or
-entries. `syn/Makefile` holds the list of 63 units: fetch, icache,
+entries. `syn/Makefile` holds the list of 66 units: fetch, icache,
 writeback, one ALU, SFU, FP64 and dot-product lane, the launch parts,
 issue (with 2 warp slots, because it passes 40,000 cells with 4), one
 collector unit, the control parts and slices of the dispatch stage and of
 the load-store unit's request port, atomic sequencer, return path, coalescer
 and load table, a register-file bank, the bank arbiter, the other LSU and L1
-parts (the MSHR file with 32 of its 64 entries) and the child modules that
-hold the logic of the parent modules, which hold only instances. Every unit
-synthesizes to fewer than 40,000 cells.
+parts (the MSHR file with 32 of its 64 entries), the L1 park queue and probe
+FIFO, the load-store kept engine and the child modules that hold the logic
+of the parent modules, which hold only instances. l1_park (65,588 cells)
+and l1_port (46,602 cells) are past the limit and have no reduced size or
+split yet (known issue K4).
 `make -C syn pnr-unit UNIT=<name>` runs one unit, and `syn/report_pnr.py`
 prints the table. Section 6 of the synthesis and timing document gives each
 unit with its parameters and cell count. The constraints give every output a
 minimum delay of -50 ps from the register that the input delays are taken
-from, so each unit is held to the 50 ps that its receiver assumes. Under
-these constraints lsu_event, l1_rsp and l1_wr pass (commit 9014e48). The other rows
-of the following table were laid out with the earlier minimum output delay
-of 0 ps from the ideal edge and are marked "out 0 ps", and the rows marked
-"stale RTL" were laid out before their RTL changed (slacks in picoseconds,
-runtime as the sum of the flow steps). The rows marked (a) and (b) were laid
-out from the load-store RTL of commit 92e35b5, and (c) from the execution
-RTL of commit 6e2a436. dispatch_ctrl stopped at the hold repair's buffer
-limit, l1_serve was stopped by the machine's out-of-memory handler, and the
-other units of the list have no routed result (known issue K4).
+from, so each unit is held to the 50 ps that its receiver assumes, and a
+unit without registers is checked for hold without the clock uncertainty,
+which the sending unit's own check already holds. The following table gives
+the units with a routed result (slacks in picoseconds, runtime as the sum of
+the flow steps). 23 of the 66 units pass under the current constraints at
+the commits in the table (commit 50fda77 merges the containment mends with
+the flow). The rows marked "earlier" are older passes of units that have no
+run at these commits, and "out 0 ps" marks those laid out with the earlier
+minimum output delay of 0 ps from the ideal edge. launch_sources missed
+twice at the hold repair's buffer limit, launch_alloc stopped in global
+routing, lsu_kept stopped on a segmentation fault of OpenROAD, and the
+other units of the list have no routed result (known issue K4). The
+repository holds no ECO or metal-change scripts, and every unit is laid
+out from its RTL at the commit that its row gives.
 
 | Unit | Parameters | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Peak GB | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rf_bank | one of the 4 register-file banks | 16 | +1365.2 | +33.0 | +1468.1 | +5.4 | 0 | 19 | 3.2 | pass (out 0 ps) | 2cbfae0 |
-| lsu_event | NUM_SUBCORES=1 | 76 | +1184.6 | +42.9 | +1326.1 | +12.6 | 0 | 2 | 1.0 | pass | 9014e48 |
-| collect_alloc | none | 113 | +1164.5 | +39.1 | +1317.8 | +18.4 | 0 | 1 | 1.0 | pass (out 0 ps) | e618446 |
-| launch_member | NUM_WARPS=8 | 200 | +1265.2 | +95.8 | +1363.8 | +43.8 | 0 | 2 | 1.0 | pass (out 0 ps) | e618446 |
-| launch_sources | NUM_SUBCORES=1 | 297 | +1436.5 | +6.6 | +1443.9 | +3.1 | 0 | 2 | 1.0 | pass (out 0 ps) | 2cbfae0 |
-| l1_lookup | TAG_W=36 | 317 | +981.9 | +88.8 | +1236.2 | +40.9 | 0 | 7 | 1.0 | pass (stale RTL, out 0 ps) | 2cbfae0 |
-| collect_release | none | 338 | +1179.2 | +28.3 | +1321.1 | +11.6 | 0 | 3 | 1.3 | pass (out 0 ps) | e618446 |
-| lsu_kill | none | 545 | +1462.6 | +46.9 | +1717.0 | +19.8 | 0 | 4 | 1.3 | pass (out 0 ps) | 92e35b5 (a) |
-| lsu_gate | NUM_SUBCORES=1 | 621 | +566.0 | +97.6 | +1063.3 | +47.1 | 0 | 3 | 1.1 | pass (stale RTL, out 0 ps) | 92e35b5 (a) |
-| lsu_ldtport | none | 668 | +942.8 | +78.5 | +1188.8 | +38.2 | 0 | 5 | 1.4 | pass (stale RTL, out 0 ps) | 92e35b5 (b) |
-| lsu_fault | none | 889 | +1131.8 | +49.1 | +1297.1 | +13.3 | 0 | 5 | 1.3 | pass (out 0 ps) | 92e35b5 (a) |
-| launch_smem | ARRAY_KB=64 | 1,045 | +1404.8 | +13.6 | +1702.2 | +2.4 | 0 | 8 | 2.7 | pass (stale RTL, out 0 ps) | 7fa1134 |
-| alu_ctrl | none | 1,343 | +1013.4 | +39.1 | +1221.2 | +10.3 | 0 | 10 | 2.2 | pass (out 0 ps) | 2cbfae0 |
-| lsu_drop | SOURCES=6 | 1,396 | +860.2 | +88.1 | +1182.7 | +42.7 | 0 | 3 | 1.1 | pass (out 0 ps) | 92e35b5 (a) |
-| lsu_retire | none, with oc_lsu_drop inside | 1,695 | +767.8 | +80.3 | +1158.7 | +39.4 | 0 | 6 | 1.5 | pass (out 0 ps) | 92e35b5 (b) |
-| launch_apb | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,018 | +554.1 | +34.2 | +1014.7 | +8.8 | 0 | 9 | 1.9 | pass (out 0 ps) | e618446 |
-| dp4a_lane | inference build | 3,027 | +948.8 | +22.7 | +1494.1 | +3.5 | 0 | 14 | 1.7 | pass (out 0 ps) | edfd29e |
-| l1_excl | none | 3,856 | +971.1 | +36.7 | +1218.8 | +12.1 | 0 | 14 | 2.4 | pass (stale RTL, out 0 ps) | 2cbfae0 |
-| launch_intake | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | +1333.9 | +21.4 | +1661.8 | +2.0 | 0 | 123 | 1.9 | pass (out 0 ps) | 93dc6bb |
-| launch_warps | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,506 | +681.4 | +15.4 | +1090.8 | +1.5 | 0 | 39 | 2.2 | pass (stale RTL, out 0 ps) | edfd29e |
-| launch_alloc | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 6,219 | +921.4 | +18.7 | +1213.5 | +1.9 | 0 | 119 | 5.0 | pass (stale RTL, out 0 ps) | 543594f |
-| bank_arb | defaults of oc_opcoll | 8,562 | n/r | n/r | n/r | +0.8 | 0 | 52 | 3.3 | pass (out 0 ps) | edfd29e |
-| launch_done | RECORD_DEPTH=16 | 11,708 | +376.4 | +51.9 | +950.7 | +4.3 | 0 | 147 | 4.1 | pass (out 0 ps) | 543594f |
-| l1_tags | SET_W=7, TAG_W=36 | 11,030 | +109.3 | +56.8 | +754.7 | +9.9 | 0 | 50 | 4.7 | pass (out 0 ps) | 2cbfae0 |
-| sfu_ctrl | none | 11,864 | +759.6 | +38.2 | +1376.9 | +10.5 | 0 | 46 | 4.7 | pass (out 0 ps) | 6e2a436 (c) |
-| dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (stale RTL, out 0 ps) | 2cbfae0 |
-| fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass (out 0 ps) | 7faa66b |
-| icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass (out 0 ps) | 7faa66b |
-| launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass (out 0 ps) | df2d818 |
-| l1_rsp | none | 16,725 | +412.4 | +50.4 | +571.2 | +7.1 | 0 | 191 | 7.5 | pass (stale RTL) | 9014e48 |
-| l1_wr | SET_W=7 | 17,182 | +740.5 | +47.2 | +1116.9 | +5.9 | 0 | 71 | 6.8 | pass | 9014e48 |
-| alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (stale RTL, out 0 ps) | 6ab903b |
-| fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (stale RTL, out 0 ps) | 0f33d64 |
-
-rf_bank passes with hold repair that may insert buffers up to its instance
-count. `make synth` has not completed on the whole block (known issue K4).
+| rf_bank | one of the 4 register-file banks | 16 | +1365.2 | +33.0 | +1594.5 | +5.4 | 0 | 15 | 3.3 | pass | c720a5a |
+| lsu_gate | NUM_SUBCORES=1 | 44 | +1028.1 | +74.5 | +1251.7 | +6.6 | 0 | 2 | 1.0 | pass | c720a5a |
+| lsu_event | NUM_SUBCORES=1 | 76 | +1184.6 | +42.9 | +1326.1 | +12.6 | 0 | 1 | 1.0 | pass | c720a5a |
+| collect_alloc | none | 113 | +1164.6 | +56.2 | +1317.8 | +1.7 | 0 | 1 | 1.0 | pass | c720a5a |
+| launch_member | NUM_WARPS=8 | 200 | +1265.2 | +95.8 | +1363.8 | +43.8 | 0 | 2 | 1.0 | pass | c320185 |
+| l1_lookup | TAG_W=36 | 321 | +931.6 | +87.8 | +1216.8 | +40.8 | 0 | 2 | 1.1 | pass | 50fda77 |
+| collect_release | none | 338 | +1223.8 | +28.9 | +1346.6 | +11.6 | 0 | 3 | 1.4 | pass | c720a5a |
+| lsu_kill | none | 545 | +1462.6 | +46.9 | +1717.0 | +19.8 | 0 | 4 | 1.3 | pass (earlier, out 0 ps) | 23dc827 |
+| lsu_ldtport | none | 705 | +859.1 | +70.1 | +1138.4 | +33.3 | 0 | 7 | 1.6 | pass | c320185 |
+| l1_ctl | SET_W=7 | 705 | +653.1 | +48.6 | +1079.9 | +14.4 | 0 | 4 | 1.2 | pass | 50fda77 |
+| lsu_fault | none | 889 | +1200.6 | +49.1 | +1337.4 | +10.1 | 0 | 4 | 1.3 | pass | c720a5a |
+| launch_smem | ARRAY_KB=64 | 1,041 | +1423.3 | +29.1 | +1712.2 | +11.1 | 0 | 4 | 1.4 | pass | c720a5a |
+| alu_ctrl | none | 1,343 | +1068.8 | +41.1 | +1251.9 | +4.4 | 0 | 14 | 2.3 | pass | 08985a6 |
+| lsu_drop | SOURCES=6 | 1,396 | +867.2 | +87.1 | +1180.8 | +42.4 | 0 | 3 | 1.1 | pass | c320185 |
+| lsu_retire | none, with oc_lsu_drop inside | 1,695 | +767.8 | +80.3 | +1158.7 | +39.4 | 0 | 9 | 1.4 | pass | c320185 |
+| launch_apb | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 | 3,018 | +691.1 | +33.3 | +1093.6 | +10.4 | 0 | 15 | 2.9 | pass | c720a5a |
+| dp4a_lane | inference build | 3,027 | +919.9 | +41.8 | +1478.5 | +14.2 | 0 | 7 | 1.7 | pass | c720a5a |
+| l1_excl | none | 3,856 | +971.1 | +36.7 | +1218.8 | +12.1 | 0 | 14 | 2.4 | pass (earlier, out 0 ps) | 2cbfae0 |
+| l1_probe | DEPTH=8 | 4,651 | +973.8 | +29.2 | +1510.1 | +7.8 | 0 | 11 | 2.1 | pass | 50fda77 |
+| launch_intake | NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64 | 4,934 | +1333.7 | +40.7 | +1674.5 | +7.9 | 0 | 22 | 2.5 | pass | c720a5a |
+| launch_warps | SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8 | 5,757 | +854.0 | +36.7 | +1182.2 | +8.6 | 0 | 26 | 2.6 | pass | c720a5a |
+| bank_arb | defaults of oc_opcoll | 8,562 | +807.6 | +28.9 | +1202.3 | +12.7 | 0 | 39 | 3.3 | pass | c720a5a |
+| l1_tags | SET_W=7, TAG_W=36 | 11,030 | +307.6 | +56.8 | +866.2 | +9.9 | 0 | 54 | 4.7 | pass | c720a5a |
+| launch_done | RECORD_DEPTH=16 | 11,708 | +442.7 | +40.0 | +1078.4 | +7.8 | 0 | 50 | 4.8 | pass | c720a5a |
+| sfu_ctrl | none | 11,864 | +759.6 | +38.2 | +1376.9 | +10.5 | 0 | 46 | 4.7 | pass (earlier, out 0 ps) | 74b10f3 |
+| dp4a_ctrl | none (inference build) | 12,177 | +714.5 | +35.3 | +1230.6 | +12.0 | 0 | 82 | 4.7 | pass (earlier, out 0 ps) | 2cbfae0 |
+| fetch | WARP_SLOTS=8 | 12,213 | +95.1 | +18.9 | +1085.6 | +1.9 | 0 | 99 | 4.6 | pass (earlier, out 0 ps) | 7faa66b |
+| launch_contain | NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4 | 13,786 | +491.2 | +28.2 | +1230.9 | +10.6 | 0 | 55 | 7.1 | pass (earlier, out 0 ps) | df2d818 |
+| icache | NUM_PORTS=1 | 14,034 | +630.7 | +36.0 | +1064.9 | +0.8 | 0 | 124 | 8.4 | pass (earlier, out 0 ps) | 7faa66b |
+| l1_rsp | none | 16,725 | +412.4 | +50.4 | +571.2 | +7.1 | 0 | 191 | 7.5 | pass (earlier) | 9014e48 |
+| l1_wr | SET_W=7 | 19,034 | +730.0 | +43.0 | +1114.3 | +11.1 | 0 | 61 | 6.8 | pass | 50fda77 |
+| alu_lane | one of the 16 lanes of oc_alu | 20,879 | +303.2 | +13.3 | +1188.8 | +2.5 | 0 | 47 | 6.1 | pass (earlier, out 0 ps) | 6ab903b |
+| fp64_lane | EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1 | 29,937 | +41.4 | +55.3 | +1027.9 | +11.0 | 0 | 52 | 8.2 | pass (earlier, out 0 ps) | 0f33d64 |
