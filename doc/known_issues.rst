@@ -71,37 +71,40 @@ K4    make pnr has passed for 23 of the 66     The layout configuration synthesi
                                                at the hold repair's buffer limit (a miss after two attempts),
                                                launch_alloc stopped in global routing after 7,112 hold buffers, with
                                                its second attempt not started, and lsu_kept stopped in the floorplan
-                                               on a segmentation fault of OpenROAD (section 6.3). l1_park synthesizes
-                                               to 65,588 cells and l1_port to 46,602 (commit 50fda77), past the
-                                               40,000 cells that the list allows, and both were stopped in global
-                                               routing, because their detailed routers would not fit in the machine's
-                                               memory. They need a reduced size or a split, which was not made.
-                                               lsu_l1req_ctrl, lsu_coalesce_ctrl and lsu_l1req_slice, whose RTL
-                                               changed last, had not finished when this entry was written. The other
-                                               35 units have no layout at these commits. Of them, sfu_ctrl,
-                                               dp4a_ctrl, fetch, launch_contain, icache, alu_lane, fp64_lane, l1_excl
-                                               and lsu_kill keep earlier passes under the earlier 0 ps output rule,
-                                               and l1_rsp an earlier pass under the current output rule, and l1_excl,
-                                               l1_rsp, alu_lane, fp64_lane and dp4a_ctrl are of RTL that has changed
-                                               since. Routing takes about 0.3 GB per 1,000 placed cells, hold buffers
-                                               included, and more where the core is sized for its ports. The input
-                                               delays start at the clock pin of a register of the unit, and the skew
-                                               between that register and the others is not modelled. A flat make
-                                               synth of oc_sm (compute) does not finish on the project's machine
-                                               (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so make
-                                               synth cuts oc_sm into 63 blocks and synthesizes and times them bottom-
-                                               up (K3, section 4.6), and its timing has not ended on the current RTL.
-                                               make gls-top and gls-reset were not run on the current RTL, because
-                                               the netlist of the reduced configuration (about 3 hours of Yosys) was
-                                               not synthesized, as the synthesis runs took one Yosys run at a time
-                                               and the bottom-up runs held that turn throughout. make gls-top passed
-                                               on the netlist of commit 0985092 (section 7.5). make gls-reset-units
-                                               passes on 25 of the 27 layout units whose layout run of the release
-                                               had ended, whose RTL is that of commit ad561f2, and rf_bank and
-                                               launch_member have neither a control output nor a reset flop. The
-                                               other units had no netlist of the release and were not checked. gls-
-                                               reset on the reduced configuration's netlist needs about 18.5 GB for
-                                               the Icarus compile, which cannot be split.
+                                               on a segmentation fault of OpenROAD in both of its attempts, a miss
+                                               (section 6.3). l1_park synthesizes to 65,588 cells and l1_port to
+                                               46,602 (commit 50fda77), past the 40,000 cells that the list allows,
+                                               and both were stopped in global routing, because their detailed
+                                               routers would not fit in the machine's memory. They need a reduced
+                                               size or a split, which was not made. Of the load-store parts whose RTL
+                                               changed last (commit ad561f2), lsu_l1req_ctrl was stopped in detailed
+                                               routing by the machine's out-of-memory handler at 19.1 GB, and
+                                               lsu_coalesce_ctrl and lsu_l1req_slice were still in detailed routing
+                                               when this entry was written. The other 35 units have no layout at
+                                               these commits. Of them, sfu_ctrl, dp4a_ctrl, fetch, launch_contain,
+                                               icache, alu_lane, fp64_lane, l1_excl and lsu_kill keep earlier passes
+                                               under the earlier 0 ps output rule, and l1_rsp an earlier pass under
+                                               the current output rule, and l1_excl, l1_rsp, alu_lane, fp64_lane and
+                                               dp4a_ctrl are of RTL that has changed since. Routing takes about 0.3
+                                               GB per 1,000 placed cells, hold buffers included, and more where the
+                                               core is sized for its ports. The input delays start at the clock pin
+                                               of a register of the unit, and the skew between that register and the
+                                               others is not modelled. A flat make synth of oc_sm (compute) does not
+                                               finish on the project's machine (stopped before ABC mapping after 2 h
+                                               3 min at 10.12 GB), so make synth cuts oc_sm into 63 blocks and
+                                               synthesizes and times them bottom- up (K3, section 4.6), and its
+                                               timing has not ended on the current RTL. make gls-top and gls-reset
+                                               were not run on the current RTL, because the netlist of the reduced
+                                               configuration (about 3 hours of Yosys) was not synthesized, as the
+                                               synthesis runs took one Yosys run at a time and the bottom-up runs
+                                               held that turn throughout. make gls-top passed on the netlist of
+                                               commit 0985092 (section 7.5). make gls-reset-units passes on 25 of the
+                                               27 layout units whose layout run of the release had ended, whose RTL
+                                               is that of commit ad561f2, and rf_bank and launch_member have neither
+                                               a control output nor a reset flop. The other units had no netlist of
+                                               the release and were not checked. gls- reset on the reduced
+                                               configuration's netlist needs about 18.5 GB for the Icarus compile,
+                                               which cannot be split.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

@@ -1293,10 +1293,13 @@ l1_park and l1_port (commit 50fda77) were stopped early in global routing,
 because their detailed routers were expected to need about 18 and 13 GB
 beside the CI run of the same machine, after clock-tree synthesis had inserted 23,907 and 18,079
 hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
-(commit 50fda77) stopped in the floorplan (section 6.3). When this table
-was made, lsu_l1req_ctrl and lsu_coalesce_ctrl were in global routing and
-lsu_l1req_slice had started (commit ad561f2, a later merge of the
-load-store unit with the flow of commit 50fda77).
+(commit 50fda77) stopped in the floorplan on a segmentation fault of
+OpenROAD, and its second attempt stopped in the same way (section 6.3).
+lsu_l1req_ctrl (commit ad561f2, a later merge of the load-store unit with
+the flow of commit 50fda77) was stopped in detailed routing by the
+machine's out-of-memory handler at a peak of 19.1 GB, and lsu_coalesce_ctrl
+and lsu_l1req_slice of the same commit were still in detailed routing when
+this section was written.
 
 The other units of the list were queued and not started: sfu_ctrl, fetch,
 dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl, launch_contain,
@@ -1345,10 +1348,15 @@ alu_ctrl        93c7ac2 clock-tree    a buffer limit of 400% is refused by the  
 launch_alloc    c720a5a global        456 overflows after 7,112 hold buffers (59%   at 3ecaeb7,
                         routing       more cell area) at 43% utilization (GRT-0116) queued and not
                                                                                     started
-lsu_kept        50fda77 floorplan     OpenROAD stopped on a segmentation fault in   not started
-                                      the timing engine, while seeding an input     again
+lsu_kept        50fda77 floorplan     OpenROAD stopped on a segmentation fault in   second
+                                      the timing engine, while seeding an input     attempt below
                                       delay, after removing 8,775 unused instances;
                                       not traced
+lsu_kept        50fda77 floorplan     the same segmentation fault at the same step  none, two
+                                                                                    attempts
+lsu_l1req_ctrl  ad561f2 detailed      stopped by the machine's out-of-memory        not started
+                        routing       handler at 19.1 GB, 20% of the way through
+                                      its first iteration with no violation
 =============== ======= ============= ============================================= ==============
 
 The second attempt of launch_sources shows the limit of the hold margin

@@ -191,8 +191,10 @@ the flow). The rows marked "earlier" are older passes of units that have no
 run at these commits, and "out 0 ps" marks those laid out with the earlier
 minimum output delay of 0 ps from the ideal edge. launch_sources missed
 twice at the hold repair's buffer limit, launch_alloc stopped in global
-routing, lsu_kept stopped on a segmentation fault of OpenROAD, and the
-other units of the list have no routed result (known issue K4). The
+routing, lsu_kept stopped twice on a segmentation fault of OpenROAD,
+lsu_l1req_ctrl was stopped by the out-of-memory handler in detailed
+routing, and the other units of the list have no routed result (known
+issue K4). The
 repository holds no ECO or metal-change scripts, and every unit is laid
 out from its RTL at the commit that its row gives.
 
