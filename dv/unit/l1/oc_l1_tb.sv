@@ -1543,6 +1543,26 @@ module oc_l1_tb;
     normal_memory();
   endtask
 
+  // ---- live port held closed ----
+  // CTA 1 holds every MSHR at 600 cycles of latency, fills the park queue,
+  // and two more of its requests (loads, or stores when asked) wait in the
+  // hold and pass registers, so the live ready stays low.
+  task automatic close_live_port(int unsigned base, bit stores, string name);
+    longint unsigned held = longint'(base) * 64 + (stores ? 200 : 108);
+    slow_memory(600);
+    hold_every_mshr(base, 1);
+    for (int line = 0; line < 8; line++) begin
+      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
+    end
+    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      send_q.push_back(stores ? store_req(held + k, 1) : load_req(held + k, 1));
+    end
+    while (send_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+    if (l1_lsu_req_ready_m1) fail($sformatf("%s: the live ready is still set", name));
+  endtask
+
   // ---- killed CTA's requests while the live ready is low ----
   // CTA 1 holds every MSHR at 600 cycles of latency, fills the park queue
   // and waits in the hold and pass registers. Killed CTA 2 then sends a kept
@@ -1559,17 +1579,7 @@ module oc_l1_tb;
     int waited;
     send_q.push_back(load_req(resident, 2));
     drain("line for the kept hit");
-    slow_memory(600);
-    hold_every_mshr(base, 1);
-    for (int line = 0; line < 8; line++) begin
-      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
-    end
-    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
-    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
-    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
-    while (send_q.size() > 0) @(posedge clk);
-    wait_cycles(4);
-    if (l1_lsu_req_ready_m1) fail("kept ready alone: the live ready is still set");
+    close_live_port(base, 1'b0, "kept ready alone");
     lat_min = 20;
     lat_max = 20;
     rec_set[2] = record_at(10);
@@ -1886,17 +1896,7 @@ module oc_l1_tb;
     int waited;
     send_q.push_back(load_req(resident, 3));
     drain("line for the kept hit");
-    slow_memory(600);
-    hold_every_mshr(base, 1);
-    for (int line = 0; line < 8; line++) begin
-      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
-    end
-    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
-    send_q.push_back(store_req(longint'(base) * 64 + 200, 1));
-    send_q.push_back(store_req(longint'(base) * 64 + 201, 1));
-    while (send_q.size() > 0) @(posedge clk);
-    wait_cycles(4);
-    if (l1_lsu_req_ready_m1) fail("kept hit beside a store: the live ready is still set");
+    close_live_port(base, 1'b1, "kept hit beside a store");
     rec_set[2] = record_at(10);
     rec_set[3] = record_at(10);
     kill_cta(2);
@@ -1930,17 +1930,7 @@ module oc_l1_tb;
     longint last_at;
     for (int line = 0; line < 8; line++) send_q.push_back(load_req(longint'(base) * 64 + 300 + line, 3));
     drain("lines for the kept hits");
-    slow_memory(600);
-    hold_every_mshr(base, 1);
-    for (int line = 0; line < 8; line++) begin
-      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
-    end
-    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
-    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
-    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
-    while (send_q.size() > 0) @(posedge clk);
-    wait_cycles(4);
-    if (l1_lsu_req_ready_m1) fail("kept lines back to back: the live ready is still set");
+    close_live_port(base, 1'b0, "kept lines back to back");
     rec_set[3] = record_at(10);
     kill_cta(3);
     wait_cycles(2);
@@ -1973,17 +1963,7 @@ module oc_l1_tb;
     int waited;
     send_q.push_back(load_req(resident, 3));
     drain("line for the kept hit");
-    slow_memory(600);
-    hold_every_mshr(base, 1);
-    for (int line = 0; line < 8; line++) begin
-      send_q.push_back(load_req(longint'(base) * 64 + 100 + line, 1));
-    end
-    while (!(&u_dut.u_park.valid_q)) @(posedge clk);
-    send_q.push_back(load_req(longint'(base) * 64 + 108, 1));
-    send_q.push_back(load_req(longint'(base) * 64 + 109, 1));
-    while (send_q.size() > 0) @(posedge clk);
-    wait_cycles(4);
-    if (l1_lsu_req_ready_m1) fail("kept hit beside a probe wait: the live ready is still set");
+    close_live_port(base, 1'b0, "kept hit beside a probe wait");
     rec_set[2] = record_at(10);
     rec_set[3] = record_at(10);
     kill_cta(2);
