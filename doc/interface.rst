@@ -490,7 +490,8 @@ last as long as live work ends in an AXI access of the waiting CTA, and the
 release bound counts from that access's response, so the table names the
 access and no checker bounds the wait. No request without an AXI access of
 its own waits for live work. A killed CTA's request can still wait for the
-probe reads of another killed CTA (known issue K49).
+probe reads or write responses of another killed CTA (known issues K49 and
+K50).
 
 ==================== ============================== ==================================== ==================
 Place                Waits for                      Bound                                Checker
@@ -538,6 +539,7 @@ Store credit at the  a kept global store or spill   killed CTAs' work only: live
 sub-core port        while every store credit of    hold at most 16 credits, so the 4
                      its sub-core is held           credits kept for killed work are
                                                     held by killed CTAs' stores
+                                                    (known issue K50)
 Exclusive sequencer  a kept global atomic: the      own AXI access: until the global     none
                      sequence and the waiting       atomics ahead of it, which can be
                      global atomics ahead of it     live, have their last lane results,
@@ -571,6 +573,7 @@ Return credit at the a load, fill or atomic of the  killed CTAs' work only: live
 sub-core port        CTA while every credit of its  hold at most the live credits, so    oc_lsu_return_chk
                      sub-core is held               the 4 credits kept for killed work
                                                     are held by killed CTAs
+                                                    (known issue K49)
 L1 hold and pass     a request that m2 admits:      enters m2 in the first cycle in      oc_l1_chk
 registers            killed entries leaving the     which m2 moves, no killed entry
                      park queue, the wait and kept  leaves the park queue and neither

@@ -226,18 +226,38 @@ K43   The model and the design pop a warp's    The reference model pops the SIMT
       barrier.                                 differ only when a fill raises a bus error for a warp waiting at a
                                                barrier that then times out, and no test has that case. Found by
                                                reading the design and the model.
-K49   A killed CTA's request can wait for      In kill_behind_probe_fifo_hit a faulting CTA's kept load of 32 lines
-      another killed CTA's probe reads.        misses, and its probe reads, answered after 2,000 cycles, take the
-                                               eight probe entries. Another faulting CTA's kept hit waits in the
-                                               load-store unit's kept engine behind the first CTA's kept lines, which
-                                               wait in the L1 for probe entries, and that CTA is released 1,642
-                                               cycles after its fault with no AXI access of its own outstanding. A
-                                               kept load that waits in m2 for a probe entry gives m2 to a killed
-                                               CTA's request at the head of the L1's kept register or in its hold
-                                               register, but not when it left the park queue at the kill, which is
-                                               known by reading the design and shown by no test. Neither wait is for
-                                               live work, but the release bound counts only the CTA's own responses
-                                               (interface specification, section 5.2.1).
+K49   A killed CTA's request can wait for      Kept loads that miss take the eight probe entries, and while one waits
+      another killed CTA's probe reads.        for an entry it holds a place that other killed CTAs' requests need.
+                                               In kill_behind_probe_fifo_hit a kept hit waits in the load-store
+                                               unit's kept engine behind another faulting CTA's 32-line kept load,
+                                               whose lines wait in the L1 for probe entries, and its CTA is released
+                                               1,642 cycles after its fault with no AXI access of its own.
+                                               kill_behind_probe_fifo_hit_3cta puts two such loads ahead of the hit
+                                               (5,687 cycles). In kill_behind_park_probe a kept load that leaves the
+                                               park queue at the kill waits in m2 for a probe entry, which it gives
+                                               to no other request, and a third CTA's kept hit waits behind it (1,042
+                                               cycles). Each case fails in the full compute, full inference and pnr
+                                               configurations. Read in the design but shown by no test: the requests
+                                               of a killed CTA behind a waiting kept load in the load-store unit's
+                                               port and AGU kept registers wait in the same way, a live request in
+                                               the L1's hold register waits as well while m2 is held, and a killed
+                                               CTA's load, dropped or kept, that needs one of its sub-core's return
+                                               credits kept for killed work waits for them while other killed CTAs'
+                                               kept loads hold them. No wait is for live work, but the release bound
+                                               counts only the CTA's own responses (interface specification, section
+                                               5.2.1). A mend needs room for every kept load line that can wait for
+                                               its probe read (up to 80 load-table entries of 32 lines) outside the
+                                               shared request path, which is a change of the architecture and was not
+                                               made.
+K50   A killed CTA's request can wait for      A kept global store of a killed CTA that finds every store credit of
+      another killed CTA's write responses at  its sub-core held waits at the input of the load-store unit's
+      the store credits.                       coalescer, and the requests behind it wait there too. When live stores
+                                               hold their 16 credits and another killed CTA's kept stores hold the 4
+                                               credits kept for killed work, those credits return only with that
+                                               CTA's write responses, which follow live writes on ID 0. A request of
+                                               a third killed CTA without an AXI access of its own, behind the
+                                               waiting store, then waits for them. Found by reading the design and
+                                               shown by no test.
 ===== ======================================== ======================================================================
 
 2 Closed issues

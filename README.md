@@ -72,11 +72,11 @@ finish.
   taking an MSHR, and kept stores and atomics keep their warp's program
   order on a line. Global stores and kept atomics of a killed CTA can still
   wait behind live work, but each such wait ends in an AXI access of the CTA
-  itself, from whose response the 64-cycle release bound counts. A kept
-  request can still wait for the probe reads of another killed CTA (known
-  issue K49).
+  itself, from whose response the 64-cycle release bound counts. A killed
+  CTA's request can still wait for the probe reads or write responses of
+  another killed CTA (known issues K49 and K50).
 - A VERSION register reads 1.0. The design is not released as 1.0, because
-  containment (known issue K49) and sign-off (known issues K3 and K4) are
+  containment (known issues K49 and K50) and sign-off (known issues K3 and K4) are
   not complete.
 
 The instruction set, ports, registers and microarchitecture are specified in
