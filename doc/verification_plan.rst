@@ -1206,8 +1206,12 @@ L1 park queue, behind  kill_behind_park_store,                a line loaded at 2
 a store, with another  kill_behind_park_store_loop            once, so the store parks for the fill
 faulting CTA's hit
 m2, a probe FIFO       kill_behind_probe_fifo,                none, the 32 kept line misses of a faulting
-entry, behind another  kill_behind_probe_fifo_hit             CTA at 2,000 cycles hold every probe entry
-killed CTA's kept line
+entry, behind another  kill_behind_probe_fifo_hit,            CTA at 2,000 cycles hold every probe entry;
+killed CTA's kept line kill_behind_probe_fifo_hit_3cta and    in the 3cta cases two such CTAs are ahead of
+                       its _pnr and _inference forms          the hit
+m2, behind a kept load kill_behind_park_probe and its _pnr    a live CTA's 64 misses at 4,000 cycles hold
+from the park queue    and _inference forms                   every MSHR, and another killed CTA's 8 probe
+                                                              reads at 2,000 cycles every probe entry
 ====================== ====================================== ==============================================
 
 The spill of kept_spill_credit comes from the fourth of four nested
