@@ -321,7 +321,11 @@ instruction. Its reads are granted from the next cycle, the data lands in
 the cycle after each grant, and the unit is ready in the cycle after its
 last operand lands. The FP32/INT32 lanes take the oldest ready unit, lanes 0
 to 15 in one cycle and 16 to 31 in the next, and the unit is released after
-its second half once its reads-done report has gone out. The collector
+its second half once its reads-done report has gone out. The pick is made a
+cycle ahead, from the ready set and the allocation ages that the next cycle
+will hold, and kept in the select register, so the request to the lanes
+starts at flops and leaves in the same cycle as a pick made in its own
+cycle would. The collector
 reports the units freed per class to select, one cycle after the event that
 frees them.
 

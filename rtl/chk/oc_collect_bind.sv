@@ -32,6 +32,7 @@ bind oc_opcoll oc_opcoll_chk u_opcoll_chk (
     .rst_n              (rst_n),
     .lc_all_kill_l      (lc_all_kill_l),
     .cu_ready_c         (cu_ready_c),
+    .alu_ready_q        (u_dispatch.u_ctrl.alu_ready_q),
     .cu_issue_q         (cu_issue_q),
     .is_co_issue_valid_i(is_co_issue_valid_i),
     .is_co_issue_i      (is_co_issue_i),

@@ -12,6 +12,7 @@ module oc_opcoll_chk
     input logic                           rst_n,
     input logic        [OC_CTA_SLOTS-1:0] lc_all_kill_l,
     input logic        [    CU_UNITS-1:0] cu_ready_c,
+    input logic        [CU_ALU_UNITS-1:0] alu_ready_q,
     input oc_issue_t   [    CU_UNITS-1:0] cu_issue_q,
     input logic                           is_co_issue_valid_i,
     input oc_issue_t                      is_co_issue_i,
@@ -43,6 +44,11 @@ module oc_opcoll_chk
   a_issue_pair_var :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_co_issue_valid_i && is_co_issue_i.instr.pair |-> is_co_issue_i.instr.unit_class == OC_CLASS_VAR);
+
+  // ---- ALU pick registered a cycle ahead ----
+  a_alu_ready_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_ready_q == cu_ready_c[CU_ALU_BASE+:CU_ALU_UNITS]);
 
   // ---- ALU halves back to back ----
   a_alu_second :

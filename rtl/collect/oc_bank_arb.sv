@@ -29,6 +29,7 @@ module oc_bank_arb #(
     // operand landing and status per unit
     output logic [UNITS-1:0][SLOTS-1:0] land_c,
     output logic [UNITS-1:0]            reads_busy_c,
+    output logic [UNITS-1:0]            reads_busy_d,
     output logic [UNITS-1:0]            reads_done_c
 );
 
@@ -122,6 +123,7 @@ module oc_bank_arb #(
       reads_done_c[unit] = alloc_hit[unit] ? ((alloc_need_i & slot_mask[unit]) == '0)
                                            : ((pend_q[unit] != '0) && (pend_d[unit] == '0));
       reads_busy_c[unit] = (pend_q[unit] != '0) || (land_q[unit] != '0);
+      reads_busy_d[unit] = (pend_d[unit] != '0) || (taken[unit] != '0);
     end
   end
 

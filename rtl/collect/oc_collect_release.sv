@@ -12,6 +12,10 @@ module oc_collect_release
     // allocation, reads and dispatch
     input logic      [    CU_UNITS-1:0] alloc_hit_i,
     input logic      [    CU_UNITS-1:0] reads_busy_c,
+    // Only the ALU units' next state is used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [    CU_UNITS-1:0] reads_busy_d,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [    CU_UNITS-1:0] reads_done_c,
     // Only the warp slot of each unit is reported.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -23,6 +27,7 @@ module oc_collect_release
     // unit state
     output logic [    CU_UNITS-1:0] cu_busy_q,
     output logic [    CU_UNITS-1:0] cu_ready_c,
+    output logic [CU_ALU_UNITS-1:0] alu_ready_d,
     output logic [CU_ALU_UNITS-1:0] alu_landing_q,
 
     // issue
@@ -33,6 +38,7 @@ module oc_collect_release
 
   logic [     CU_UNITS-1:0]                    cu_busy_d;
   logic [     CU_UNITS-1:0]                    cu_finished_q;
+  logic [     CU_UNITS-1:0]                    cu_finished_d;
   logic [     CU_UNITS-1:0]                    cu_release_c;
   logic [ CU_ALU_UNITS-1:0]                    alu_early_free_c;
   logic [ CU_ALU_UNITS-1:0]                    alu_reported_q;
@@ -81,6 +87,7 @@ module oc_collect_release
   // has gone out, so a report is never lost to a reallocation.
   assign cu_release_c = cu_busy_q & (cu_finished_q | cu_finish_c) & ~(done_pend_q & ~done_report_c);
   assign cu_busy_d = (cu_busy_q & ~cu_release_c) | alloc_hit_i;
+  assign cu_finished_d = (cu_finished_q | cu_finish_c) & ~cu_release_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,9 +95,16 @@ module oc_collect_release
       cu_finished_q <= '0;
     end else begin
       cu_busy_q     <= cu_busy_d;
-      cu_finished_q <= (cu_finished_q | cu_finish_c) & ~cu_release_c;
+      cu_finished_q <= cu_finished_d;
     end
   end
+
+  // ---- ALU units ready in the next cycle ----
+  // Dispatch registers its FP32/INT32 pick from this, so the request to the
+  // lanes starts at flops.
+  assign alu_ready_d = cu_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] &
+                       ~reads_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] &
+                       ~cu_finished_d[CU_ALU_BASE+:CU_ALU_UNITS];
 
   // ---- early report of ALU units ----
   // An ALU unit whose first half leaves in the next cycle, and whose

@@ -19,6 +19,7 @@ module oc_dispatch_ctrl
     input  logic          [    CU_UNITS-1:0] cu_ready_c,
     input  oc_issue_t     [    CU_UNITS-1:0] cu_issue_q,
     input  oc_warp_data_t                    sfu_operand_q,
+    input  logic          [CU_ALU_UNITS-1:0] alu_ready_d,
     input  logic          [CU_ALU_UNITS-1:0] alu_landing_q,
     output logic          [    CU_UNITS-1:0] cu_finish_c,
     output logic          [CU_ALU_UNITS-1:0] alu_first_next_c,
@@ -59,11 +60,14 @@ module oc_dispatch_ctrl
   // ==========================================================================
 
   logic        [CU_ALU_UNITS-1:0][CU_ALU_UNITS-1:0] alu_older_q;  // [i][j]: i allocated before j
+  logic        [CU_ALU_UNITS-1:0][CU_ALU_UNITS-1:0] alu_older_d;
   logic        [CU_ALU_UNITS-1:0]                   alu_ready_c;
-  logic        [CU_ALU_UNITS-1:0]                   alu_oldest_c;
-  logic        [    CU_ALU_W-1:0]                   alu_pick_c;
+  logic        [CU_ALU_UNITS-1:0]                   alu_ready_q;
+  logic        [CU_ALU_UNITS-1:0]                   alu_oldest_d;
+  logic        [    CU_ALU_W-1:0]                   alu_pick_d;
   logic        [    CU_ALU_W-1:0]                   alu_sel_q;
   logic                                             alu_second_q;
+  logic                                             alu_first_c;
   oc_issue_t                                        alu_issue_c;
   oc_alu_sel_t [CU_ALU_UNITS-1:0]                   alu_decode_c;
 
@@ -84,18 +88,23 @@ module oc_dispatch_ctrl
     return top & ~(top - CU_ALU_UNITS'(1));
   endfunction
 
-  assign alu_oldest_c = alu_oldest(alu_ready_c, alu_older_q);
+  // ---- pick of the next cycle ----
+  // The oldest unit is chosen a cycle ahead from the next cycle's ready set
+  // and ages, so the request to the lanes starts at the select flops. The
+  // unit and the cycle it leaves are unchanged.
+  assign alu_oldest_d = alu_oldest(alu_ready_d, alu_older_d);
 
   always_comb begin
-    alu_pick_c = '0;
+    alu_pick_d = '0;
     for (int unit = 0; unit < CU_ALU_UNITS; unit++) begin
-      if (alu_oldest_c[unit]) alu_pick_c = CU_ALU_W'(unit);
+      if (alu_oldest_d[unit]) alu_pick_d = CU_ALU_W'(unit);
     end
   end
 
-  assign alu_sel_c          = alu_second_q ? alu_sel_q : alu_pick_c;
+  assign alu_first_c        = !alu_second_q && (alu_ready_q != '0);
+  assign alu_sel_c          = alu_sel_q;
   assign alu_half_c         = alu_second_q;
-  assign co_alu_req_valid_c = alu_second_q || (alu_ready_c != '0);
+  assign co_alu_req_valid_c = alu_second_q || (alu_ready_q != '0);
 
   assign alu_issue_c        = cu_issue_q[CU_ALU_BASE+32'(alu_sel_c)];
 
@@ -121,13 +130,16 @@ module oc_dispatch_ctrl
     co_alu_req_c.tag      = oc_cu_tag(alu_issue_c);
   end
 
+  // The select holds through the second half and takes the next pick otherwise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alu_second_q <= 1'b0;
+      alu_ready_q  <= '0;
       alu_sel_q    <= '0;
     end else begin
-      alu_second_q <= !alu_second_q && (alu_ready_c != '0);
-      if (!alu_second_q) alu_sel_q <= alu_pick_c;
+      alu_second_q <= alu_first_c;
+      alu_ready_q  <= alu_ready_d;
+      if (!alu_first_c) alu_sel_q <= alu_pick_d;
     end
   end
 
@@ -136,9 +148,6 @@ module oc_dispatch_ctrl
   // ready now or whose last operand lands now. A unit allocated now without
   // reads is younger than every one of them, so the choice is already final.
   logic [CU_ALU_UNITS-1:0] alu_next_c;
-  logic                    alu_first_c;
-
-  assign alu_first_c = !alu_second_q && (alu_ready_c != '0);
 
   always_comb begin
     alu_next_c = alu_ready_c | alu_landing_q;
@@ -150,13 +159,20 @@ module oc_dispatch_ctrl
   for (genvar unit = 0; unit < CU_ALU_UNITS; unit++) begin : g_alu_age
     for (genvar other = 0; other < CU_ALU_UNITS; other++) begin : g_other
       if (unit != other) begin : g_pair
+        always_comb begin
+          alu_older_d[unit][other] = alu_older_q[unit][other];
+          if (alloc_hit[CU_ALU_BASE+other]) alu_older_d[unit][other] = 1'b1;
+          else if (alloc_hit[CU_ALU_BASE+unit]) alu_older_d[unit][other] = 1'b0;
+        end
+
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) alu_older_q[unit][other] <= 1'b0;
-          else if (alloc_hit[CU_ALU_BASE+other]) alu_older_q[unit][other] <= 1'b1;
-          else if (alloc_hit[CU_ALU_BASE+unit]) alu_older_q[unit][other] <= 1'b0;
+          else if (alloc_hit[CU_ALU_BASE+other] || alloc_hit[CU_ALU_BASE+unit])
+            alu_older_q[unit][other] <= alu_older_d[unit][other];
         end
       end else begin : g_self
         assign alu_older_q[unit][other] = 1'b0;
+        assign alu_older_d[unit][other] = 1'b0;
       end
     end
   end

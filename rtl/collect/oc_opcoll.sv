@@ -44,6 +44,7 @@ module oc_opcoll
   logic [    CU_UNITS-1:0]                   cu_busy_q;
   logic [    CU_UNITS-1:0]                   cu_finish_c;
   logic [    CU_UNITS-1:0]                   cu_ready_c;
+  logic [CU_ALU_UNITS-1:0]                   alu_ready_d;
   logic [CU_ALU_UNITS-1:0]                   alu_landing_q;
   logic [CU_ALU_UNITS-1:0]                   alu_first_next_c;
   logic [    CU_UNITS-1:0]                   alloc_hit_i;
@@ -74,6 +75,7 @@ module oc_opcoll
   oc_warp_data_t [OC_RF_BANKS-1:0]                  rf_co_rd_data_c;
   logic          [   CU_UNITS-1:0][   CU_SLOTS-1:0] land_c;
   logic          [   CU_UNITS-1:0]                  reads_busy_c;
+  logic          [   CU_UNITS-1:0]                  reads_busy_d;
   logic          [   CU_UNITS-1:0]                  reads_done_c;
 
   oc_bank_arb #(
@@ -96,6 +98,7 @@ module oc_opcoll
       .co_rf_rd_row_c(co_rf_rd_row_c),
       .land_c        (land_c),
       .reads_busy_c  (reads_busy_c),
+      .reads_busy_d  (reads_busy_d),
       .reads_done_c  (reads_done_c)
   );
 
@@ -157,6 +160,7 @@ module oc_opcoll
       .cu_ready_c         (cu_ready_c),
       .cu_issue_q         (cu_issue_q),
       .cu_operand_q       (cu_operand_q),
+      .alu_ready_d        (alu_ready_d),
       .alu_landing_q      (alu_landing_q),
       .cu_finish_c        (cu_finish_c),
       .alu_first_next_c   (alu_first_next_c),
@@ -183,12 +187,14 @@ module oc_opcoll
       .rst_n                   (rst_n),
       .alloc_hit_i             (alloc_hit_i),
       .reads_busy_c            (reads_busy_c),
+      .reads_busy_d            (reads_busy_d),
       .reads_done_c            (reads_done_c),
       .cu_issue_q              (cu_issue_q),
       .cu_finish_c             (cu_finish_c),
       .alu_first_next_c        (alu_first_next_c),
       .cu_busy_q               (cu_busy_q),
       .cu_ready_c              (cu_ready_c),
+      .alu_ready_d             (alu_ready_d),
       .alu_landing_q           (alu_landing_q),
       .co_is_freed_c           (co_is_freed_c),
       .co_is_reads_done_valid_c(co_is_reads_done_valid_c),
