@@ -1010,6 +1010,21 @@ The R acceptance of ``make test-l1-rate`` with these changes is 98.4% to
 and 2, splits 1 to 3). The tree before them gave 98.0% to 99.6% and 97.7% to
 99.2% in the same run, so the lowest figure is unchanged (known issue K5).
 
+The ALU request of section 4.6.3 (path 1) left the collector's dispatch
+stage after the ready set of the four FP32/INT32 collector units, the pick
+of the oldest of them and the unit select of more than 1,600 request bits.
+Dispatch now makes the pick a cycle ahead, from the next cycle's ready set
+(the release logic's and bank arbitration's next state) and the next
+cycle's allocation ages, and keeps it in the select register. The request
+then starts at the select flops and passes only the unit and half-warp
+multiplexers. The unit that leaves and its cycle are unchanged, so the
+lanes keep two cycles per warp instruction, the FMA its four stages and the
+issue-to-dependent-issue latency its length. A checker assertion requires
+the registered ready set to equal the collector's ready set in every cycle.
+make top-fma_loop gives the same FP32 lane occupancy before and after the
+change (93.6%, 37,440 half-warp cycles over 10,000 cycles and four
+sub-cores). The bottom-up make synth was not run again.
+
 6 Layout
 ========
 
