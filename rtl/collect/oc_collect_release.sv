@@ -38,7 +38,6 @@ module oc_collect_release
 
   logic [     CU_UNITS-1:0]                    cu_busy_d;
   logic [     CU_UNITS-1:0]                    cu_finished_q;
-  logic [     CU_UNITS-1:0]                    cu_finished_d;
   logic [     CU_UNITS-1:0]                    cu_release_c;
   logic [ CU_ALU_UNITS-1:0]                    alu_early_free_c;
   logic [ CU_ALU_UNITS-1:0]                    alu_reported_q;
@@ -87,7 +86,6 @@ module oc_collect_release
   // has gone out, so a report is never lost to a reallocation.
   assign cu_release_c = cu_busy_q & (cu_finished_q | cu_finish_c) & ~(done_pend_q & ~done_report_c);
   assign cu_busy_d = (cu_busy_q & ~cu_release_c) | alloc_hit_i;
-  assign cu_finished_d = (cu_finished_q | cu_finish_c) & ~cu_release_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,16 +93,20 @@ module oc_collect_release
       cu_finished_q <= '0;
     end else begin
       cu_busy_q     <= cu_busy_d;
-      cu_finished_q <= cu_finished_d;
+      cu_finished_q <= (cu_finished_q | cu_finish_c) & ~cu_release_c;
     end
   end
 
   // ---- ALU units ready in the next cycle ----
   // Dispatch registers its FP32/INT32 pick from this, so the request to the
   // lanes starts at flops.
+  logic [CU_ALU_UNITS-1:0] alu_finished_d;
+
+  assign alu_finished_d = (cu_finished_q[CU_ALU_BASE+:CU_ALU_UNITS] |
+                           cu_finish_c[CU_ALU_BASE+:CU_ALU_UNITS]) &
+                          ~cu_release_c[CU_ALU_BASE+:CU_ALU_UNITS];
   assign alu_ready_d = cu_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] &
-                       ~reads_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] &
-                       ~cu_finished_d[CU_ALU_BASE+:CU_ALU_UNITS];
+                       ~reads_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] & ~alu_finished_d;
 
   // ---- early report of ALU units ----
   // An ALU unit whose first half leaves in the next cycle, and whose
