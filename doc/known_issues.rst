@@ -45,8 +45,10 @@ K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corne
                                                ps after the clock edge and the ALU needs it 1,493 ps before the next.
                                                The path was not timed before, because dispatch was a black box.
                                                Dispatch now picks the FP32/INT32 unit a cycle ahead, so the request
-                                               starts at flops (section 5 of the same document), and the bottom-up
-                                               timing was not run again on that change. The issue paths follow at
+                                               starts at flops (section 5 of the same document). That gains about
+                                               190 ps in unit runs of dispatch's parts, which leaves the path near
+                                               zero slack, and the bottom-up timing was not run again on that
+                                               change. The issue paths follow at
                                                +142.5 ps, the coalescer at +168.8 ps and the instruction cache at
                                                +300.8 ps. Five of the load-store blocks, the L1 blocks, lsu, l1,
                                                oc_sm and the paths between its units, among them the load-store unit

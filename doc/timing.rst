@@ -1025,6 +1025,18 @@ make top-fma_loop gives the same FP32 lane occupancy before and after the
 change (93.6%, 37,440 half-warp cycles over 10,000 cycles and four
 sub-cores). The bottom-up make synth was not run again.
 
+The parts of dispatch were synthesized alone before and after the change
+(``make -C syn synth TOP=oc_dispatch_ctrl`` and ``TOP=oc_dispatch_slice``)
+and their ALU request paths were reported by hand on the buffered
+netlists, with 100 ps input delays in place of the neighbours' flops. In
+oc_dispatch_ctrl the unit select now leaves at 305 ps instead of 495 ps and
+the request's control fields arrive at 565 ps instead of 739 ps. A slice
+adds 357 ps from the unit select to its operand words. The change
+therefore gains about 190 ps on a path that missed by 216.6 ps, so the path
+is expected to stay near zero slack. It remains open under K3 until the
+bottom-up timing is run again, and the remaining delay is the fan-out of the
+unit select into the three slices.
+
 6 Layout
 ========
 
