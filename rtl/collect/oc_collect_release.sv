@@ -12,6 +12,10 @@ module oc_collect_release
     // allocation, reads and dispatch
     input logic      [    CU_UNITS-1:0] alloc_hit_i,
     input logic      [    CU_UNITS-1:0] reads_busy_c,
+    // Only the ALU units' next state is used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [    CU_UNITS-1:0] reads_busy_d,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [    CU_UNITS-1:0] reads_done_c,
     // Only the warp slot of each unit is reported.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -23,6 +27,7 @@ module oc_collect_release
     // unit state
     output logic [    CU_UNITS-1:0] cu_busy_q,
     output logic [    CU_UNITS-1:0] cu_ready_c,
+    output logic [CU_ALU_UNITS-1:0] alu_ready_d,
     output logic [CU_ALU_UNITS-1:0] alu_landing_q,
 
     // issue
@@ -91,6 +96,17 @@ module oc_collect_release
       cu_finished_q <= (cu_finished_q | cu_finish_c) & ~cu_release_c;
     end
   end
+
+  // ---- ALU units ready in the next cycle ----
+  // Dispatch registers its FP32/INT32 pick from this, so the request to the
+  // lanes starts at flops.
+  logic [CU_ALU_UNITS-1:0] alu_finished_d;
+
+  assign alu_finished_d = (cu_finished_q[CU_ALU_BASE+:CU_ALU_UNITS] |
+                           cu_finish_c[CU_ALU_BASE+:CU_ALU_UNITS]) &
+                          ~cu_release_c[CU_ALU_BASE+:CU_ALU_UNITS];
+  assign alu_ready_d = cu_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] &
+                       ~reads_busy_d[CU_ALU_BASE+:CU_ALU_UNITS] & ~alu_finished_d;
 
   // ---- early report of ALU units ----
   // An ALU unit whose first half leaves in the next cycle, and whose
