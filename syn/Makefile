@@ -143,6 +143,12 @@ UNIT_PARAMS_lsu_wrtrack      := NUM_SUBCORES 1
 UNIT_TOP_lsu_event           := oc_lsu_event
 UNIT_PARAMS_lsu_event        := NUM_SUBCORES 1
 UNIT_TOP_lsu_kill            := oc_lsu_kill
+# Every input goes straight to a flop and every output comes straight from
+# one, so the hold repair after clock-tree synthesis found 590 endpoints at
+# up to -38.9 ps and added 1,907 buffers (74% more cell area). At 40%
+# utilization the detailed placement then found no site for 337 instances,
+# so the core starts from 20% and the buffered unit fills about half of it.
+UNIT_FLOW_lsu_kill           := CORE_UTILIZATION=20
 UNIT_TOP_lsu_gate            := oc_lsu_gate
 UNIT_PARAMS_lsu_gate         := NUM_SUBCORES 1
 UNIT_TOP_lsu_retire          := oc_lsu_retire
