@@ -178,6 +178,12 @@ UNIT_PARAMS_l1_lookup        := TAG_W 36
 UNIT_TOP_l1_rsp              := oc_l1_rsp
 UNIT_TOP_l1_bank             := oc_l1_bank
 UNIT_PARAMS_l1_bank          := ROWS 512
+# The request port has 46,602 cells, and 8,060 of its 8,163 flops are five
+# copies of the 1,605-bit request (hold, pass, two kept and m2) with their
+# set. PARK_ENTRIES only sets the width of the park count (47,234 cells with
+# 4), so no parameter brings the port under 40,000 cells. It keeps the
+# parameters of the layout configuration and needs a split into a control
+# part and data slices, as oc_lsu_l1req has.
 UNIT_TOP_l1_port             := oc_l1_port
 UNIT_PARAMS_l1_port          := SET_W 7 PARK_ENTRIES 8
 UNIT_TOP_l1_ctl              := oc_l1_ctl
@@ -187,8 +193,11 @@ UNIT_TOP_l1_access           := oc_l1_access
 UNIT_PARAMS_l1_access        := SET_W 7
 UNIT_TOP_l1_probe            := oc_l1_probe
 UNIT_PARAMS_l1_probe         := DEPTH 8
+# The park queue has 65,588 cells with its 8 entries, because each entry
+# holds a whole request and the pick reads any of them, so it is laid out
+# with 4 (26,116 cells). With 6 it has 40,582.
 UNIT_TOP_l1_park             := oc_l1_park
-UNIT_PARAMS_l1_park          := SET_W 7 ENTRIES 8
+UNIT_PARAMS_l1_park          := SET_W 7 ENTRIES 4
 
 UNIT     ?= fetch
 UNIT_RUN  = pnr-$(UNIT)
