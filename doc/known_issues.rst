@@ -58,57 +58,48 @@ K3    Units miss 400 MHz after synthesis or    Worst slack at 2.5 ns, slow corne
                                                had -1,480 ps after pre-placement buffering, on a round trip through
                                                the load-store unit's and the L1's handshakes that has since been cut
                                                in the L1, and was not synthesized again.
-K4    make pnr has passed for 23 of the 66     The layout configuration synthesizes to 1,799,342 cells, 45 times the
+K4    make pnr has passed for 33 of the 66     The layout configuration synthesizes to 1,799,342 cells, 45 times the
       units of its list under the current      size that the flow routes, so make pnr runs it unit by unit (Ocotea-SM
-      constraints, two units exceed the list's Synthesis and Timing, section 6). Every output's minimum delay is the
+      constraints, l1_port exceeds the list's  Synthesis and Timing, section 6). Every output's minimum delay is the
       cell limit, make synth has not completed negative of the receiver's 50 ps minimum input delay, from the same
       bottom-up on the current RTL, and gls-   reference register, and a unit without registers is checked for hold
       top and gls-reset have not run on the    without the clock uncertainty, which the sending unit's own check
-      current RTL.                             already holds (section 6.4). Under these constraints rf_bank,
-                                               lsu_gate, lsu_event, collect_alloc, launch_member, l1_lookup,
-                                               collect_release, lsu_ldtport, l1_ctl, lsu_fault, launch_smem,
-                                               alu_ctrl, lsu_drop, lsu_retire, launch_apb, dp4a_lane, l1_probe,
-                                               launch_intake, launch_warps, bank_arb, l1_tags, launch_done and l1_wr
-                                               pass make -C syn pnr-unit at the commits of section 6.2: routed, no
-                                               router violation, no negative setup or hold slack at WC and BC.
-                                               launch_sources, whose outputs are wires from its inputs, stopped twice
-                                               at the hold repair's buffer limit (a miss after two attempts),
-                                               launch_alloc stopped in global routing after 7,112 hold buffers, with
-                                               its second attempt not started, and lsu_kept stopped in the floorplan
-                                               on a segmentation fault of OpenROAD in both of its attempts, a miss
-                                               (section 6.3). l1_park synthesizes to 65,588 cells and l1_port to
-                                               46,602 (commit 50fda77), past the 40,000 cells that the list allows,
-                                               and both were stopped in global routing, because their detailed
-                                               routers would not fit in the machine's memory. They need a reduced
-                                               size or a split, which was not made. Of the load-store parts whose RTL
-                                               changed last (commit ad561f2), lsu_l1req_ctrl was stopped in detailed
-                                               routing by the machine's out-of-memory handler at 19.1 GB, and
-                                               lsu_coalesce_ctrl and lsu_l1req_slice were still in detailed routing
-                                               when this entry was written. The other 35 units have no layout at
-                                               these commits. Of them, sfu_ctrl, dp4a_ctrl, fetch, launch_contain,
-                                               icache, alu_lane, fp64_lane, l1_excl and lsu_kill keep earlier passes
-                                               under the earlier 0 ps output rule, and l1_rsp an earlier pass under
-                                               the current output rule, and l1_excl, l1_rsp, alu_lane, fp64_lane and
-                                               dp4a_ctrl are of RTL that has changed since. Routing takes about 0.3
-                                               GB per 1,000 placed cells, hold buffers included, and more where the
-                                               core is sized for its ports. The input delays start at the clock pin
-                                               of a register of the unit, and the skew between that register and the
-                                               others is not modelled. A flat make synth of oc_sm (compute) does not
-                                               finish on the project's machine (stopped before ABC mapping after 2 h
-                                               3 min at 10.12 GB), so make synth cuts oc_sm into 63 blocks and
-                                               synthesizes and times them bottom- up (K3, section 4.6), and its
-                                               timing has not ended on the current RTL. make gls-top and gls-reset
-                                               were not run on the current RTL, because the netlist of the reduced
-                                               configuration (about 3 hours of Yosys) was not synthesized, as the
-                                               synthesis runs took one Yosys run at a time and the bottom-up runs
-                                               held that turn throughout. make gls-top passed on the netlist of
-                                               commit 0985092 (section 7.5). make gls-reset-units passes on 25 of the
-                                               27 layout units whose layout run of the release had ended, whose RTL
-                                               is that of commit ad561f2, and rf_bank and launch_member have neither
-                                               a control output nor a reset flop. The other units had no netlist of
-                                               the release and were not checked. gls- reset on the reduced
-                                               configuration's netlist needs about 18.5 GB for the Icarus compile,
-                                               which cannot be split.
+      current RTL.                             already holds (section 6.4). Under these constraints 33 units pass
+                                               make -C syn pnr-unit at the commits of section 6.2: routed, no router
+                                               violation, no negative setup or hold slack at WC and BC.
+                                               launch_sources stopped twice at the hold repair's buffer limit and
+                                               lsu_kept twice on a segmentation fault of OpenROAD in the floorplan,
+                                               whose reference register for the input delays is removed as unused
+                                               logic in that step (misses after two attempts). l1_bank and
+                                               lsu_l1req_ctrl were stopped by the machine's out-of-memory handler in
+                                               detailed routing (12.9 and 19.1 GB), and l1_ar stopped in detailed
+                                               placement. l1_park is laid out with 4 entries and has not run at that
+                                               size. l1_port has 46,602 cells and no size parameter that reduces it,
+                                               so it needs a split into a control part and data slices, which was not
+                                               made. icache, l1_rsp and fp64_lane have only earlier passes, and 23
+                                               units have no routed result at the current commits (section 6.2).
+                                               Routing takes about 0.3 GB per 1,000 placed cells, hold buffers
+                                               included, and more where the core is sized for its ports. The input
+                                               delays start at the clock pin of a register of the unit, and the skew
+                                               between that register and the others is not modelled. A flat make
+                                               synth of oc_sm (compute) does not finish on the project's machine
+                                               (stopped before ABC mapping after 2 h 3 min at 10.12 GB), so make
+                                               synth cuts oc_sm into 63 blocks and synthesizes and times them bottom-
+                                               up (K3, section 4.6). At commit 9ef017d (the RTL of ad561f2) make
+                                               synth synthesized all 63 blocks of the compute build (1,866,411 cells
+                                               in 50 minutes) and its timing reached 35 of the 63 blocks when it was
+                                               stopped, with the same -216.6 ps on the ALU request as at commit
+                                               c720a5a, so the later launch, instruction-cache, load-store and L1
+                                               blocks and the paths between units were not timed, and the inference
+                                               build was not synthesized. make gls-top and gls-reset were not run on
+                                               the current RTL, because the netlist of the reduced configuration
+                                               (about 3 hours of Yosys) was not synthesized. make gls-top passed on
+                                               the netlist of commit 0985092 (section 7.5). make gls-reset-units
+                                               passes on the 15 layout units laid out at commits 9ef017d and d05f948
+                                               and on 25 of the 27 of commit ad561f2, whose other two, rf_bank and
+                                               launch_member, have neither a control output nor a reset flop. gls-
+                                               reset on the reduced configuration's netlist needs about 18.5 GB for
+                                               the Icarus compile, which cannot be split.
 K6    Admission is serial.                     Register granules are allocated and zeroed one at a time per sub-core,
                                                so a 1,024-thread CTA with 64 registers takes about 600 cycles to
                                                start.

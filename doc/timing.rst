@@ -1189,7 +1189,11 @@ probe FIFO (l1_probe, oc_l1_probe with DEPTH=8) and the load-store kept
 engine (lsu_kept, oc_lsu_kept with ARRAY_KB=64) were children of parents
 that hold only instances without a unit of their own, and joined the list
 at commit fe42648. l1_park synthesizes to 65,588 cells and l1_probe to
-4,651 (commit 50fda77), and lsu_kept was not synthesized alone.
+4,651 (commit 50fda77), and lsu_kept was not synthesized alone. l1_park is
+laid out with 4 entries (26,116 cells, 40,582 with 6). l1_port has 46,602
+cells, 8,060 of its 8,163 flops hold five copies of its request, and its
+only size parameter sets the width of a count (47,234 cells with 4 park
+entries), so it needs a split.
 
 Every unit starts from a core utilization of 40% and a square core.
 Before the floorplan, ``syn/die_size.tcl`` (``PRE_FLOORPLAN_TCL``) changes
@@ -1227,11 +1231,12 @@ their halos between them (section 6.3).
 -----------
 
 The units were laid out small units first, up to three at a time with two
-threads each (``NUM_CORES=2``), on a machine whose eight cores were shared
+threads each (``NUM_CORES=2``), or three at commits 9ef017d, 505b529 and
+d05f948, on a machine whose eight cores were shared
 with test and synthesis runs (load average 9 to 15), so the runtimes are
 long for the cell counts. A unit was started only while the machine's free
 memory held its expected peak and 4 GB more. Each row of the following
-table was produced by ``make -C syn pnr-unit UNIT=<unit> NUM_CORES=2`` at
+table was produced by ``make -C syn pnr-unit UNIT=<unit>`` at
 the commit in the row and read by ``syn/report_pnr.py``, which takes the
 commit from ``commit.txt`` beside the run. Slacks are in picoseconds. Area
 is the cell area after synthesis, with the RAM macros. Minutes is the sum
@@ -1247,6 +1252,10 @@ starts the hold repair again when it stops at its buffer limit, and commit
 A unit with registers whose hold repair stays below the limit is laid out
 in the same way at each of them. Commit 50fda77 merges the containment
 mends of the load-store unit and the L1 with the flow of commit 3ecaeb7.
+Commit 9ef017d has the RTL of commit ad561f2 and the flow of commit 3ecaeb7,
+commit 505b529 starts the core of lsu_kill from 20% utilization (section
+6.3), and commit d05f948 changes the RTL of bank_arb and collect_release,
+whose dispatch pick is registered a cycle ahead (section 5).
 
 Rows of earlier commits are kept for the units that have no finished run at
 these commits, and their Result reads pass (earlier). Each of them except
@@ -1278,8 +1287,8 @@ lsu_event       pnr-unit NUM_SUBCORES=1                                         
 collect_alloc   pnr-unit none                                                      113    10       +1164.6  +56.2   +1317.8  +1.7    0   0        1       1.0     pass                     c720a5a
 launch_member   pnr-unit NUM_WARPS=8                                               200    23       +1265.2  +95.8   +1363.8  +43.8   0   0        2       1.0     pass                     c320185
 l1_lookup       pnr-unit TAG_W=36                                                  321    40       +931.6   +87.8   +1216.8  +40.8   0   0        2       1.1     pass                     50fda77
-collect_release pnr-unit none                                                      338    46       +1223.8  +28.9   +1346.6  +11.6   0   0        3       1.4     pass                     c720a5a
-lsu_kill        pnr-unit none                                                      545    123      +1462.6  +46.9   +1717.0  +19.8   0   0        4       1.3     pass (earlier, out 0 ps) 23dc827
+collect_release pnr-unit none                                                      343    46       +1100.8  +30.5   +1287.7  +7.9    0   0        6       1.6     pass                     d05f948
+lsu_kill        pnr-unit none                                                      545    123      +1459.4  +43.8   +1731.6  +10.8   0   0        7       1.7     pass                     505b529
 lsu_ldtport     pnr-unit none                                                      705    61       +859.1   +70.1   +1138.4  +33.3   0   0        7       1.6     pass                     c320185
 l1_ctl          pnr-unit SET_W=7                                                   705    63       +653.1   +48.6   +1079.9  +14.4   0   0        4       1.2     pass                     50fda77
 lsu_fault       pnr-unit none                                                      889    104      +1200.6  +49.1   +1337.4  +10.1   0   0        4       1.3     pass                     c720a5a
@@ -1289,55 +1298,71 @@ lsu_drop        pnr-unit SOURCES=6                                              
 lsu_retire      pnr-unit none, with oc_lsu_drop inside                             1,695  150      +767.8   +80.3   +1158.7  +39.4   0   0        9       1.4     pass                     c320185
 launch_apb      pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64, RECORD_CNT_W=5 3,018  423      +691.1   +33.3   +1093.6  +10.4   0   0        15      2.9     pass                     c720a5a
 dp4a_lane       pnr-unit inference build                                           3,027  374      +919.9   +41.8   +1478.5  +14.2   0   0        7       1.7     pass                     c720a5a
-l1_excl         pnr-unit none                                                      3,856  652      +971.1   +36.7   +1218.8  +12.1   0   0        14      2.4     pass (earlier, out 0 ps) 2cbfae0
+l1_excl         pnr-unit none                                                      3,859  653      +1070.8  +34.8   +1275.6  +9.2    0   0        11      9.6     pass                     9ef017d
 l1_probe        pnr-unit DEPTH=8                                                   4,651  580      +973.8   +29.2   +1510.1  +7.8    0   0        11      2.1     pass                     50fda77
 launch_intake   pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 4,934  635      +1333.7  +40.7   +1674.5  +7.9    0   0        22      2.5     pass                     c720a5a
 launch_warps    pnr-unit SC_ID=0, NUM_SUBCORES=1, WARP_SLOTS=8                     5,757  735      +854.0   +36.7   +1182.2  +8.6    0   0        26      2.6     pass                     c720a5a
-bank_arb        pnr-unit defaults of oc_opcoll                                     8,562  1,038    +807.6   +28.9   +1202.3  +12.7   0   0        39      3.3     pass                     c720a5a
+launch_alloc    pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, ARRAY_KB=64                 5,907  764      +1088.8  +30.0   +1285.5  +3.8    0   0        29      4.8     pass                     9ef017d
+subcore_port    pnr-unit none, combinational                                       7,549  689      +306.1   +81.1   +812.5   +39.3   0   0        24      7.5     pass                     9ef017d
+bank_arb        pnr-unit defaults of oc_opcoll                                     8,154  1,004    +782.5   +21.4   +1183.7  +9.8    0   0        24      4.1     pass                     d05f948
 l1_tags         pnr-unit SET_W=7, TAG_W=36                                         11,030 2,208    +307.6   +56.8   +866.2   +9.9    0   0        54      4.7     pass                     c720a5a
 launch_done     pnr-unit RECORD_DEPTH=16                                           11,708 1,590    +442.7   +40.0   +1078.4  +7.8    0   0        50      4.8     pass                     c720a5a
-sfu_ctrl        pnr-unit none                                                      11,864 1,743    +759.6   +38.2   +1376.9  +10.5   0   0        46      4.7     pass (earlier, out 0 ps) 74b10f3
-dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +714.5   +35.3   +1230.6  +12.0   0   0        82      4.7     pass (earlier, out 0 ps) 2cbfae0
-fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +95.1    +18.9   +1085.6  +1.9    0   0        99      4.6     pass (earlier, out 0 ps) 7faa66b
-launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.2   +28.2   +1230.9  +10.6   0   0        55      7.1     pass (earlier, out 0 ps) df2d818
+sfu_ctrl        pnr-unit none                                                      11,864 1,743    +867.2   +40.3   +1441.1  +10.0   0   0        19      4.9     pass                     9ef017d
+dp4a_ctrl       pnr-unit none (inference build)                                    12,177 1,729    +903.4   +29.3   +1281.8  +8.5    0   0        17      5.0     pass                     9ef017d
+fetch           pnr-unit WARP_SLOTS=8                                              12,213 1,701    +76.6    +39.8   +1089.0  +9.1    0   0        19      5.3     pass                     9ef017d
+l1_serve        pnr-unit SET_W=7, TARGETS=4                                        13,257 1,833    +1087.7  +44.4   +1284.1  +5.0    0   0        31      5.8     pass                     9ef017d
+launch_contain  pnr-unit NUM_SUBCORES=1, WARP_SLOTS=8, NUM_SOURCES=4               13,786 1,816    +491.0   +29.7   +1227.9  +9.8    0   0        45      6.3     pass                     9ef017d
 icache          pnr-unit NUM_PORTS=1                                               14,034 13,498   +630.7   +36.0   +1064.9  +0.8    0   0        124     8.4     pass (earlier, out 0 ps) 7faa66b
 l1_rsp          pnr-unit none                                                      16,725 2,460    +412.4   +50.4   +571.2   +7.1    0   0        191     7.5     pass (earlier)           9014e48
 l1_wr           pnr-unit SET_W=7                                                   19,034 2,668    +730.0   +43.0   +1114.3  +11.1   0   0        61      6.8     pass                     50fda77
-alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,879 2,486    +303.2   +13.3   +1188.8  +2.5    0   0        47      6.1     pass (earlier, out 0 ps) 6ab903b
+alu_lane        pnr-unit one of the 16 lanes of oc_alu                             20,940 2,497    +389.1   +46.7   +1233.4  +8.1    0   0        31      6.5     pass                     9ef017d
 fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1            29,937 3,685    +41.4    +55.3   +1027.9  +11.0   0   0        52      8.2     pass (earlier, out 0 ps) 0f33d64
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
 
-The units of the layout list without a row of these commits had not
-finished a layout run at them, or stopped. launch_sources stopped twice in
-clock-tree synthesis at the hold repair's buffer limit (section 6.3) and
-has no routed figure. It passed at commit 2cbfae0 with +3.1 ps of hold
-slack at the fast corner under the earlier rule. launch_alloc stopped in
-global routing at commit c720a5a (section 6.3). Its second attempt, at
-commit 3ecaeb7, was queued and not started, and its earlier pass (commit
-543594f, out 0 ps) is of RTL that has changed since.
+33 of the 66 units of the list pass under the current constraints at the
+commits of the table. The rows of icache, l1_rsp and fp64_lane are
+earlier passes, and the RTL of l1_rsp and fp64_lane has changed since. The other units have no routed result at these commits, for
+the reasons in the following table.
 
-l1_park and l1_port (commit 50fda77) were stopped early in global routing,
-because their detailed routers were expected to need about 18 and 13 GB
-beside the CI run of the same machine, after clock-tree synthesis had inserted 23,907 and 18,079
-hold buffers. They have 65,588 and 46,602 cells after synthesis. lsu_kept
-(commit 50fda77) stopped in the floorplan on a segmentation fault of
-OpenROAD, and its second attempt stopped in the same way (section 6.3).
-lsu_l1req_ctrl (commit ad561f2, a later merge of the load-store unit with
-the flow of commit 50fda77) was stopped in detailed routing by the
-machine's out-of-memory handler at a peak of 19.1 GB, and lsu_coalesce_ctrl
-and lsu_l1req_slice of the same commit were still in detailed routing when
-this section was written.
-
-The other units of the list were queued and not started: sfu_ctrl, fetch,
-dp4a_ctrl, lsu_ldtable_slice, lsu_ldtable_ctrl, launch_contain,
-dispatch_slice, alu_lane, fp64_ctrl, fp64_lane, icache, l1_mshr,
-lsu_wrtrack, launch_barrier, lsu_agu, l1_rsp, lsu_return_slice,
-lsu_atom_slice, lsu_arb, issue, writeback, lsu_cfg, lsu_return_ctrl,
-lsu_atom_ctrl, sfu_lane, l1_bank, collector_unit, subcore_port,
-dispatch_ctrl and l1_serve. l1_excl, l1_ar, l1_access, lsu_kill and
-lsu_coalesce_slice were held back for the containment mends, which then
-left their RTL unchanged, and were not queued at these commits. The units of both lists that have a row in the table have
-only their earlier one.
+=================== ==========================================================
+Units               State
+=================== ==========================================================
+launch_sources      stopped twice in clock-tree synthesis at the hold repair's
+                    buffer limit (a miss after two attempts), and passed at
+                    commit 2cbfae0 under the earlier output rule
+lsu_kept            stopped twice on a segmentation fault of OpenROAD in the
+                    floorplan (a miss after two attempts, section 6.3)
+l1_park             laid out with 4 entries (26,116 cells) from commit
+                    256adbc, not yet run
+l1_port             46,602 cells with no size parameter that reduces it, so it
+                    needs a split into a control part and data slices
+l1_bank             stopped by the out-of-memory handler in detailed routing
+                    at 12.9 GB (commit 9ef017d, first attempt)
+l1_ar               stopped in detailed placement, DPL-0036 (commit d05f948,
+                    first attempt)
+lsu_l1req_ctrl      stopped by the out-of-memory handler in detailed routing
+                    at 19.1 GB (commit ad561f2)
+lsu_coalesce_ctrl,  still in detailed routing when stopped (commit ad561f2)
+lsu_l1req_slice
+l1_access           still in detailed routing when stopped (commit d05f948)
+fp64_ctrl,          not started
+collector_unit,
+l1_mshr,
+lsu_wrtrack,
+launch_barrier,
+lsu_agu, issue,
+lsu_arb, writeback,
+lsu_cfg, sfu_lane,
+dispatch_ctrl,
+dispatch_slice,
+lsu_atom_ctrl,
+lsu_atom_slice,
+lsu_return_ctrl,
+lsu_return_slice,
+lsu_coalesce_slice,
+lsu_ldtable_ctrl,
+lsu_ldtable_slice
+=================== ==========================================================
 
 6.3 Failed attempts and run time
 --------------------------------
@@ -1372,18 +1397,31 @@ alu_ctrl        c720a5a clock-tree    wires from lane_ctrl_result_e4 to         
                                       buffers at -33.7 ps (RSZ-0060)
 alu_ctrl        93c7ac2 clock-tree    a buffer limit of 400% is refused by the      passed at
                         synthesis     resizer (STA-0576), so no repair ran          08985a6
-launch_alloc    c720a5a global        456 overflows after 7,112 hold buffers (59%   at 3ecaeb7,
-                        routing       more cell area) at 43% utilization (GRT-0116) queued and not
-                                                                                    started
+launch_alloc    c720a5a global        456 overflows after 7,112 hold buffers (59%   passed at
+                        routing       more cell area) at 43% utilization (GRT-0116) 9ef017d, from
+                                                                                    25%
 lsu_kept        50fda77 floorplan     OpenROAD stopped on a segmentation fault in   second
                                       the timing engine, while seeding an input     attempt below
-                                      delay, after removing 8,775 unused instances;
-                                      not traced
+                                      delay, after removing 8,775 unused instances.
+                                      The reference register of the input delays
+                                      (the first register, acc_q[1000]) is among
+                                      the removed instances, so the delays point at
+                                      a deleted pin
 lsu_kept        50fda77 floorplan     the same segmentation fault at the same step  none, two
                                                                                     attempts
 lsu_l1req_ctrl  ad561f2 detailed      stopped by the machine's out-of-memory        not started
                         routing       handler at 19.1 GB, 20% of the way through
                                       its first iteration with no violation
+lsu_kill        9ef017d detailed      1,907 hold buffers (74% more cell area) in a  passed at
+                        placement     core sized at 40% for 545 cells, no site for  505b529, from
+                        after clock-  337 instances (DPL-0036)                      20%
+                        tree
+                        synthesis
+l1_bank         9ef017d detailed      stopped by the machine's out-of-memory        not started
+                        routing       handler at 12.9 GB, 20% of the way through
+                                      its first iteration, beside two other layouts
+l1_ar           d05f948 detailed      no site for its output buffers in a core      not started
+                        placement     sized for its ports (DPL-0036)
 =============== ======= ============= ============================================= ==============
 
 The second attempt of launch_sources shows the limit of the hold margin
