@@ -1320,9 +1320,10 @@ fp64_lane       pnr-unit EXP_W=11, MAN_W=52, MUL_SLICES=8, NORM_STAGE=1         
 =============== ======== ========================================================= ====== ======== ======== ======= ======== ======= === ======== ======= ======= ======================== =======
 
 33 of the 66 units of the list pass under the current constraints at the
-commits of the table. The rows of icache, l1_rsp and fp64_lane are
-earlier passes, and the RTL of l1_rsp and fp64_lane has changed since. The other units have no routed result at these commits, for
-the reasons in the following table.
+commits of the table. The rows of icache, l1_rsp and fp64_lane are earlier
+passes, and the RTL of l1_rsp and fp64_lane has changed since. The other
+units have no routed result at these commits, for the reasons in the
+following table.
 
 =================== ==========================================================
 Units               State
